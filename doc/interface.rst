@@ -1,0 +1,1558 @@
+Gresik-SCL interface specification
+==================================
+
+Gresik-SCL is controlled through 32-bit registers on an AXI4-Lite port and
+fed with work through two job rings in system memory, the urgent ring (ring 0)
+and the normal ring (ring 1). Software writes 64-byte descriptors into a
+descriptor ring and rings its doorbell. The block reads each descriptor,
+checks every field, runs the job and writes one 64-byte job record into the
+ring's completion ring, in ring order. A decode job also writes one candidate
+record per candidate into a result area that its descriptor names. LLRs for
+the PDCCH candidates arrive on their own AXI4-Stream port, and uplink
+codewords leave on another.
+
+Everything here is seen at the ports. The C header ``sw/include/gsk_regs.h``
+carries the same offsets, fields and codes, and testbenches take their
+register offsets from it.
+
+Numbers are little-endian throughout. A field ``[m:n]`` of a 32-bit word
+holds bits m down to n. Word i of a 64-byte entry sits at byte offset 4i.
+
+Builds
+------
+
+Both builds come from one configuration struct. Values that depend on the
+build are read back from the ``BUILD0`` and ``BUILD1`` registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+   * - list size L
+     - 8
+     - 4
+   * - decoder cores
+     - 2
+     - 1
+   * - processing elements per path P
+     - 64
+     - 16
+   * - N_MAX
+     - 1,024
+     - 512
+   * - candidate buffer words
+     - 2,048
+     - 512
+   * - CCE slots (buffer words / 8)
+     - 256
+     - 64
+
+Ports
+-----
+
+One clock, ``clk_i``, drives every port. Port names follow the flat AXI
+naming, so cocotbext-axi binds by the prefixes ``s_axil``, ``m_axi``,
+``s_axis_llr`` and ``m_axis_cw``.
+
+.. list-table:: Clock, reset and interrupts
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 575 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, deasserted synchronously to ``clk_i``
+   * - ``irq_o``
+     - out
+     - 2
+     - level interrupts, bit 0 urgent ring, bit 1 normal ring
+
+.. list-table:: AXI4-Lite subordinate (registers)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+   * - ``s_axil_awprot``
+     - in
+     - 3
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+   * - ``s_axil_wdata``
+     - in
+     - 32
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+   * - ``s_axil_bresp``
+     - out
+     - 2
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+   * - ``s_axil_araddr``
+     - in
+     - 12
+   * - ``s_axil_arprot``
+     - in
+     - 3
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+   * - ``s_axil_rdata``
+     - out
+     - 32
+   * - ``s_axil_rresp``
+     - out
+     - 2
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+
+.. list-table:: AXI4 manager (descriptors, tables, payloads, records)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``m_axi_awid``, ``m_axi_arid``, ``m_axi_bid``, ``m_axi_rid``
+     - out, out, in, in
+     - 4
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3 (always 3'b100, 16 bytes)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2 (always INCR)
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - out
+     - 1 (always 0)
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+   * - ``m_axi_wdata``
+     - out
+     - 128
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+   * - ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - out, out, in
+     - 1
+   * - ``m_axi_bresp``
+     - in
+     - 2
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+   * - ``m_axi_rdata``
+     - in
+     - 128
+   * - ``m_axi_rresp``
+     - in
+     - 2
+   * - ``m_axi_rlast``, ``m_axi_rvalid``, ``m_axi_rready``
+     - in, in, out
+     - 1
+
+The manager issues INCR bursts of at most 16 beats that never cross a 4 KiB
+boundary. At most 8 reads are outstanding, each on its own ID, and read data
+may interleave between IDs. Writes are counted complete only at their B
+response. SLVERR and DECERR are both treated as errors.
+
+.. list-table:: LLR stream subordinate
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``s_axis_llr_tdata``
+     - in
+     - 128
+     - 16 signed 8-bit LLRs, LLR i of the beat in bits [8i+7:8i]
+   * - ``s_axis_llr_tkeep``
+     - in
+     - 16
+     - 0xFFFF on beats 1 to 6, 0x0FFF on beat 7
+   * - ``s_axis_llr_tlast``
+     - in
+     - 1
+     - end of a CCE
+   * - ``s_axis_llr_tuser``
+     - in
+     - 16
+     - see below
+   * - ``s_axis_llr_tvalid``, ``s_axis_llr_tready``
+     - in, out
+     - 1
+     -
+
+.. list-table:: LLR stream ``tuser``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - [1:0]
+     - REGION
+     - CORESET region 0 to 3
+   * - [9:2]
+     - CCE
+     - CCE index within the region
+   * - [13:10]
+     - OCCASION
+     - bits [3:0] of the occasion the LLRs belong to
+   * - [15:14]
+     - reserved
+     - ignored
+
+.. list-table:: Codeword stream manager
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``m_axis_cw_tdata``
+     - out
+     - 64
+     - coded bits, bit j of beat b is output bit 64b + j
+   * - ``m_axis_cw_tkeep``
+     - out
+     - 8
+     - valid bytes, 0xFF except on the last beat
+   * - ``m_axis_cw_tlast``
+     - out
+     - 1
+     - end of a codeword
+   * - ``m_axis_cw_tuser``
+     - out
+     - 17
+     - [15:0] job tag, [16] abort flag
+   * - ``m_axis_cw_tvalid``, ``m_axis_cw_tready``
+     - out, in
+     - 1
+     -
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned offsets in a 4 KiB window.
+The two low address bits are ignored, and the strobes select the bytes.
+Byte strobes are honoured on every writable register, so a byte whose strobe
+is low keeps its old value (for W1C and W1S bits, has no effect). Reads have
+no side effects. Reserved bits read 0 and ignore writes. A write to a
+read-only register is ignored with an OKAY response. An access to an offset
+that holds no register returns SLVERR, and a read of one returns 0.
+
+Access types: RO read-only, RW read-write, W1C write 1 to clear, W1S write 1
+to start (reads back as stated for the field), WO write-only (reads 0).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - field
+     - access
+     - reset
+     - description
+   * - 0x000
+     - BUILD0
+     - [3:0]
+     - LIST_SIZE
+     - RO
+     - 8 / 4
+     - the build's L
+   * -
+     -
+     - [7:4]
+     - CORES
+     - RO
+     - 2 / 1
+     - decoder cores
+   * -
+     -
+     - [15:8]
+     - PE
+     - RO
+     - 64 / 16
+     - processing elements per path
+   * -
+     -
+     - [19:16]
+     - N_MAX_LOG2
+     - RO
+     - 10 / 9
+     - log2 of N_MAX
+   * - 0x004
+     - BUILD1
+     - [15:0]
+     - BUFFER_WORDS
+     - RO
+     - 2048 / 512
+     - candidate buffer words
+   * -
+     -
+     - [23:16]
+     - JOBS_PER_RING
+     - RO
+     - 8
+     - accepted jobs a ring may hold in flight
+   * - 0x008
+     - CTRL
+     - [0]
+     - COUNTER_CLEAR
+     - W1S
+     - 0
+     - clears every counter, reads 0
+   * -
+     -
+     - [1]
+     - SCRUB_ENABLE
+     - RW
+     - 1
+     - background scrubbing of the candidate buffer
+   * -
+     -
+     - [2]
+     - WATCHDOG_ENABLE
+     - RW
+     - 0
+     - per-job watchdog
+   * - 0x00C
+     - ENGINE_RESET
+     - [0]
+     - START
+     - W1S
+     - 0
+     - starts the engine soft reset, reads 1 until the sequence ends
+   * - 0x010
+     - STATUS
+     - [0]
+     - ENGINE_RESET_BUSY
+     - RO
+     - 0
+     - engine soft reset in progress
+   * -
+     -
+     - [1]
+     - BUFFER_INIT_BUSY
+     - RO
+     - 1
+     - candidate buffer zero fill in progress
+   * - 0x014
+     - IRQ_ENABLE
+     - [0], [1]
+     - CPL0, CPL1
+     - RW
+     - 0
+     - completion interrupt enable of ring 0, ring 1
+   * -
+     -
+     - [8], [9]
+     - FATAL0, FATAL1
+     - RW
+     - 0
+     - fatal-error interrupt enable of ring 0, ring 1
+   * - 0x018
+     - IRQ_STATUS
+     - [0], [1]
+     - CPL0, CPL1
+     - RO
+     - 0
+     - CPL_PROD differs from CPL_CONS on ring 0, ring 1
+   * -
+     -
+     - [8], [9]
+     - FATAL0, FATAL1
+     - RO
+     - 0
+     - copy of RING_STATUS.FATAL of ring 0, ring 1
+   * - 0x020
+     - WATCHDOG_LIMIT
+     - [31:0]
+     - CYCLES
+     - RW
+     - 0x0010_0000
+     - cycles a job may hold tasks queued or running
+   * - 0x024
+     - SCRUB_INTERVAL
+     - [23:0]
+     - CYCLES
+     - RW
+     - 0x00_1000
+     - idle cycles between scrub reads
+   * - 0x028
+     - ECC_INJECT
+     - [0]
+     - SINGLE
+     - W1S
+     - 0
+     - flip bit BIT of the next buffer word written, clears when done
+   * -
+     -
+     - [1]
+     - DOUBLE
+     - W1S
+     - 0
+     - flip bits BIT and BIT+1 of the next buffer word written
+   * -
+     -
+     - [14:8]
+     - BIT
+     - RW
+     - 0
+     - bit position 0 to 102 of the 104-bit word
+   * - 0x02C
+     - PARITY_INJECT
+     - [0]
+     - ARM
+     - W1S
+     - 0
+     - flip the parity of the next stage-memory write, clears when done
+   * -
+     -
+     - [9:8]
+     - CORE_MASK
+     - RW
+     - 0
+     - cores that take the injection
+   * - 0x040
+     - ERRLOG_STATUS
+     - [3:0]
+     - COUNT
+     - RO
+     - 0
+     - entries held, 0 to 8
+   * -
+     -
+     - [8]
+     - OVERFLOW
+     - W1C
+     - 0
+     - an event was dropped because the log was full
+   * - 0x044
+     - ERRLOG_CODE
+     - [7:0]
+     - CODE
+     - RO
+     - 0
+     - code of the oldest entry (0 when empty)
+   * -
+     -
+     - [11:8]
+     - SOURCE
+     - RO
+     - 0
+     - unit that logged it
+   * -
+     -
+     - [12]
+     - RING
+     - RO
+     - 0
+     - ring of the job, when SEQ_VALID
+   * -
+     -
+     - [13]
+     - SEQ_VALID
+     - RO
+     - 0
+     - the entry names a job
+   * -
+     -
+     - [31:16]
+     - SEQ
+     - RO
+     - 0
+     - sequence number of the job
+   * - 0x048
+     - ERRLOG_INFO
+     - [31:0]
+     - INFO
+     - RO
+     - 0
+     - detail of the oldest entry
+   * - 0x04C
+     - ERRLOG_POP
+     - [0]
+     - POP
+     - WO
+     - 0
+     - removes the oldest entry
+   * - 0x060
+     - CNT_ECC_CORRECTED
+     - [31:0]
+     -
+     - RO
+     - 0
+     - corrected ECC errors (stream, rate recovery and scrub reads)
+   * - 0x064
+     - CNT_ECC_UNCORRECTABLE
+     - [31:0]
+     -
+     - RO
+     - 0
+     - uncorrectable ECC errors
+   * - 0x068
+     - CNT_MALFORMED_CCE
+     - [31:0]
+     -
+     - RO
+     - 0
+     - malformed CCEs discarded
+   * - 0x06C
+     - CNT_STALE_CCE
+     - [31:0]
+     -
+     - RO
+     - 0
+     - CCEs discarded for an old occasion tag
+   * - 0x070
+     - CNT_JOBS
+     - [31:0]
+     -
+     - RO
+     - 0
+     - job records written, both rings
+   * - 0x074
+     - CNT_CANDIDATES
+     - [31:0]
+     -
+     - RO
+     - 0
+     - candidate records written
+
+Counters saturate at 0xFFFF_FFFF. Events that arrive in the cycle of a
+COUNTER_CLEAR write are lost.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring r has its block at 0x100 + 0x40 r. Indices are entry numbers, 0 to
+size - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+     - description
+   * - +0x00
+     - DESC_BASE_LO
+     - [31:6]
+     - RW
+     - 0
+     - descriptor ring base, bits [5:0] read 0
+   * - +0x04
+     - DESC_BASE_HI
+     - [7:0]
+     - RW
+     - 0
+     - descriptor ring base bits [39:32]
+   * - +0x08
+     - DESC_SIZE
+     - [3:0]
+     - RW
+     - 0
+     - log2 of the entry count, legal 1 to 12
+   * - +0x0C
+     - DESC_PROD
+     - [11:0]
+     - RW
+     - 0
+     - producer index, the doorbell
+   * - +0x10
+     - DESC_CONS
+     - [11:0]
+     - RO, RW while disabled
+     - 0
+     - next entry the block accepts
+   * - +0x14
+     - CPL_BASE_LO
+     - [31:6]
+     - RW
+     - 0
+     - completion ring base, bits [5:0] read 0
+   * - +0x18
+     - CPL_BASE_HI
+     - [7:0]
+     - RW
+     - 0
+     - completion ring base bits [39:32]
+   * - +0x1C
+     - CPL_SIZE
+     - [3:0]
+     - RW
+     - 0
+     - log2 of the entry count, legal 1 to 12
+   * - +0x20
+     - CPL_PROD
+     - [11:0]
+     - RO, RW while disabled
+     - 0
+     - next entry the block writes
+   * - +0x24
+     - CPL_CONS
+     - [11:0]
+     - RW
+     - 0
+     - consumer index, written by the host
+   * - +0x28
+     - RING_CTRL
+     - [0] ENABLE
+     - RW
+     - 0
+     - ring runs, cleared by hardware at the end of an abort or a fatal stop
+   * -
+     -
+     - [1] ABORT
+     - W1S
+     - 0
+     - starts an abort, reads 1 until the abort ends
+   * - +0x2C
+     - RING_STATUS
+     - [0] BUSY
+     - RO
+     - 0
+     - the ring holds accepted jobs without a written record, or ABORT reads 1
+   * -
+     -
+     - [1] ABORTED
+     - RO
+     - 0
+     - the last abort has ended, cleared by setting ENABLE
+   * -
+     -
+     - [2] FATAL
+     - W1C
+     - 0
+     - a job-record write failed, also cleared by setting ENABLE
+   * -
+     -
+     - [3] CONFIG_ERROR
+     - RO
+     - 0
+     - the last write of ENABLE = 1 was refused for an illegal size
+   * -
+     -
+     - [11:8] IN_FLIGHT
+     - RO
+     - 0
+     - accepted jobs without a written record, 0 to 8
+   * - +0x30
+     - NEXT_SEQ
+     - [15:0]
+     - RO
+     - 0
+     - sequence number the next accepted job gets
+
+DESC_BASE, DESC_SIZE, CPL_BASE and CPL_SIZE ignore writes while ENABLE is
+set. DESC_CONS and CPL_PROD take writes only while ENABLE is clear and BUSY
+is clear, which lets software restart a ring at any entry. Index registers
+hold 12 bits, and the block compares them modulo the ring size, so bits at
+or above the ring's size are ignored.
+
+CORESET region registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Region k has its block at 0x200 + 0x10 k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - field
+     - access
+     - reset
+     - description
+   * - +0x0
+     - REGION_SLOTS
+     - [7:0]
+     - BASE_SLOT
+     - RW
+     - 0
+     - first CCE slot in the candidate buffer
+   * -
+     -
+     - [23:16]
+     - CCE_COUNT
+     - RW
+     - 0
+     - CCEs in the region, 0 disables it
+   * - +0x4
+     - REGION_MAP
+     - [1:0]
+     - DURATION
+     - RW
+     - 1
+     - symbols, 1 to 3
+   * -
+     -
+     - [4]
+     - INTERLEAVED
+     - RW
+     - 0
+     - interleaved CCE-to-REG mapping
+   * -
+     -
+     - [9:8]
+     - BUNDLE_SIZE
+     - RW
+     - 2
+     - REG bundle size B: 0 is 2, 1 is 3, 2 is 6
+   * -
+     -
+     - [13:12]
+     - INTERLEAVER_SIZE
+     - RW
+     - 0
+     - interleaver size R: 0 is 2, 1 is 3, 2 is 6
+   * -
+     -
+     - [24:16]
+     - SHIFT_INDEX
+     - RW
+     - 0
+     - n_shift, 0 to 274
+   * - +0x8
+     - REGION_OCCASION
+     - [7:0]
+     - OCCASION
+     - RO
+     - 0
+     - current occasion counter
+   * - +0xC
+     - REGION_RELEASE
+     - [0]
+     - FORCE
+     - WO
+     - 0
+     - forces a release of the current occasion
+
+A region is legal when all of the following hold, and a decode job that
+names an illegal region is rejected with BAD_REGION:
+
+- CCE_COUNT is not 0 and BASE_SLOT + CCE_COUNT is at most the build's slot
+  count.
+- DURATION is 1, 2 or 3 and SHIFT_INDEX is at most 274.
+- For an interleaved region, B is 2 or 6 when DURATION is 1 or 2, and 3 or 6
+  when DURATION is 3, R is 2, 3 or 6, and 6 CCE_COUNT is a multiple of B R
+  (TS 38.211 section 7.3.2.2).
+
+For a non-interleaved region BUNDLE_SIZE, INTERLEAVER_SIZE and SHIFT_INDEX
+are ignored and the bundle size is 6.
+
+Rings
+-----
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+A ring of size 2^s holds 2^s entries of 64 bytes. Entry i sits at base + 64 i.
+Software programs base and size, sets ENABLE, writes descriptors and then
+writes DESC_PROD to the index after the last one. The descriptor ring is
+empty when DESC_PROD equals DESC_CONS, so software keeps at most 2^s - 1
+descriptors posted.
+
+The block reads the descriptor at DESC_CONS while the ring is enabled, not
+empty and holds fewer than 8 accepted jobs. A descriptor is accepted when its
+64 bytes have arrived while the ring is still enabled and not aborting. On
+acceptance DESC_CONS advances by one and the job takes the ring's next
+sequence number (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). The urgent
+ring is fetched first when both have work. Every accepted job gets exactly one
+job record, whatever happens to it later.
+
+Job records are written to the completion ring at CPL_PROD in sequence order
+of their ring. A record is written only while the completion ring has space,
+that is while CPL_PROD + 1 differs from CPL_CONS modulo the size, so one entry
+always stays unused. When it is full the block waits and nothing is lost.
+CPL_PROD advances only after the B response of the job-record write, so the
+entry is in memory before software can see the new index.
+
+Interrupts
+~~~~~~~~~~
+
+Each ring has one level interrupt:
+
+``irq_o[r] = (CPL_PROD != CPL_CONS and IRQ_ENABLE.CPLr) or (RING_STATUS.FATAL and IRQ_ENABLE.FATALr)``
+
+``irq_o`` is a flop output, so it follows a change of either index or enable
+one cycle later. Software clears the completion level by writing CPL_CONS up
+to CPL_PROD. Note that the ring's own ENABLE does not gate the interrupt, so
+the ABORTED records of a stopped ring still raise it.
+
+Abort and re-enable
+~~~~~~~~~~~~~~~~~~~
+
+Writing RING_CTRL.ABORT = 1 does the following on that ring only:
+
+- Fetch stops at once. A descriptor whose read is in flight is discarded
+  when its data arrives, and DESC_CONS is not advanced for it.
+- Queued and running tasks of the ring are withdrawn, and an encode job's
+  open codeword packet is closed with the abort flag.
+- Every accepted job of the ring whose job record has not yet been started
+  gets a record with status JOB_ABORTED (0x30), in sequence order. A job
+  whose record write has already started keeps its own status.
+- When the last record is written, ENABLE and ABORT clear and ABORTED is
+  set.
+
+Candidate records of an aborted job may be partly written and must be
+ignored. The other ring runs on undisturbed. Software re-enables the ring by
+writing ENABLE = 1, which clears ABORTED and FATAL. Fetch then resumes at
+DESC_CONS, so descriptors posted but never accepted are run. A write of
+ENABLE = 1 while ABORT reads 1 is ignored. Writing ENABLE = 0 stops fetch
+only, and accepted jobs complete normally.
+
+Fatal stop
+~~~~~~~~~~
+
+When the write of a job record gets an error response, CPL_PROD is not
+advanced, RING_STATUS.FATAL is set, ENABLE clears and fetch stops. The error
+log gets JOB_WRITE_ERROR with the job's sequence number. The ring's later
+jobs are withdrawn like an abort, but their records are not written, since
+the completion ring can no longer be trusted. RING_CTRL.ABORT reads 1 until
+they are withdrawn, and RING_STATUS.ABORTED stays clear. Software reads the
+sequence number from the log, reprograms the completion ring and re-enables.
+Sequence numbers continue from NEXT_SEQ.
+
+Descriptors and records
+-----------------------
+
+Every descriptor starts with the opcode and the job tag in word 0. Words not
+listed are ignored.
+
+.. list-table:: Common word 0
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - [7:0]
+     - OPCODE
+     - 0x01 decode, 0x02 encode
+   * - [8]
+     - LAST_OF_OCCASION
+     - decode only, the job is the last of its occasion
+   * - [31:16]
+     - JOB_TAG
+     - copied into the job record and into the codeword ``tuser``
+
+Decode descriptor
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - legal values
+   * - 1
+     - [7:0]
+     - OCCASION
+     - any, compared with the region's counter
+   * - 1
+     - [9:8]
+     - REGION
+     - 0 to 3, a legal region
+   * - 1
+     - [22:16]
+     - CAND_COUNT
+     - 1 to 64
+   * - 1
+     - [26:24]
+     - SIZE_COUNT
+     - 1 to 4
+   * - 2
+     - [3:0]
+     - N_MAX
+     - 9, or 10 when the build's N_MAX is 1,024
+   * - 2
+     - [11:8]
+     - LIST_SIZE
+     - 1, 2, 4 or 8, at most the build's L
+   * - 2
+     - [19:16]
+     - RNTI_VALID
+     - not 0
+   * - 3
+     - [23:0]
+     - THRESHOLD
+     - any, metric threshold
+   * - 4
+     - [7:0], [15:8], [23:16], [31:24]
+     - A0, A1, A2, A3
+     - 12 to 140 for the first SIZE_COUNT sizes
+   * - 5
+     - [15:0], [31:16]
+     - RNTI0, RNTI1
+     - any
+   * - 6
+     - [15:0], [31:16]
+     - RNTI2, RNTI3
+     - any
+   * - 8, 9
+     - [31:0], [31:0]
+     - TABLE_ADDR
+     - 16-byte aligned, below 2^40
+   * - 10, 11
+     - [31:0], [31:0]
+     - RESULT_ADDR
+     - 64-byte aligned, below 2^40
+
+The candidate table holds CAND_COUNT entries of 4 bytes.
+
+.. list-table:: Candidate table entry
+   :header-rows: 1
+
+   * - bits
+     - field
+     - legal values
+   * - [7:0]
+     - START_CCE
+     - a multiple of AGG_LEVEL, START_CCE + AGG_LEVEL at most CCE_COUNT
+   * - [15:8]
+     - AGG_LEVEL
+     - 1, 2, 4, 8 or 16
+   * - [31:16]
+     - reserved
+     - ignored
+
+Each candidate is decoded for each payload size, with K = A + 24 and
+E = 108 AGG_LEVEL. Every pair must have K at most E, which the block checks
+as the largest K against the E of the smallest aggregation level. The block
+derives N itself from K, E and n_max by TS 38.212 section 5.3.1.2 (n_min = 5,
+minimum rate 1/8). The rate-matching mode follows TS 38.212 section 5.4.1.1:
+repetition if E >= N, otherwise puncturing if 16 K <= 7 E, otherwise
+shortening. A candidate's result is the lowest payload-size index that is
+detected.
+
+Encode descriptor
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - legal values
+   * - 1
+     - [9:0]
+     - A
+     - payload bits, see below
+   * - 1
+     - [29:16]
+     - E
+     - 1 to 8,192 output bits
+   * - 2
+     - [0]
+     - MODE
+     - 0 uplink control, 1 downlink loopback
+   * - 2
+     - [1]
+     - BIT_INTERLEAVE
+     - coded-bit interleaving, must be 0 in downlink loopback
+   * - 3
+     - [15:0]
+     - RNTI
+     - scrambles the CRC in downlink loopback, ignored in uplink
+   * - 8, 9
+     - [31:0], [31:0]
+     - PAYLOAD_ADDR
+     - 16-byte aligned, below 2^40
+
+The payload is read from PAYLOAD_ADDR with a_i at byte i/8, bit i mod 8. The
+CRC and n_max follow from MODE and A:
+
+.. list-table::
+   :header-rows: 1
+
+   * - MODE
+     - A
+     - CRC
+     - K
+     - parity-check bits n_PC
+     - n_max
+     - input interleaving
+   * - uplink
+     - 12 to 19
+     - CRC6
+     - A + 6
+     - 3
+     - 10
+     - off
+   * - uplink
+     - 20 to 1,012 (1,013 and above is BAD_PAYLOAD_SIZE)
+     - CRC11
+     - A + 11
+     - 0
+     - 10
+     - off
+   * - loopback
+     - 12 to 140
+     - CRC24C, RNTI on the last 16 bits
+     - A + 24
+     - 0
+     - 9
+     - on
+
+K + n_PC must be at most E. N comes from K, E and n_max as for decode, and
+must not exceed the build's N_MAX. An uplink payload that needs code-block
+segmentation (A >= 360 with E >= 1,088, TS 38.212 section 6.3.1.2.1) is
+rejected.
+
+Job record
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [15:0]
+     - SEQ, the job's sequence number
+   * - 0
+     - [31:16]
+     - JOB_TAG
+   * - 1
+     - [7:0]
+     - STATUS, a code from the status table
+   * - 1
+     - [15:8]
+     - OPCODE, as read from the descriptor
+   * - 1
+     - [23:16]
+     - FAILED_WRITES, candidate-record writes that got an error response
+   * - 2
+     - [7:0]
+     - CAND_RECORDS, candidate records written with an OKAY response
+   * - 2
+     - [15:8]
+     - DETECTED, candidate records with DETECTED set
+   * - 2
+     - [23:16]
+     - CAND_ERRORS, candidate records whose status is not OK
+   * - 3
+     - [31:0]
+     - INFO, detail of a rejection (see below), otherwise 0
+
+Words 4 to 15 are written as 0. For a validation error INFO holds the word
+index of the failing descriptor field in [7:0] and, for a candidate-table
+error, the candidate index in [15:8].
+
+Candidate record
+~~~~~~~~~~~~~~~~
+
+Candidate i of a decode job has its fixed record at RESULT_ADDR + 64 i.
+Records are written in any order, each as one 64-byte burst, and all of them
+before the job record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [7:0]
+     - STATUS, a candidate code from the status table
+   * - 0
+     - [8]
+     - DETECTED
+   * - 0
+     - [10:9]
+     - SIZE_INDEX, payload size that was detected
+   * - 0
+     - [13:12]
+     - RNTI_INDEX, lowest listed RNTI that matched
+   * - 0
+     - [18:16]
+     - SELECTED_PATH
+   * - 1
+     - [23:0]
+     - METRIC, winning absolute metric
+   * - 2
+     - [10:0]
+     - ET_INDEX, leaf index where the task stopped, N when it ran to the end
+   * - 3
+     - [31:0]
+     - CYCLES, decode cycles of the reported task (16 bits, zero-extended)
+   * - 4 to 8
+     - bytes 16 to 33
+     - PAYLOAD a_0 to a_139, a_i at byte 16 + i/8, bit i mod 8, unused bits 0
+   * - 10 to 15
+     - bytes 40 to 63
+     - PATH_METRIC[0..7], 3 bytes each, path p at bytes 40 + 3p, 0xFFFFFF for
+       an inactive path (every path at or above the list size is inactive)
+
+When DETECTED is clear the payload, RNTI_INDEX, METRIC and SELECTED_PATH are
+0, and SIZE_INDEX, ET_INDEX and CYCLES describe the last task that ran.
+
+Status and error codes
+~~~~~~~~~~~~~~~~~~~~~~
+
+A validation error (0x10 to 0x21) means that no task of the job ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - record
+     - meaning
+   * - 0x00
+     - OK
+     - job, candidate
+     - completed
+   * - 0x01
+     - LLR_ERROR
+     - candidate
+     - uncorrectable ECC error while gathering the candidate's LLRs
+   * - 0x02
+     - PARITY_ERROR
+     - candidate
+     - stage-memory parity error, also on the retry
+   * - 0x03
+     - ABORTED
+     - candidate
+     - withdrawn by a ring abort
+   * - 0x04
+     - TIMEOUT
+     - candidate
+     - withdrawn by the watchdog
+   * - 0x05
+     - WITHDRAWN
+     - candidate
+     - never decoded, its occasion was released first
+   * - 0x10
+     - BAD_OPCODE
+     - job
+     - OPCODE is neither 0x01 nor 0x02
+   * - 0x11
+     - BAD_REGION
+     - job
+     - the region named is not legal
+   * - 0x12
+     - BAD_CAND_COUNT
+     - job
+     - CAND_COUNT is 0 or above 64
+   * - 0x13
+     - BAD_SIZE_COUNT
+     - job
+     - SIZE_COUNT is 0 or above 4
+   * - 0x14
+     - BAD_PAYLOAD_SIZE
+     - job
+     - A outside its legal range
+   * - 0x15
+     - BAD_N_MAX
+     - job
+     - N_MAX is not 9 or 10, or 10 on a build with N_MAX 512
+   * - 0x16
+     - BAD_LIST_SIZE
+     - job
+     - LIST_SIZE is not 1, 2, 4 or 8, or above the build's L
+   * - 0x17
+     - BAD_RNTI_MASK
+     - job
+     - RNTI_VALID is 0
+   * - 0x18
+     - BAD_E
+     - job
+     - encode E is 0 or above 8,192
+   * - 0x19
+     - BAD_ENC_CONFIG
+     - job
+     - BIT_INTERLEAVE set in downlink loopback
+   * - 0x1A
+     - BAD_SEGMENTATION
+     - job
+     - the uplink payload needs code-block segmentation
+   * - 0x1B
+     - BAD_ALIGNMENT
+     - job
+     - TABLE_ADDR, RESULT_ADDR or PAYLOAD_ADDR misaligned
+   * - 0x1C
+     - BAD_ADDRESS
+     - job
+     - an address, or the end of the table or result area, above 2^40
+   * - 0x1D
+     - BAD_N
+     - job
+     - the derived N is above the build's N_MAX
+   * - 0x1E
+     - BAD_AGG_LEVEL
+     - job
+     - a candidate's AGG_LEVEL is not 1, 2, 4, 8 or 16
+   * - 0x1F
+     - BAD_CCE_RANGE
+     - job
+     - a candidate reaches past the region's CCE_COUNT
+   * - 0x20
+     - BAD_CCE_ALIGN
+     - job
+     - a candidate's START_CCE is not a multiple of AGG_LEVEL
+   * - 0x21
+     - BAD_K_E
+     - job
+     - K + n_PC above E for some payload size and candidate
+   * - 0x28
+     - DESC_READ_ERROR
+     - job
+     - error response while reading the descriptor
+   * - 0x29
+     - TABLE_READ_ERROR
+     - job
+     - error response while reading the candidate table
+   * - 0x2A
+     - PAYLOAD_READ_ERROR
+     - job
+     - error response while reading an encode payload
+   * - 0x2B
+     - CAND_WRITE_ERROR
+     - job
+     - FAILED_WRITES is not 0
+   * - 0x2C
+     - JOB_WRITE_ERROR
+     - log
+     - error response on a job-record write, fatal stop
+   * - 0x30
+     - JOB_ABORTED
+     - job
+     - ring abort
+   * - 0x31
+     - ENGINE_RESET
+     - job
+     - engine soft reset while the job was accepted
+   * - 0x32
+     - WATCHDOG
+     - job
+     - the watchdog limit was reached
+   * - 0x33
+     - STALE_OCCASION
+     - job
+     - the job names an occasion older than its region's counter
+
+When several checks fail, the lowest code is reported. The candidate table
+is read only when the descriptor itself passes, and INFO then names the lowest
+candidate index that fails the reported check. An error response on the table
+read outranks every check of the table. A DESC_READ_ERROR record has
+OPCODE 0 and JOB_TAG 0, since the descriptor was never seen. CAND_WRITE_ERROR
+replaces OK, LLR and parity outcomes only. A job that also ended with a code
+of 0x30 or above reports that code.
+
+Error log
+~~~~~~~~~
+
+The log is a FIFO of 8 entries. When full, new events are dropped and
+OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - source
+     - INFO
+   * - 0x2C
+     - JOB_WRITE_ERROR
+     - host
+     - completion-ring index
+   * - 0x28 to 0x2A
+     - read errors
+     - host, encoder
+     - [31:0] of the address
+   * - 0x32
+     - WATCHDOG
+     - recovery
+     - 0
+   * - 0x40
+     - MALFORMED_CCE
+     - ingest
+     - ``tuser`` [15:0] of the CCE's first beat, beat count in [23:16]
+   * - 0x41
+     - STALE_CCE
+     - ingest
+     - ``tuser`` [15:0]
+   * - 0x42
+     - ECC_UNCORRECTABLE
+     - ingest
+     - buffer word address
+   * - 0x43
+     - PARITY
+     - recovery
+     - core index
+
+.. list-table:: Sources
+   :header-rows: 1
+
+   * - SOURCE
+     - unit
+   * - 0
+     - host interface
+   * - 1
+     - LLR ingest
+   * - 2
+     - scheduler
+   * - 3
+     - recovery controller
+   * - 4
+     - encoder
+
+LLR stream
+----------
+
+A CCE is 108 LLRs, sent as 7 beats of 16 LLRs. Beats 1 to 6 have tkeep
+0xFFFF, beat 7 carries 12 LLRs with tkeep 0x0FFF and tlast. LLR i of beat b
+is LLR 16 (b - 1) + i of the CCE. Each 8-bit LLR is saturated on entry to
+the 6-bit range -31 to +31, and a positive LLR means bit 0.
+
+Within a CCE the REGs are sent symbol by symbol, the CORESET's first symbol
+first. Within one symbol they follow the CCE's REG bundles in the order TS
+38.211 section 7.3.2.2 assigns them to the CCE (bundle i = 0 .. 6/B - 1 of
+CCE j is bundle f(6j/B + i)), then resource blocks in increasing order
+within the bundle. A REG gives its 9 data resource elements in increasing
+subcarrier order, two LLRs each, the LLR of b(2i) first.
+
+Occasions
+~~~~~~~~~
+
+Each region has an 8-bit occasion counter (REGION_OCCASION), 0 after reset.
+A CCE belongs to occasion tag ``tuser[13:10]``. Comparing the tag with bits
+[3:0] of the counter modulo 16, a difference of 0 is current, 1 to 7 is
+newer and 8 to 15 is older.
+
+- A current CCE is written into slot BASE_SLOT + CCE. Its slot's valid bit
+  is set on its last beat, only if the CCE was well formed and the tag still
+  matches the region's counter then.
+- A newer CCE is held off (``tready`` low) until its region's counter
+  reaches the tag.
+- An older CCE is accepted to its tlast and discarded, counted in
+  CNT_STALE_CCE and logged as STALE_CCE.
+- A current CCE whose slot is already valid is held off until the release.
+
+The hold-off is decided on a CCE's first beat only. Once that beat is taken,
+every beat up to tlast is accepted.
+
+A CCE is malformed when it has fewer or more than 7 beats, a tkeep other
+than 0xFFFF on beats 1 to 6 or 0x0FFF on beat 7, a tuser that changes within
+the CCE, a CCE index at or above the region's CCE_COUNT, or a region whose
+CCE_COUNT is 0. A malformed CCE is accepted up to its tlast, discarded,
+counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
+a slot that was valid stays valid. A CCE that has no tlast by its eighth beat
+is malformed and ends at the next tlast.
+
+Release
+~~~~~~~
+
+A decode job names a region and an occasion. Its candidates are dispatched
+only while the region's counter equals the job's occasion and their CCEs are
+valid. A job whose occasion is older than the counter when the scheduler
+takes it ends with STALE_OCCASION.
+
+The region is released when the job flagged LAST_OF_OCCASION and every
+other accepted job naming that region and occasion, in either ring, have
+resolved all their tasks, retries included. A release clears every valid bit
+of the region and advances the counter by one. Writing REGION_RELEASE.FORCE
+releases the region at once. Candidates of jobs still waiting for that
+occasion are not decoded and get WITHDRAWN.
+
+Codeword stream
+---------------
+
+An encode job sends its E output bits as one packet of ceil(E/64) beats,
+bit j of beat b being output bit 64 b + j in the order of TS 38.212 section
+5.4.1.3 (after coded-bit interleaving when it is on). Every beat but the last
+has tkeep 0xFF. The last beat has tlast and keeps ceil((E mod 64)/8) bytes
+(all 8 when E is a multiple of 64). Bits beyond E in a kept byte are 0.
+``tuser[15:0]`` holds the job tag on every beat and ``tuser[16]`` is 0.
+
+Packets leave in the order the encode jobs are dispatched. The port waits
+for ``tready`` with no timeout. When an encode job is aborted, or the engine
+soft reset hits it, with a packet open, the beat that is already valid is
+sent unchanged and the packet is then closed by one extra beat with tdata 0,
+tkeep 0x01, tlast 1 and ``tuser[16]`` = 1. A packet whose last beat has the
+abort flag must be dropped.
+
+Resets
+------
+
+``rst_ni`` resets the whole block. Every register returns to its reset
+value, the rings are disabled and empty, and software must reprogram them.
+
+.. list-table:: Ports during and after ``rst_ni``
+   :header-rows: 1
+
+   * - port
+     - while ``rst_ni`` is low
+     - after ``rst_ni`` rises
+   * - ``s_axil``
+     - awready, wready, arready, bvalid, rvalid low
+     - ready from the second rising edge, so a request held from the release
+       completes its address handshake on that edge
+   * - ``m_axi``
+     - awvalid, wvalid, arvalid, bready, rready low
+     - idle until a ring is enabled
+   * - ``s_axis_llr``
+     - tready low
+     - tready low while STATUS.BUFFER_INIT_BUSY is set (at most
+       BUFFER_WORDS + 16 cycles), because the buffer is zero-filled with good
+       check bits first
+   * - ``m_axis_cw``
+     - tvalid low
+     - idle
+   * - ``irq_o``
+     - low
+     - low until an interrupt condition is enabled
+
+The engine soft reset resets the cores, scheduler, planner, rate recovery,
+LLR ingest and the encoder. The host interface, job tracker, DMA engine,
+recovery controller and codeword output stage stay alive. It is sequenced,
+counting rising edges from the edge that takes the write of
+ENGINE_RESET.START as edge 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge
+     - event
+   * - 0
+     - START written, ENGINE_RESET and STATUS.ENGINE_RESET_BUSY read 1
+   * - 1
+     - isolation flop set, every engine output to the live units clamped
+       to idle (no valid, no done, no record)
+   * - 3
+     - reset request into the engine reset synchronizer, engine reset
+       asserted asynchronously
+   * - 19
+     - reset request removed after 16 cycles
+   * - 21
+     - engine reset released by the synchronizer (2 flops)
+   * - 25
+     - isolation removed, ENGINE_RESET and STATUS.ENGINE_RESET_BUSY read 0
+       from the next cycle
+
+.. list-table:: Ports during the engine soft reset
+   :header-rows: 1
+
+   * - port
+     - effect
+   * - ``s_axil``
+     - works throughout, and a second START while busy is ignored
+   * - ``m_axi``
+     - works throughout, with orphaned reads as described below
+   * - ``s_axis_llr``
+     - tready low from edge 1 until the buffer zero fill that follows the
+       release ends, and the partly received CCE is lost and not logged
+   * - ``m_axis_cw``
+     - an open packet is closed with the abort flag, then idle
+   * - ``irq_o``
+     - works throughout
+
+At edge 1 every accepted job of both rings whose job record has not been
+started gets status ENGINE_RESET, and the records are written in ring order
+as usual. Fetch continues, so jobs accepted after edge 1 wait at the
+scheduler port until the isolation is removed and then run normally. Region
+occasion counters and valid bits return to 0.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - AXI-Lite write and read of one register in one cycle
+     - the read returns the value before the write
+   * - doorbell and abort on one ring
+     - AXI-Lite writes are taken one at a time, so they never meet in one
+       cycle. A doorbell after the abort is stored and fetched only after
+       re-enable. Descriptors of a doorbell before the abort that are not
+       yet accepted stay in the ring
+   * - abort and a job record being written
+     - a record write already started keeps its status, later ones read
+       ABORTED
+   * - both rings ready to fetch
+     - the urgent ring goes first
+   * - both rings with a job record to write
+     - order free between rings, in order within each ring
+   * - host write of CPL_CONS and a record completing
+     - both take effect, the interrupt level follows one cycle later. A
+       record waiting for space sees the new CPL_CONS one cycle later
+   * - candidate-record B responses and the job record
+     - the job record is written only after every candidate record of the
+       job has its B response
+   * - two rings naming one region and occasion
+     - all their jobs count towards the release, in either ring, in any
+       order
+   * - a CCE in the stream and a release of its region
+     - a release before the CCE's last beat discards the CCE as stale, and a
+       release after it clears the new valid bit like any other
+   * - a held-off CCE and a release
+     - the CCE is taken in the cycle after the release at the earliest
+   * - forced release and a normal release in one cycle
+     - one release, the counter advances by one
+   * - engine soft reset and in-flight DMA reads
+     - reads of a reset or aborted client are marked orphaned in the DMA
+       engine, their remaining beats are accepted and discarded, and the ID
+       is freed only after the last beat, so a later job never sees them
+   * - engine soft reset and in-flight DMA writes
+     - writes run to their B response and are counted as usual
+   * - ENGINE_RESET.START and a ring abort
+     - both complete, and each job gets the status of whichever reached it
+       first
+   * - two error-log events in one cycle
+     - both are logged, in a fixed order by source (lower SOURCE first)
+   * - a region register write and the validation of a job naming the region
+     - the job may see the old or the new value, so software changes a region
+       only while no job names it
+   * - ENABLE = 0 and a descriptor arriving in the same cycle
+     - the descriptor is accepted if ENABLE was still set in the cycle of its
+       last beat

@@ -1,0 +1,777 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from host_env import (BUILD, CPL_BASE, DESC_BASE, PAYLOAD_BASE, RESULT_BASE, SMALL, TABLE_BASE, H,
+                      HostEnv, candidate_table, decode_descriptor, encode_descriptor, get,
+                      n_log2_encode, region_reg, ring_reg)
+
+OK = H["GSK_STATUS_OK"]
+
+
+def global_registers():
+    """(name, offset, reset, rw mask) of every global register, from the header."""
+    build0 = H["GSK_BUILD0_RESET_SMALL"] if SMALL else H["GSK_BUILD0_RESET_LARGE"]
+    build1 = H["GSK_BUILD1_RESET_SMALL"] if SMALL else H["GSK_BUILD1_RESET_LARGE"]
+    return [
+        ("BUILD0", H["GSK_BUILD0"], build0, 0),
+        ("BUILD1", H["GSK_BUILD1"], build1, 0),
+        ("CTRL", H["GSK_CTRL"], H["GSK_CTRL_RESET"], H["GSK_CTRL_RW_MASK"]),
+        ("ENGINE_RESET", H["GSK_ENGINE_RESET"], H["GSK_ENGINE_RESET_RESET"], 0),
+        ("STATUS", H["GSK_STATUS"], 0, 0),
+        ("IRQ_ENABLE", H["GSK_IRQ_ENABLE"], H["GSK_IRQ_ENABLE_RESET"], H["GSK_IRQ_ENABLE_RW_MASK"]),
+        ("IRQ_STATUS", H["GSK_IRQ_STATUS"], H["GSK_IRQ_STATUS_RESET"], 0),
+        ("WATCHDOG_LIMIT", H["GSK_WATCHDOG_LIMIT"], H["GSK_WATCHDOG_LIMIT_RESET"],
+         H["GSK_WATCHDOG_LIMIT_RW_MASK"]),
+        ("SCRUB_INTERVAL", H["GSK_SCRUB_INTERVAL"], H["GSK_SCRUB_INTERVAL_RESET"],
+         H["GSK_SCRUB_INTERVAL_RW_MASK"]),
+        ("ECC_INJECT", H["GSK_ECC_INJECT"], H["GSK_ECC_INJECT_RESET"], H["GSK_ECC_INJECT_RW_MASK"]),
+        ("PARITY_INJECT", H["GSK_PARITY_INJECT"], H["GSK_PARITY_INJECT_RESET"],
+         H["GSK_PARITY_INJECT_RW_MASK"]),
+        ("ERRLOG_STATUS", H["GSK_ERRLOG_STATUS"], H["GSK_ERRLOG_STATUS_RESET"], 0),
+        ("ERRLOG_CODE", H["GSK_ERRLOG_CODE"], H["GSK_ERRLOG_CODE_RESET"], 0),
+        ("ERRLOG_INFO", H["GSK_ERRLOG_INFO"], H["GSK_ERRLOG_INFO_RESET"], 0),
+        ("ERRLOG_POP", H["GSK_ERRLOG_POP"], H["GSK_ERRLOG_POP_RESET"], 0),
+        ("CNT_ECC_CORRECTED", H["GSK_CNT_ECC_CORRECTED"], H["GSK_CNT_RESET"], 0),
+        ("CNT_ECC_UNCORRECTABLE", H["GSK_CNT_ECC_UNCORRECTABLE"], H["GSK_CNT_RESET"], 0),
+        ("CNT_MALFORMED_CCE", H["GSK_CNT_MALFORMED_CCE"], H["GSK_CNT_RESET"], 0),
+        ("CNT_STALE_CCE", H["GSK_CNT_STALE_CCE"], H["GSK_CNT_RESET"], 0),
+        ("CNT_JOBS", H["GSK_CNT_JOBS"], H["GSK_CNT_RESET"], 0),
+        ("CNT_CANDIDATES", H["GSK_CNT_CANDIDATES"], H["GSK_CNT_RESET"], 0),
+    ]
+
+
+def ring_registers():
+    names = ["DESC_BASE_LO", "DESC_BASE_HI", "DESC_SIZE", "DESC_PROD", "DESC_CONS", "CPL_BASE_LO",
+             "CPL_BASE_HI", "CPL_SIZE", "CPL_PROD", "CPL_CONS", "RING_CTRL", "RING_STATUS",
+             "NEXT_SEQ"]
+    out = []
+    for name in names:
+        key = f"GSK_RING_{name}" if not name.startswith("RING_") else f"GSK_{name}"
+        if name == "NEXT_SEQ":
+            key = "GSK_RING_NEXT_SEQ"
+        rw = H.get(key + "_RW_MASK", 0)
+        if name == "RING_CTRL":
+            rw = 0  # ENABLE is checked by the ring tests, since it starts fetching
+        out.append((name, H[key], H["GSK_RING_REG_RESET"], rw))
+    return out
+
+
+def region_registers():
+    return [
+        ("REGION_SLOTS", H["GSK_REGION_SLOTS"], H["GSK_REGION_SLOTS_RESET"],
+         H["GSK_REGION_SLOTS_RW_MASK"]),
+        ("REGION_MAP", H["GSK_REGION_MAP"], H["GSK_REGION_MAP_RESET"], H["GSK_REGION_MAP_RW_MASK"]),
+        ("REGION_OCCASION", H["GSK_REGION_OCCASION"], H["GSK_REGION_OCCASION_RESET"], 0),
+        ("REGION_RELEASE", H["GSK_REGION_RELEASE"], H["GSK_REGION_RELEASE_RESET"], 0),
+    ]
+
+
+def all_registers():
+    regs = [(name, offset, reset, rw) for name, offset, reset, rw in global_registers()]
+    for ring in range(2):
+        regs += [(f"RING{ring}.{n}", ring_reg(ring, o), r, m) for n, o, r, m in ring_registers()]
+    for region in range(4):
+        regs += [(f"REGION{region}.{n}", region_reg(region, o), r, m)
+                 for n, o, r, m in region_registers()]
+    return regs
+
+
+async def check_reset_values(env):
+    for name, offset, reset, _ in all_registers():
+        value = await env.read(offset)
+        assert value == reset, f"{name} at {offset:#05x}: read {value:#010x}, reset {reset:#010x}"
+
+
+@cocotb.test()
+async def registers_reset_and_access(dut):
+    """Reset values, RW masks, read-only bits, byte strobes and unmapped offsets."""
+    env = HostEnv(dut)
+    await env.start()
+    await check_reset_values(env)
+
+    # read-write bits take ones and zeros, read-only bits never move
+    for name, offset, reset, rw in all_registers():
+        if name in ("ENGINE_RESET", "ERRLOG_POP", "ERRLOG_STATUS"):
+            continue
+        if name.endswith("RING_STATUS") or name.endswith("REGION_RELEASE") or name == "CTRL":
+            continue
+        await env.write(offset, 0xFFFFFFFF)
+        value = await env.read(offset)
+        w1s = H.get(f"GSK_{name}_W1S_MASK", 0)
+        assert value & ~w1s == (reset & ~rw) | rw, (
+            f"{name}: after all ones read {value:#010x}, rw mask {rw:#010x}")
+        await env.write(offset, 0)
+        value = await env.read(offset)
+        assert value & ~w1s == reset & ~rw, f"{name}: after zero read {value:#010x}"
+
+    # CTRL: COUNTER_CLEAR reads 0, the enables are RW
+    await env.write(H["GSK_CTRL"], 0xFFFFFFFF)
+    assert await env.read(H["GSK_CTRL"]) == H["GSK_CTRL_RW_MASK"]
+    await env.write(H["GSK_CTRL"], 0)
+    assert await env.read(H["GSK_CTRL"]) == 0
+
+    # byte strobes
+    await env.write(H["GSK_WATCHDOG_LIMIT"], 0x11223344)
+    await env.axil.write(H["GSK_WATCHDOG_LIMIT"] + 2, b"\xAA")
+    assert await env.read(H["GSK_WATCHDOG_LIMIT"]) == 0x11AA3344
+
+    # unmapped offsets answer SLVERR and read 0
+    for offset in (0x01C, 0x030, 0x050, 0x0FC, ring_reg(0, 0x34), ring_reg(1, 0x3C), 0x240, 0x7F0,
+                   0xFFC):
+        response = await env.axil.read(offset, 4)
+        assert int(response.resp) == 2, f"read of {offset:#05x} answered {response.resp}"
+        assert bytes(response.data) == bytes(4)
+        response = await env.axil.write(offset, b"\xFF\xFF\xFF\xFF")
+        assert int(response.resp) == 2, f"write of {offset:#05x} answered {response.resp}"
+
+    # an illegal ring size refuses ENABLE and sets CONFIG_ERROR
+    await env.write(ring_reg(0, H["GSK_RING_DESC_SIZE"]), 13)
+    await env.write(ring_reg(0, H["GSK_RING_CPL_SIZE"]), 4)
+    await env.write(ring_reg(0, H["GSK_RING_CTRL"]), H["GSK_RING_CTRL_ENABLE_MASK"])
+    assert await env.read(ring_reg(0, H["GSK_RING_CTRL"])) == 0
+    status = await env.read(ring_reg(0, H["GSK_RING_STATUS"]))
+    assert status & H["GSK_RING_STATUS_CONFIG_ERROR_MASK"]
+
+    # configuration registers are frozen while the ring is enabled
+    await env.write(ring_reg(0, H["GSK_RING_DESC_SIZE"]), 4)
+    await env.write(ring_reg(0, H["GSK_RING_CTRL"]), H["GSK_RING_CTRL_ENABLE_MASK"])
+    assert await env.read(ring_reg(0, H["GSK_RING_CTRL"])) == H["GSK_RING_CTRL_ENABLE_MASK"]
+    status = await env.read(ring_reg(0, H["GSK_RING_STATUS"]))
+    assert not status & H["GSK_RING_STATUS_CONFIG_ERROR_MASK"]
+    await env.write(ring_reg(0, H["GSK_RING_DESC_BASE_LO"]), 0x5540)
+    assert await env.read(ring_reg(0, H["GSK_RING_DESC_BASE_LO"])) == 0
+    await env.write(ring_reg(0, H["GSK_RING_DESC_CONS"]), 3)
+    assert await env.read(ring_reg(0, H["GSK_RING_DESC_CONS"])) == 0
+
+    # counters count, saturate is not reachable here, COUNTER_CLEAR empties them
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        dut.ecc_corrected_i.value = 1
+        dut.stale_cce_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.ecc_corrected_i.value = 0
+    dut.stale_cce_i.value = 0
+    assert await env.read(H["GSK_CNT_ECC_CORRECTED"]) == 3
+    assert await env.read(H["GSK_CNT_STALE_CCE"]) == 3
+    assert await env.read(H["GSK_CNT_MALFORMED_CCE"]) == 0
+    await env.write(H["GSK_CTRL"], H["GSK_CTRL_COUNTER_CLEAR_MASK"])
+    assert await env.read(H["GSK_CNT_ECC_CORRECTED"]) == 0
+
+
+@cocotb.test()
+async def error_log_fifo(dut):
+    """Log entries from a unit source, pop, overflow and its W1C."""
+    env = HostEnv(dut)
+    await env.start()
+    depth = H["GSK_ERRLOG_DEPTH"]
+    for index in range(depth + 2):
+        await FallingEdge(dut.clk_i)
+        dut.log_valid_i.value = 1
+        dut.log_code_i.value = H["GSK_LOG_MALFORMED_CCE"]
+        dut.log_info_i.value = 0x1000 + index
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(dut.log_ready_o.value):
+                break
+        dut.log_valid_i.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.log_valid_i.value = 0
+    status = await env.read(H["GSK_ERRLOG_STATUS"])
+    assert get(status, H["GSK_ERRLOG_STATUS_COUNT_MASK"]) == depth
+    assert status & H["GSK_ERRLOG_STATUS_OVERFLOW_MASK"]
+    for index in range(depth):
+        code = await env.read(H["GSK_ERRLOG_CODE"])
+        assert get(code, H["GSK_ERRLOG_CODE_CODE_MASK"]) == H["GSK_LOG_MALFORMED_CCE"]
+        assert get(code, H["GSK_ERRLOG_CODE_SOURCE_MASK"]) == H["GSK_SOURCE_INGEST"]
+        assert await env.read(H["GSK_ERRLOG_INFO"]) == 0x1000 + index
+        await env.write(H["GSK_ERRLOG_POP"], 1)
+    status = await env.read(H["GSK_ERRLOG_STATUS"])
+    assert get(status, H["GSK_ERRLOG_STATUS_COUNT_MASK"]) == 0
+    await env.write(H["GSK_ERRLOG_STATUS"], H["GSK_ERRLOG_STATUS_OVERFLOW_MASK"])
+    assert await env.read(H["GSK_ERRLOG_STATUS"]) == 0
+    assert await env.read(H["GSK_ERRLOG_CODE"]) == 0
+
+
+@cocotb.test()
+async def ring_fetch_decode(dut):
+    """Decode jobs on both rings through an AXI RAM: job fields, candidate and job records, IRQ."""
+    env = HostEnv(dut, seed=7)
+    await env.start()
+    env.sched.ready_prob = 0.5
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_region(2, base=16, count=30, duration=2, interleaved=1, bundle=2,
+                           interleaver=1, shift=5)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    await env.write(H["GSK_IRQ_ENABLE"], H["GSK_IRQ_CPL0_MASK"] | H["GSK_IRQ_CPL1_MASK"])
+
+    rng = random.Random(3)
+    posted = {0: [], 1: []}
+    job_index = 0
+    for ring, count in ((1, 5), (0, 3)):
+        descs = []
+        for _ in range(count):
+            region = rng.choice([0, 2])
+            cce_count = 16 if region == 0 else 30
+            cands = []
+            for _ in range(rng.randrange(1, 12)):
+                level = rng.choice([2, 4, 8] if region == 0 else [2, 4, 8, 16])
+                start = level * rng.randrange(cce_count // level)
+                cands.append((start, level))
+            sizes = [rng.randrange(12, 141) for _ in range(rng.randrange(1, 5))]
+            list_size = rng.choice([1, 2, 4, BUILD["L"]])
+            table = TABLE_BASE + 0x100 * job_index
+            result = RESULT_BASE + 0x1000 * job_index
+            env.ram.write(table, candidate_table(cands))
+            fields = dict(tag=0x100 * ring + job_index, region=region, occasion=rng.randrange(256),
+                          last=rng.randrange(2), cands=cands, sizes=sizes, list_size=list_size,
+                          rnti_valid=rng.randrange(1, 16),
+                          rntis=[rng.getrandbits(16) for _ in range(4)],
+                          threshold=rng.getrandbits(24), table_addr=table, result_addr=result)
+            descs.append(decode_descriptor(**fields))
+            posted[ring].append(fields)
+            job_index += 1
+        await env.post(ring, descs)
+
+    for ring in (0, 1):
+        records = await env.wait_records(ring, len(posted[ring]))
+        for seq, (record, fields) in enumerate(zip(records, posted[ring])):
+            assert record.seq == seq, record
+            assert record.tag == fields["tag"], record
+            assert record.status == OK, record
+            assert record.opcode == H["GSK_OPCODE_DECODE"], record
+            assert record.failed == 0 and record.cand_errors == 0, record
+            assert record.written == len(fields["cands"]), record
+            expected = env.check_candidate_records(ring, seq)
+            assert record.detected == sum(r["detected"] for r in expected), record
+            assert record.words[4:] == [0] * 12
+
+    # job fields as the scheduler saw them
+    seen = {(job["ring"], job["seq"]): job for job in env.sched.jobs}
+    for ring in (0, 1):
+        for seq, fields in enumerate(posted[ring]):
+            job = seen[(ring, seq)]
+            assert job["tag"] == fields["tag"]
+            assert job["region"] == fields["region"]
+            assert job["occasion"] == fields["occasion"]
+            assert job["last"] == fields["last"]
+            assert job["cands"] == list(fields["cands"])
+            assert job["num_sizes"] == len(fields["sizes"])
+            assert job["sizes"][:len(fields["sizes"])] == fields["sizes"]
+            assert job["rnti_valid"] == fields["rnti_valid"]
+            assert job["rntis"] == fields["rntis"]
+            assert 1 << job["list_log2"] == fields["list_size"]
+            assert job["threshold"] == fields["threshold"]
+            assert job["result_addr"] == fields["result_addr"]
+            assert job["n_max_ten"] == 0
+
+    # indices, counters and the interrupt level
+    for ring in (0, 1):
+        assert await env.read(ring_reg(ring, H["GSK_RING_DESC_CONS"])) == len(posted[ring])
+        assert await env.read(ring_reg(ring, H["GSK_RING_NEXT_SEQ"])) == len(posted[ring])
+    assert await env.read(H["GSK_CNT_JOBS"]) == 8
+    total = sum(len(f["cands"]) for ring in (0, 1) for f in posted[ring])
+    assert await env.read(H["GSK_CNT_CANDIDATES"]) == total
+    await ClockCycles(dut.clk_i, 2)
+    assert int(dut.irq_o.value) == 0
+
+    # one more record raises the ring's level until the host catches up
+    env.ram.write(TABLE_BASE, candidate_table([(0, 1)]))
+    await env.post(0, [decode_descriptor(tag=0x55, cands=[(0, 1)])])
+    for _ in range(5000):
+        await RisingEdge(dut.clk_i)
+        if int(dut.irq_o.value) & 1:
+            break
+    assert int(dut.irq_o.value) == 1
+    assert await env.read(H["GSK_IRQ_STATUS"]) == H["GSK_IRQ_CPL0_MASK"]
+    await env.wait_records(0, 1)
+    await ClockCycles(dut.clk_i, 2)
+    assert int(dut.irq_o.value) == 0
+    await env.write(H["GSK_IRQ_ENABLE"], 0)
+
+
+def illegal_cases():
+    """(descriptor, table or None, expected status, expected info or None), from the spec."""
+    n10 = 10 if not SMALL else None
+    ok_cands = [(0, 2), (4, 4)]
+    cases = [
+        (dict(opcode=0x07), ok_cands, H["GSK_ERR_BAD_OPCODE"], 0),
+        (dict(region=1), ok_cands, H["GSK_ERR_BAD_REGION"], 1),
+        (dict(cand_count=0), ok_cands, H["GSK_ERR_BAD_CAND_COUNT"], 1),
+        (dict(cand_count=65), ok_cands, H["GSK_ERR_BAD_CAND_COUNT"], 1),
+        (dict(size_count=0), ok_cands, H["GSK_ERR_BAD_SIZE_COUNT"], 1),
+        (dict(size_count=5, sizes=(40, 40, 40, 40)), ok_cands, H["GSK_ERR_BAD_SIZE_COUNT"], 1),
+        (dict(sizes=(11,)), ok_cands, H["GSK_ERR_BAD_PAYLOAD_SIZE"], 4),
+        (dict(sizes=(40, 141)), ok_cands, H["GSK_ERR_BAD_PAYLOAD_SIZE"], 4),
+        (dict(n_max=8), ok_cands, H["GSK_ERR_BAD_N_MAX"], 2),
+        (dict(list_size=3), ok_cands, H["GSK_ERR_BAD_LIST_SIZE"], 2),
+        (dict(rnti_valid=0), ok_cands, H["GSK_ERR_BAD_RNTI_MASK"], 2),
+        (dict(table_addr=TABLE_BASE + 4), ok_cands, H["GSK_ERR_BAD_ALIGNMENT"], 8),
+        (dict(result_addr=RESULT_BASE + 0x20), ok_cands, H["GSK_ERR_BAD_ALIGNMENT"], 10),
+        (dict(table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 8),
+        (dict(result_addr=(1 << 40) - 64), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 10),
+        (dict(), [(0, 2), (4, 3), (8, 4)], H["GSK_ERR_BAD_AGG_LEVEL"], 0x0108),
+        (dict(), [(0, 2), (15, 2)], H["GSK_ERR_BAD_CCE_RANGE"], 0x0108),
+        (dict(), [(0, 2), (4, 4), (2, 4)], H["GSK_ERR_BAD_CCE_ALIGN"], 0x0208),
+        (dict(sizes=(40, 100)), [(0, 1)], H["GSK_ERR_BAD_K_E"], 4),
+        (dict(sizes=(84,)), [(0, 1)], OK, None),
+        (dict(cand_count=0, rnti_valid=0), ok_cands, H["GSK_ERR_BAD_CAND_COUNT"], 1),
+        (dict(), [(0, 2), (16, 1), (4, 5), (1, 2)], H["GSK_ERR_BAD_AGG_LEVEL"], 0x0208),
+        (dict(list_size=1), ok_cands, OK, None),
+        (dict(list_size=8), ok_cands, OK if not SMALL else H["GSK_ERR_BAD_LIST_SIZE"],
+         None if not SMALL else 2),
+        (dict(n_max=10), ok_cands, OK if n10 else H["GSK_ERR_BAD_N_MAX"], None if n10 else 2),
+    ]
+    return cases
+
+
+def encode_cases():
+    """(encode descriptor fields, expected status); N for the OK cases comes from the model."""
+    small_n = 1000 if SMALL else None
+    cases = [
+        (dict(a=12, e=100), OK),
+        (dict(a=40, e=300, bit_interleave=0), OK),
+        (dict(a=40, e=432, loopback=1, bit_interleave=0, rnti=0xBEEF), OK),
+        (dict(a=11, e=100), H["GSK_ERR_BAD_PAYLOAD_SIZE"]),
+        (dict(a=141, e=432, loopback=1, bit_interleave=0), H["GSK_ERR_BAD_PAYLOAD_SIZE"]),
+        (dict(a=1013, e=1080), H["GSK_ERR_BAD_PAYLOAD_SIZE"]),
+        (dict(a=40, e=0), H["GSK_ERR_BAD_E"]),
+        (dict(a=40, e=8193), H["GSK_ERR_BAD_E"]),
+        (dict(a=40, e=432, loopback=1, bit_interleave=1), H["GSK_ERR_BAD_ENC_CONFIG"]),
+        (dict(a=400, e=1200), H["GSK_ERR_BAD_SEGMENTATION"]),
+        (dict(a=40, e=300, payload_addr=PAYLOAD_BASE + 8), H["GSK_ERR_BAD_ALIGNMENT"]),
+        (dict(a=40, e=300, payload_addr=1 << 40), H["GSK_ERR_BAD_ADDRESS"]),
+        (dict(a=40, e=50), H["GSK_ERR_BAD_K_E"]),
+        (dict(a=16, e=24), H["GSK_ERR_BAD_K_E"]),
+        (dict(a=1000, e=1080), H["GSK_ERR_BAD_N"] if small_n else OK),
+        (dict(a=40, e=8192), OK),
+    ]
+    return cases
+
+
+@cocotb.test()
+async def illegal_fields_in_order(dut):
+    """Every illegal field gives its error record, in ring order, mixed with legal jobs."""
+    env = HostEnv(dut, seed=11)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0, log2=6)
+    expected = []
+    for index, (fields, cands, status, info) in enumerate(illegal_cases()):
+        table = TABLE_BASE + 0x100 * index
+        result = RESULT_BASE + 0x1000 * index
+        env.ram.write(table, candidate_table(cands))
+        args = dict(tag=index, cands=cands, table_addr=table, result_addr=result)
+        args.update(fields)
+        env.put(0, decode_descriptor(**args))
+        expected.append((H["GSK_OPCODE_DECODE"] if "opcode" not in fields else fields["opcode"],
+                         status, info, index))
+    for index, (fields, status) in enumerate(encode_cases()):
+        tag = 0x200 + index
+        env.put(0, encode_descriptor(tag=tag, **fields))
+        expected.append((H["GSK_OPCODE_ENCODE"], status, None, tag))
+    await env.doorbell(0)
+
+    records = await env.wait_records(0, len(expected), timeout=100000)
+    for seq, (record, (opcode, status, info, tag)) in enumerate(zip(records, expected)):
+        assert record.seq == seq, record
+        assert record.tag == tag, record
+        assert record.status == status, f"seq {seq}: {record}, want status {status:#x}"
+        assert record.opcode == opcode, record
+        if info is not None:
+            assert record.info == info, f"seq {seq}: {record}, want info {info:#x}"
+        if status != OK:
+            assert not any(j["ring"] == 0 and j["seq"] == seq for j in env.sched.jobs), (
+                f"seq {seq} was dispatched although rejected")
+
+    # encode jobs that passed carry the model's K, N and mode
+    ok_encodes = [(fields, seq) for seq, (fields, status) in
+                  enumerate(encode_cases(), start=len(illegal_cases())) if status == OK]
+    seen = {job["seq"]: job for job in env.sched.enc_jobs}
+    for fields, seq in ok_encodes:
+        job = seen[seq]
+        loopback = fields.get("loopback", 0)
+        k, n_log2 = n_log2_encode(fields["a"], fields["e"], loopback)
+        assert job["k"] == k and job["n_log2"] == n_log2, (job, k, n_log2)
+        from gsk_model import coding
+        mode = coding.rm_mode(k, fields["e"], 1 << n_log2)
+        assert job["mode"] == {coding.REPEAT: 0, coding.PUNCTURE: 1, coding.SHORTEN: 2}[mode], job
+        assert job["n_pc"] == (3 if (not loopback and fields["a"] <= 19) else 0)
+        assert job["e"] == fields["e"] and job["a"] == fields["a"]
+        assert job["payload_addr"] == fields.get("payload_addr", PAYLOAD_BASE)
+
+
+@cocotb.test()
+async def read_errors(dut):
+    """An error response on a descriptor or a candidate-table read gives its error record."""
+    env = HostEnv(dut, seed=12)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(1)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    env.ram.write(TABLE_BASE + 0x100, candidate_table([(0, 2)]))
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = DESC_BASE[1] + 64
+    await env.post(1, [decode_descriptor(tag=1, cands=[(0, 2)]),
+                       decode_descriptor(tag=2, cands=[(0, 2)])])
+    records = await env.wait_records(1, 2)
+    dut.inject_rd_addr_i.value = TABLE_BASE + 0x100
+    await env.post(1, [decode_descriptor(tag=3, cands=[(0, 2)], table_addr=TABLE_BASE + 0x100)])
+    records += await env.wait_records(1, 1)
+    assert [r.status for r in records] == [OK, H["GSK_ERR_DESC_READ_ERROR"],
+                                           H["GSK_ERR_TABLE_READ_ERROR"]], records
+    assert records[1].opcode == 0 and records[1].tag == 0, records[1]
+    assert records[2].tag == 3
+    dut.inject_rd_error_i.value = 0
+
+
+@cocotb.test()
+async def abort_with_jobs_in_flight(dut):
+    """Abort of the normal ring with jobs running and waiting; the urgent ring runs on."""
+    env = HostEnv(dut, seed=21)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.sched.auto_reply = False
+    for index in range(8):
+        env.ram.write(TABLE_BASE + 0x100 * index, candidate_table([(0, 2), (2, 2), (4, 4)]))
+
+    def job(index):
+        return decode_descriptor(tag=0x40 + index, cands=[(0, 2), (2, 2), (4, 4)],
+                                 table_addr=TABLE_BASE + 0x100 * index,
+                                 result_addr=RESULT_BASE + 0x1000 * index)
+
+    await env.post(1, [job(i) for i in range(6)])
+    while len([j for j in env.sched.jobs if j["ring"] == 1]) < 3:
+        await RisingEdge(dut.clk_i)
+    env.sched.accept = False
+    await ClockCycles(dut.clk_i, 200)
+    await env.post(0, [job(6)])
+    cons = await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"]))
+    assert cons == 4, f"ring 1 accepted {cons} descriptors, expected 3 dispatched and 1 waiting"
+
+    # one dispatched job has written one candidate record before the abort
+    first = [j for j in env.sched.jobs if j["ring"] == 1][0]
+    env.sched.held.remove(first)
+    rec_job = dict(first)
+    rec_job["cands"] = first["cands"][:1]
+    env.sched.reply_job(rec_job)
+    env.sched.replies.pop()  # keep the job open
+    await ClockCycles(dut.clk_i, 50)
+
+    await env.write(ring_reg(1, H["GSK_RING_CTRL"]),
+                    H["GSK_RING_CTRL_ENABLE_MASK"] | H["GSK_RING_CTRL_ABORT_MASK"])
+    assert int(dut.ring_abort_o.value) == 0b10
+    assert await env.read(ring_reg(1, H["GSK_RING_CTRL"])) & H["GSK_RING_CTRL_ABORT_MASK"]
+
+    # the scheduler withdraws what it holds of ring 1 and answers each with ABORTED
+    env.sched.auto_reply = True
+    env.sched.accept = True
+    held = [j for j in env.sched.held if j["ring"] == 1]
+    env.sched.held = [j for j in env.sched.held if j["ring"] != 1]
+    for item in [first] + held:
+        env.sched.replies.append(("done", 1, item["seq"], H["GSK_ERR_JOB_ABORTED"], env.sched.cycle))
+    records = await env.wait_records(1, 4)
+    assert [r.seq for r in records] == [0, 1, 2, 3]
+    assert all(r.status == H["GSK_ERR_JOB_ABORTED"] for r in records), records
+    for _ in range(200):
+        if not await env.read(ring_reg(1, H["GSK_RING_CTRL"])):
+            break
+    assert await env.read(ring_reg(1, H["GSK_RING_CTRL"])) == 0
+    status = await env.read(ring_reg(1, H["GSK_RING_STATUS"]))
+    assert status == H["GSK_RING_STATUS_ABORTED_MASK"], f"RING_STATUS {status:#x}"
+    assert int(dut.ring_abort_o.value) == 0
+    assert await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"])) == 4
+
+    # the urgent ring was not disturbed
+    records = await env.wait_records(0, 1)
+    assert records[0].status == OK and records[0].seq == 0
+
+    # re-enable resumes at DESC_CONS with the next sequence numbers
+    await env.write(ring_reg(1, H["GSK_RING_CTRL"]), H["GSK_RING_CTRL_ENABLE_MASK"])
+    status = await env.read(ring_reg(1, H["GSK_RING_STATUS"]))
+    assert not status & H["GSK_RING_STATUS_ABORTED_MASK"]
+    records = await env.wait_records(1, 2)
+    assert [(r.seq, r.status, r.tag) for r in records] == [(4, OK, 0x44), (5, OK, 0x45)], records
+
+
+@cocotb.test()
+async def job_record_write_error(dut):
+    """A failed job-record write stops the ring: FATAL, log, IRQ, index held, later jobs dropped."""
+    env = HostEnv(dut, seed=31)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.write(H["GSK_IRQ_ENABLE"], H["GSK_IRQ_FATAL0_MASK"])
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2), (2, 2)]))
+    dut.inject_wr_error_i.value = 1
+    dut.inject_wr_addr_i.value = CPL_BASE[0] + 64 * 1
+    await env.post(0, [decode_descriptor(tag=0x70 + i, cands=[(0, 2), (2, 2)],
+                                         result_addr=RESULT_BASE + 0x1000 * i) for i in range(4)])
+    records = await env.wait_records(0, 1)
+    assert records[0].status == OK and records[0].seq == 0
+    for _ in range(3000):
+        await RisingEdge(dut.clk_i)
+        if int(dut.irq_o.value) & 1:
+            break
+    assert int(dut.irq_o.value) & 1, "fatal interrupt not raised"
+    status = await env.read(ring_reg(0, H["GSK_RING_STATUS"]))
+    assert status & H["GSK_RING_STATUS_FATAL_MASK"]
+    assert await env.read(ring_reg(0, H["GSK_RING_CPL_PROD"])) == 1
+    assert await env.read(H["GSK_IRQ_STATUS"]) & H["GSK_IRQ_FATAL0_MASK"]
+    code = await env.read(H["GSK_ERRLOG_CODE"])
+    assert get(code, H["GSK_ERRLOG_CODE_CODE_MASK"]) == H["GSK_ERR_JOB_WRITE_ERROR"]
+    assert get(code, H["GSK_ERRLOG_CODE_SEQ_MASK"]) == 1
+    assert code & H["GSK_ERRLOG_CODE_SEQ_VALID_MASK"]
+    assert get(code, H["GSK_ERRLOG_CODE_SOURCE_MASK"]) == H["GSK_SOURCE_HOST"]
+    assert await env.read(H["GSK_ERRLOG_INFO"]) == 1
+    for _ in range(100):
+        status = await env.read(ring_reg(0, H["GSK_RING_STATUS"]))
+        if not status & H["GSK_RING_STATUS_BUSY_MASK"]:
+            break
+    assert not status & H["GSK_RING_STATUS_BUSY_MASK"], f"ring still busy {status:#x}"
+    assert await env.read(ring_reg(0, H["GSK_RING_CTRL"])) == 0
+    assert await env.read(ring_reg(0, H["GSK_RING_CPL_PROD"])) == 1
+    assert await env.read(H["GSK_CNT_JOBS"]) == 1
+
+    # recovery: clear the fault and re-enable, the next job lands at index 1
+    dut.inject_wr_error_i.value = 0
+    await env.write(ring_reg(0, H["GSK_RING_CTRL"]), H["GSK_RING_CTRL_ENABLE_MASK"])
+    await ClockCycles(dut.clk_i, 3)
+    assert int(dut.irq_o.value) == 0
+    next_seq = await env.read(ring_reg(0, H["GSK_RING_NEXT_SEQ"]))
+    await env.post(0, [decode_descriptor(tag=0x7F, cands=[(0, 2), (2, 2)])])
+    records = await env.wait_records(0, 1)
+    assert records[0].status == OK and records[0].tag == 0x7F and records[0].seq == next_seq
+
+
+@cocotb.test()
+async def candidate_record_write_error(dut):
+    """A failed candidate-record write turns the job record into CAND_WRITE_ERROR with the count."""
+    env = HostEnv(dut, seed=41)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2), (2, 2), (4, 4)]))
+    dut.inject_wr_error_i.value = 1
+    dut.inject_wr_addr_i.value = RESULT_BASE + 64
+    await env.post(0, [decode_descriptor(tag=1, cands=[(0, 2), (2, 2), (4, 4)])])
+    records = await env.wait_records(0, 1)
+    record = records[0]
+    assert record.status == H["GSK_ERR_CAND_WRITE_ERROR"], record
+    assert record.failed == 1 and record.written == 2, record
+    dut.inject_wr_error_i.value = 0
+
+
+async def watch_reset_ports(dut, failures):
+    """No handshake-ready or valid output while rst_ni is low."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        if int(dut.rst_ni.value) == 0:
+            busy = {name: int(getattr(dut, name).value) for name in (
+                "s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid",
+                "s_axil_rvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "irq_o",
+                "dec_valid_o", "enc_valid_o")}
+            if any(busy.values()):
+                failures.append(busy)
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """rst_ni under traffic: ports quiet, registers back to reset, a job runs again afterwards."""
+    env = HostEnv(dut, seed=51)
+    failures = []
+    cocotb.start_soon(watch_reset_ports(dut, failures))
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.sched.ready_prob = 0.3
+    for index in range(6):
+        env.ram.write(TABLE_BASE + 0x100 * index, candidate_table([(0, 2), (2, 2), (4, 4)]))
+    await env.post(0, [decode_descriptor(tag=i, cands=[(0, 2), (2, 2), (4, 4)],
+                                         table_addr=TABLE_BASE + 0x100 * i,
+                                         result_addr=RESULT_BASE + 0x1000 * i) for i in range(3)])
+    await env.post(1, [decode_descriptor(tag=i, cands=[(0, 2), (2, 2), (4, 4)],
+                                         table_addr=TABLE_BASE + 0x100 * i,
+                                         result_addr=RESULT_BASE + 0x1000 * i) for i in range(3, 6)])
+    # wait for DMA traffic, then reset in the middle of it
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if int(dut.m_axi_wvalid.value) or int(dut.m_axi_rvalid.value):
+            break
+    env.sched.replies.clear()
+    env.sched.held.clear()
+    await env.reset(cycles=4)
+    assert not failures, failures[:3]
+    await check_reset_values(env)
+    env.prod = [0, 0]
+    env.cons = [0, 0]
+    env.sched.ready_prob = 1.0
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    await env.post(0, [decode_descriptor(tag=0x99, cands=[(0, 2)])])
+    records = await env.wait_records(0, 1)
+    assert (records[0].seq, records[0].tag, records[0].status) == (0, 0x99, OK), records
+
+
+async def manual_read(dut, addr):
+    """AXI-Lite read by hand, for tests that drive the port without the master."""
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_araddr.value = addr
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    while True:
+        taken = int(dut.s_axil_arready.value)
+        await FallingEdge(dut.clk_i)
+        if taken:
+            break
+    dut.s_axil_arvalid.value = 0
+    assert int(dut.s_axil_rvalid.value) == 1
+    return int(dut.s_axil_rdata.value)
+
+
+@cocotb.test()
+async def first_cycle_after_reset(dut):
+    """AXI-Lite requests held from the release of rst_ni: not taken in reset, taken on the second edge."""
+    env = HostEnv(dut, seed=52)
+    env.sched.start()
+    # drive the AXI-Lite signals by hand, so the requests are up before the release
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_araddr.value = H["GSK_SCRUB_INTERVAL"]
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    dut.s_axil_awaddr.value = H["GSK_WATCHDOG_LIMIT"]
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = 0x1234
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    await RisingEdge(dut.clk_i)
+    assert int(dut.s_axil_arready.value) == 0 and int(dut.s_axil_awready.value) == 0
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    edges = 0
+    read_edge = write_edge = None
+    while read_edge is None or write_edge is None:
+        await FallingEdge(dut.clk_i)
+        # sampled before the coming edge
+        if read_edge is None and int(dut.s_axil_arready.value):
+            read_edge = edges
+        if write_edge is None and int(dut.s_axil_awready.value):
+            write_edge = edges
+        await RisingEdge(dut.clk_i)
+        edges += 1
+        assert edges < 10
+    # sample k precedes edge k + 1 after the release, so 0 means the second edge
+    assert read_edge == 0 and write_edge == 0, (read_edge, write_edge)
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    assert int(dut.s_axil_rvalid.value) == 1
+    # the read met the write of another register in one cycle and returns the reset value
+    assert int(dut.s_axil_rdata.value) == H["GSK_SCRUB_INTERVAL_RESET"]
+    assert int(dut.s_axil_bvalid.value) == 1 and int(dut.s_axil_bresp.value) == 0
+    assert await manual_read(dut, H["GSK_WATCHDOG_LIMIT"]) == 0x1234
+
+
+@cocotb.test()
+async def read_write_same_register(dut):
+    """A read and a write of one register in the same cycle: the read returns the old value."""
+    env = HostEnv(dut, seed=53)
+    env.sched.start()
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_araddr.value = H["GSK_WATCHDOG_LIMIT"]
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    dut.s_axil_awaddr.value = H["GSK_WATCHDOG_LIMIT"]
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = 0xCAFE
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    await FallingEdge(dut.clk_i)
+    assert int(dut.s_axil_rvalid.value) == 1 and int(dut.s_axil_bvalid.value) == 1
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    assert int(dut.s_axil_rdata.value) == H["GSK_WATCHDOG_LIMIT_RESET"]
+    assert await manual_read(dut, H["GSK_WATCHDOG_LIMIT"]) == 0xCAFE
+
+
+@cocotb.test()
+async def engine_soft_reset(dut):
+    """Sequenced engine reset: edge counts, ENGINE_RESET records in order, later jobs run."""
+    env = HostEnv(dut, seed=61)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.sched.auto_reply = False
+    for index in range(6):
+        env.ram.write(TABLE_BASE + 0x100 * index, candidate_table([(0, 2), (2, 2)]))
+
+    def job(index):
+        return decode_descriptor(tag=index, cands=[(0, 2), (2, 2)],
+                                 table_addr=TABLE_BASE + 0x100 * index,
+                                 result_addr=RESULT_BASE + 0x1000 * index)
+
+    await env.post(0, [job(0), job(1)])
+    await env.post(1, [job(2), job(3)])
+    while len(env.sched.jobs) < 4:
+        await RisingEdge(dut.clk_i)
+    first = env.sched.jobs[0]
+    env.sched.held.remove(first)
+    env.sched.reply_job(first)
+    env.sched.replies.pop()  # candidate records only, the job stays open
+    await ClockCycles(dut.clk_i, 30)
+
+    samples = []
+
+    async def sample():
+        while True:
+            await FallingEdge(dut.clk_i)
+            samples.append((int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value)
+                            and int(dut.s_axil_awaddr.value) == H["GSK_ENGINE_RESET"],
+                            int(dut.engine_clamp_o.value), int(dut.engine_rst_no.value)))
+
+    sampler = cocotb.start_soon(sample())
+    await env.write(H["GSK_ENGINE_RESET"], H["GSK_ENGINE_RESET_START_MASK"])
+    env.sched.auto_reply = True
+    assert await env.read(H["GSK_ENGINE_RESET"]) == 1
+    assert await env.read(H["GSK_STATUS"]) & H["GSK_STATUS_ENGINE_RESET_BUSY_MASK"]
+    await env.post(0, [job(4)])
+    await ClockCycles(dut.clk_i, 40)
+    sampler.cancel()
+    start = next(i for i, s in enumerate(samples) if s[0])
+    # the sample after the write edge is index 0, so index k follows edge k
+    clamp = [s[1] for s in samples[start + 1:]]
+    reset_n = [s[2] for s in samples[start + 1:]]
+    assert clamp.index(1) == H["GSK_SRST_EDGE_CLAMP"], clamp
+    assert reset_n.index(0) == H["GSK_SRST_EDGE_ASSERT"], reset_n
+    release = reset_n.index(1, H["GSK_SRST_EDGE_ASSERT"])
+    assert release == H["GSK_SRST_EDGE_RELEASE"], reset_n
+    unclamp = clamp.index(0, H["GSK_SRST_EDGE_CLAMP"])
+    assert unclamp == H["GSK_SRST_EDGE_UNCLAMP"], clamp
+    assert await env.read(H["GSK_ENGINE_RESET"]) == 0
+
+    # the reset scheduler holds nothing, so nothing more comes from it for the old jobs
+    env.sched.held.clear()
+    records0 = await env.wait_records(0, 3)
+    records1 = await env.wait_records(1, 2)
+    reset_code = H["GSK_ERR_ENGINE_RESET"]
+    assert [(r.seq, r.status) for r in records0] == [(0, reset_code), (1, reset_code), (2, OK)], records0
+    assert [(r.seq, r.status) for r in records1] == [(0, reset_code), (1, reset_code)], records1
+    assert records0[0].written == 2, records0[0]

@@ -1,0 +1,600 @@
+// Descriptor fetch and validation for both rings, one descriptor at a time.
+module gsk_host_fetch #(
+    parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
+    parameter type dec_job_t = gsk_pkg::gsk_dec_job_t,
+    parameter type enc_job_t = gsk_host_pkg::gsk_enc_job_t,
+    localparam int unsigned NumRings = gsk_host_pkg::NumRings,
+    localparam int unsigned NumRegions = gsk_pkg::NumRegions,
+    localparam int unsigned BaseW = gsk_pkg::AxiAddrW,
+    localparam int unsigned IdxW = gsk_host_pkg::RingIdxW,
+    localparam int unsigned Log2W = gsk_host_pkg::RingLog2W,
+    localparam int unsigned InFlightW = gsk_host_pkg::InFlightW,
+    localparam int unsigned EntryW = gsk_host_pkg::EntryW,
+    localparam int unsigned JobsPerRing = gsk_host_pkg::JobsPerRing,
+    localparam int unsigned SeqW = gsk_pkg::SeqW
+) (
+    input logic clk_i,
+    // Assertions sample the reset in disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // ring state
+    input  logic                     [  NumRings-1:0][      BaseW-1:0] desc_base_i,
+    input  logic                     [  NumRings-1:0][      Log2W-1:0] desc_log2_i,
+    input  logic                     [  NumRings-1:0][       IdxW-1:0] desc_prod_i,
+    input  logic                     [  NumRings-1:0][       IdxW-1:0] desc_cons_i,
+    input  logic                     [  NumRings-1:0]                  enable_i,
+    input  logic                     [  NumRings-1:0]                  aborting_i,
+    input  logic                     [  NumRings-1:0][  InFlightW-1:0] in_flight_i,
+    input  logic                     [  NumRings-1:0][       SeqW-1:0] next_seq_i,
+    input  logic                     [  NumRings-1:0][JobsPerRing-1:0] entry_live_i,
+    output logic                     [  NumRings-1:0]                  desc_cons_inc_o,
+    output logic                     [  NumRings-1:0]                  fetch_active_o,
+    input  logic                                                       clamp_i,
+    input  gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]                  region_cfg_i,
+    input  logic                     [NumRegions-1:0]                  region_legal_i,
+
+    // DMA reads
+    output gsk_pkg::gsk_dma_cmd_t   rd_cmd_o,
+    output logic                    rd_cmd_valid_o,
+    input  logic                    rd_cmd_ready_i,
+    input  gsk_pkg::gsk_dma_rdata_t rd_data_i,
+    input  logic                    rd_data_valid_i,
+    output logic                    rd_data_ready_o,
+
+    // tracker
+    output logic                                    alloc_valid_o,
+    output gsk_host_pkg::gsk_alloc_t                alloc_o,
+    output logic                                    resolve_valid_o,
+    output gsk_host_pkg::gsk_resolve_t              resolve_o,
+    output logic                                    dispatch_valid_o,
+    output logic                                    dispatch_ring_o,
+    output logic                       [EntryW-1:0] dispatch_entry_o,
+
+    // jobs
+    output dec_job_t                dec_job_o,
+    output logic     [NumRings-1:0] dec_job_valid_o,
+    input  logic     [NumRings-1:0] dec_job_ready_i,
+    output enc_job_t                enc_job_o,
+    output logic                    enc_job_valid_o,
+    input  logic                    enc_job_ready_i
+);
+
+  import gsk_host_pkg::*;
+
+  localparam int unsigned BeatW = gsk_pkg::AxiDataW;
+  localparam int unsigned DescBeatsKept = 3;  // words 0 to 11
+  localparam int unsigned EntriesPerBeat = BeatW / WordW;
+  localparam int unsigned DescWords = DescBeatsKept * EntriesPerBeat;
+  localparam int unsigned MaxCands = gsk_pkg::MaxCands;
+  localparam int unsigned CandW = gsk_pkg::CandW;
+  localparam int unsigned CceW = gsk_pkg::CceW;
+  localparam int unsigned TableBeatW = 5;
+  localparam int unsigned DescBeats = EntryBeats;
+  localparam int unsigned NMaxUplink = 10;
+  localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen;
+  localparam int unsigned CceLlrs = gsk_pkg::LlrPerCce;
+  localparam int unsigned MaxAlLog2 = 4;
+
+  typedef enum logic [3:0] {
+    FIdle,
+    FDescCmd,
+    FDescData,
+    FCheck,
+    FDecide,
+    FTableCmd,
+    FTableData,
+    FFinal,
+    FDispatch
+  } state_e;
+
+  // STATE
+  state_e                                              state_q;
+  logic                                                ring_q;
+  logic               [           SeqW-1:0]            seq_q;
+  logic               [         EntryW-1:0]            entry_q;
+  logic               [     TableBeatW-1:0]            beat_q;
+  logic               [  DescBeatsKept-1:0][BeatW-1:0] desc_q;
+  logic                                                read_error_q;
+  logic               [      FlagCount-1:0]            flags_q;
+  logic               [                7:0]            info_word_q;
+  logic               [                7:0]            max_a_q;
+  logic               [      MaxAlLog2-1:0]            min_al_q;
+  gsk_pkg::gsk_cand_t [       MaxCands-1:0]            cands_q;
+  logic               [          CandW-1:0]            first_agg_q;
+  logic               [          CandW-1:0]            first_range_q;
+  logic               [          CandW-1:0]            first_align_q;
+  logic                                                is_decode_q;
+  logic               [gsk_pkg::NLog2W-1:0]            enc_n_log2_q;
+  logic               [   gsk_pkg::EncAW:0]            enc_k_q;
+  logic               [                1:0]            enc_n_pc_q;
+
+  // DESCRIPTOR FIELDS
+  logic               [      DescWords-1:0][WordW-1:0] word;
+  always_comb begin
+    word = '0;
+    for (int unsigned index = 0; index < DescWords; index++) begin
+      word[index] = desc_q[index/EntriesPerBeat][WordW*(index%EntriesPerBeat)+:WordW];
+    end
+  end
+
+  logic [                    7:0] opcode;
+  logic                           last_of_occasion;
+  logic [   gsk_pkg::JobTagW-1:0] job_tag;
+  logic [      gsk_pkg::OccW-1:0] occasion;
+  logic [   gsk_pkg::RegionW-1:0] region;
+  logic [gsk_pkg::CandCountW-1:0] cand_count;
+  logic [                    2:0] size_count;
+  logic [                    3:0] n_max;
+  logic [                    3:0] list_size;
+  logic [   gsk_pkg::NumRnti-1:0] rnti_valid;
+  logic [              BaseW-1:0] table_addr;
+  logic [              BaseW-1:0] result_addr;
+  logic [     gsk_pkg::EncAW-1:0] enc_a;
+  logic [     gsk_pkg::EncEW-1:0] enc_e;
+  logic                           enc_loopback;
+  logic                           enc_bit_interleave;
+
+  assign opcode             = word[0][7:0];
+  assign last_of_occasion   = word[0][8];
+  assign job_tag            = word[0][31:16];
+  assign occasion           = word[1][7:0];
+  assign region             = word[1][9:8];
+  assign cand_count         = word[1][22:16];
+  assign size_count         = word[1][26:24];
+  assign n_max              = word[2][3:0];
+  assign list_size          = word[2][11:8];
+  assign rnti_valid         = word[2][19:16];
+  assign table_addr         = {word[9][BaseW-33:0], word[8]};
+  assign result_addr        = {word[11][BaseW-33:0], word[10]};
+  assign enc_a              = word[1][9:0];
+  assign enc_e              = word[1][29:16];
+  assign enc_loopback       = word[2][0];
+  assign enc_bit_interleave = word[2][1];
+
+  // FIELD CHECKS
+  logic [      FlagCount-1:0] check_flags;
+  logic [                7:0] check_info_word;
+  logic [                7:0] max_a;
+  logic [   gsk_pkg::EncAW:0] enc_k;
+  logic [                1:0] enc_n_pc;
+  logic [gsk_pkg::NLog2W-1:0] enc_n_log2;
+
+  gsk_host_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .word_i        (word),
+      .region_legal_i(region_legal_i),
+      .flags_o       (check_flags),
+      .info_word_o   (check_info_word),
+      .max_a_o       (max_a),
+      .enc_k_o       (enc_k),
+      .enc_n_pc_o    (enc_n_pc),
+      .enc_n_log2_o  (enc_n_log2)
+  );
+
+  // FIRST FLAG
+  function automatic logic [StatusW-1:0] first_code(input logic [FlagCount-1:0] flags);
+    logic [StatusW-1:0] code;
+    code = StOk;
+    for (int index = int'(FlagCount) - 1; index >= 0; index--) begin
+      if (flags[index]) code = StatusW'(ErrBadOpcode) + StatusW'(index);
+    end
+    return code;
+  endfunction
+
+  // RING CHOICE
+  // The urgent ring goes first.
+  logic [NumRings-1:0] eligible;
+  logic                chosen_ring;
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_eligible
+    logic [IdxW-1:0] mask;
+    always_comb begin
+      for (int unsigned bit_index = 0; bit_index < IdxW; bit_index++) begin
+        mask[bit_index] = (Log2W'(bit_index) < desc_log2_i[ring]);
+      end
+    end
+    assign eligible[ring] = enable_i[ring] && !aborting_i[ring]
+        && (((desc_prod_i[ring] ^ desc_cons_i[ring]) & mask) != '0)
+        && (in_flight_i[ring] < InFlightW'(JobsPerRing));
+  end
+
+  assign chosen_ring = !eligible[RingUrgent];
+
+  // TABLE ENTRY CHECKS
+  logic [CceW-1:0] region_cces;
+  logic [EntriesPerBeat-1:0] entry_in_job;
+  logic [EntriesPerBeat-1:0] entry_bad_agg;
+  logic [EntriesPerBeat-1:0] entry_bad_range;
+  logic [EntriesPerBeat-1:0] entry_bad_align;
+  logic [EntriesPerBeat-1:0][MaxAlLog2-1:0] entry_al_log2;
+  logic [EntriesPerBeat-1:0][CceW-1:0] entry_start;
+  logic [EntriesPerBeat-1:0][CandW-1:0] entry_index;
+
+  assign region_cces = region_cfg_i[region].cce_count;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
+      logic [7:0] level;
+      level = rd_data_i.data[WordW*slot+8+:8];
+      entry_start[slot] = rd_data_i.data[WordW*slot+:8];
+      entry_index[slot] = CandW'(beat_q) * CandW'(EntriesPerBeat) + CandW'(slot);
+      entry_in_job[slot] = ((CandW + 1)'(beat_q) * (CandW + 1)'(EntriesPerBeat) + (CandW + 1)'(slot))
+          < (CandW + 1)'(cand_count);
+      entry_al_log2[slot] = '0;
+      entry_bad_agg[slot] = 1'b0;
+      unique case (level)
+        8'd1: entry_al_log2[slot] = 4'd0;
+        8'd2: entry_al_log2[slot] = 4'd1;
+        8'd4: entry_al_log2[slot] = 4'd2;
+        8'd8: entry_al_log2[slot] = 4'd3;
+        8'd16: entry_al_log2[slot] = 4'd4;
+        default: entry_bad_agg[slot] = 1'b1;
+      endcase
+      entry_bad_range[slot] = !entry_bad_agg[slot]
+          && ((9'(entry_start[slot]) + 9'(level)) > 9'(region_cces));
+      entry_bad_align[slot] = !entry_bad_agg[slot] && ((entry_start[slot] & (level - 8'd1)) != '0);
+    end
+  end
+
+  // FIRST FAILING SLOT OF A BEAT
+  typedef struct packed {
+    logic             hit;
+    logic [CandW-1:0] index;
+  } first_t;
+
+  function automatic first_t first_slot(input logic [EntriesPerBeat-1:0] bad,
+                                        input logic [EntriesPerBeat-1:0][CandW-1:0] index);
+    first_t result;
+    result = '0;
+    for (int slot = EntriesPerBeat - 1; slot >= 0; slot--) begin
+      if (bad[slot]) begin
+        result.hit   = 1'b1;
+        result.index = index[slot];
+      end
+    end
+    return result;
+  endfunction
+
+  first_t beat_agg;
+  first_t beat_range;
+  first_t beat_align;
+
+  assign beat_agg   = first_slot(entry_bad_agg & entry_in_job, entry_index);
+  assign beat_range = first_slot(entry_bad_range & entry_in_job, entry_index);
+  assign beat_align = first_slot(entry_bad_align & entry_in_job, entry_index);
+
+  // MINIMUM AGGREGATION LEVEL
+  logic [MaxAlLog2-1:0] beat_min_al;
+  always_comb begin
+    beat_min_al = min_al_q;
+    for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
+      if (entry_in_job[slot] && !entry_bad_agg[slot] && (entry_al_log2[slot] < beat_min_al)) begin
+        beat_min_al = entry_al_log2[slot];
+      end
+    end
+  end
+
+  // SEQUENCE
+  logic desc_last;
+  logic table_last;
+  logic accept_now;
+  logic live;
+  logic [TableBeatW-1:0] table_beats;
+  logic [StatusW-1:0] final_code;
+  logic [StatusW-1:0] decide_code;
+  logic ke_bad;
+
+  assign desc_last = rd_data_valid_i && rd_data_i.last;
+  assign table_last = rd_data_valid_i && rd_data_i.last;
+  assign accept_now = enable_i[ring_q] && !aborting_i[ring_q];
+  assign live = entry_live_i[ring_q][entry_q];
+  assign table_beats = TableBeatW'((cand_count + 7'd3) >> 2);
+  assign decide_code = first_code(flags_q);
+  assign ke_bad = (13'(max_a_q) + 13'(DciCrcLen)) > (13'(CceLlrs) << min_al_q);
+
+  always_comb begin
+    final_code = StOk;
+    if (read_error_q) final_code = ErrTableRead;
+    else if (flags_q[FlagAggLevel]) final_code = ErrBadAggLevel;
+    else if (flags_q[FlagCceRange]) final_code = ErrBadCceRange;
+    else if (flags_q[FlagCceAlign]) final_code = ErrBadCceAlign;
+    else if (ke_bad) final_code = ErrBadKE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= FIdle;
+      ring_q        <= 1'b0;
+      seq_q         <= '0;
+      entry_q       <= '0;
+      beat_q        <= '0;
+      read_error_q  <= 1'b0;
+      flags_q       <= '0;
+      info_word_q   <= '0;
+      max_a_q       <= '0;
+      min_al_q      <= '0;
+      first_agg_q   <= '0;
+      first_range_q <= '0;
+      first_align_q <= '0;
+      is_decode_q   <= 1'b0;
+      enc_n_log2_q  <= '0;
+      enc_k_q       <= '0;
+      enc_n_pc_q    <= '0;
+    end else begin
+      unique case (state_q)
+        FIdle: begin
+          if (eligible != '0) begin
+            ring_q       <= chosen_ring;
+            beat_q       <= '0;
+            read_error_q <= 1'b0;
+            state_q      <= FDescCmd;
+          end
+        end
+
+        FDescCmd: begin
+          if (rd_cmd_ready_i) state_q <= FDescData;
+        end
+
+        FDescData: begin
+          if (rd_data_valid_i) begin
+            beat_q       <= beat_q + 1'b1;
+            read_error_q <= read_error_q || rd_data_i.error;
+            if (desc_last) begin
+              if (!accept_now) begin
+                state_q <= FIdle;
+              end else if (read_error_q || rd_data_i.error) begin
+                state_q <= FIdle;
+              end else begin
+                seq_q   <= next_seq_i[ring_q];
+                entry_q <= next_seq_i[ring_q][EntryW-1:0];
+                state_q <= FCheck;
+              end
+            end
+          end
+        end
+
+        FCheck: begin
+          flags_q      <= check_flags;
+          info_word_q  <= check_info_word;
+          max_a_q      <= max_a;
+          min_al_q     <= 4'(MaxAlLog2);
+          is_decode_q  <= (opcode == OpDecode);
+          enc_n_log2_q <= enc_n_log2;
+          enc_k_q      <= enc_k;
+          enc_n_pc_q   <= enc_n_pc;
+          state_q      <= FDecide;
+        end
+
+        FDecide: begin
+          beat_q       <= '0;
+          read_error_q <= 1'b0;
+          if (!live) begin
+            state_q <= FIdle;
+          end else if (decide_code != StOk) begin
+            state_q <= FIdle;
+          end else if (is_decode_q) begin
+            state_q <= FTableCmd;
+          end else begin
+            state_q <= FDispatch;
+          end
+        end
+
+        FTableCmd: begin
+          if (rd_cmd_ready_i) state_q <= FTableData;
+        end
+
+        FTableData: begin
+          if (rd_data_valid_i) begin
+            beat_q       <= beat_q + 1'b1;
+            read_error_q <= read_error_q || rd_data_i.error;
+            if (beat_agg.hit && !flags_q[FlagAggLevel]) begin
+              flags_q[FlagAggLevel] <= 1'b1;
+              first_agg_q <= beat_agg.index;
+            end
+            if (beat_range.hit && !flags_q[FlagCceRange]) begin
+              flags_q[FlagCceRange] <= 1'b1;
+              first_range_q <= beat_range.index;
+            end
+            if (beat_align.hit && !flags_q[FlagCceAlign]) begin
+              flags_q[FlagCceAlign] <= 1'b1;
+              first_align_q <= beat_align.index;
+            end
+            min_al_q <= beat_min_al;
+            if (table_last) state_q <= FFinal;
+          end
+        end
+
+        FFinal: begin
+          if (!live || (final_code != StOk)) state_q <= FIdle;
+          else state_q <= FDispatch;
+        end
+
+        FDispatch: begin
+          if (!live) state_q <= FIdle;
+          else if (dec_job_valid_o[ring_q] && dec_job_ready_i[ring_q]) state_q <= FIdle;
+          else if (enc_job_valid_o && enc_job_ready_i) state_q <= FIdle;
+        end
+
+        default: state_q <= FIdle;
+      endcase
+    end
+  end
+
+  // Descriptor words and table entries are datapath state with no reset.
+  always_ff @(posedge clk_i) begin
+    if ((state_q == FDescData) && rd_data_valid_i && (beat_q < TableBeatW'(DescBeatsKept))) begin
+      desc_q[beat_q[1:0]] <= rd_data_i.data;
+    end
+    if ((state_q == FTableData) && rd_data_valid_i) begin
+      for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
+        if (entry_in_job[slot]) begin
+          cands_q[entry_index[slot]].start_cce <= entry_start[slot];
+          cands_q[entry_index[slot]].al_log2   <= gsk_pkg::AlW'(entry_al_log2[slot]);
+        end
+      end
+    end
+  end
+
+  // DMA COMMANDS
+  logic [IdxW-1:0] cons_masked;
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < IdxW; bit_index++) begin
+      cons_masked[bit_index] = desc_cons_i[ring_q][bit_index]
+          && (Log2W'(bit_index) < desc_log2_i[ring_q]);
+    end
+  end
+
+  always_comb begin
+    rd_cmd_o       = '0;
+    rd_cmd_valid_o = 1'b0;
+    if (state_q == FDescCmd) begin
+      rd_cmd_valid_o = 1'b1;
+      rd_cmd_o.addr  = desc_base_i[ring_q] + (BaseW'(cons_masked) << EntryBytesLog2);
+      rd_cmd_o.beats = gsk_pkg::DmaBeatsW'(DescBeats);
+    end else if (state_q == FTableCmd) begin
+      rd_cmd_valid_o = 1'b1;
+      rd_cmd_o.addr  = table_addr;
+      rd_cmd_o.beats = gsk_pkg::DmaBeatsW'(table_beats);
+    end
+  end
+
+  assign rd_data_ready_o = (state_q == FDescData) || (state_q == FTableData);
+
+  // TRACKER EVENTS
+  always_comb begin
+    alloc_valid_o   = 1'b0;
+    alloc_o         = '0;
+    desc_cons_inc_o = '0;
+    if ((state_q == FDescData) && desc_last && accept_now) begin
+      alloc_valid_o           = 1'b1;
+      desc_cons_inc_o[ring_q] = 1'b1;
+      alloc_o.ring            = ring_q;
+      alloc_o.read_error      = read_error_q || rd_data_i.error;
+      if (!alloc_o.read_error) begin
+        alloc_o.opcode      = opcode;
+        alloc_o.tag         = job_tag;
+        alloc_o.result_addr = result_addr;
+      end
+    end
+  end
+
+  always_comb begin
+    resolve_valid_o = 1'b0;
+    resolve_o       = '0;
+    resolve_o.ring  = ring_q;
+    resolve_o.entry = entry_q;
+    if ((state_q == FDecide) && live) begin
+      if (decide_code != StOk) begin
+        resolve_valid_o  = 1'b1;
+        resolve_o.status = decide_code;
+        resolve_o.info   = {8'h0, info_word_q};
+      end
+    end else if ((state_q == FFinal) && live && (final_code != StOk)) begin
+      resolve_valid_o  = 1'b1;
+      resolve_o.status = final_code;
+      unique case (final_code)
+        ErrBadAggLevel: resolve_o.info = {2'b0, first_agg_q, 8'd8};
+        ErrBadCceRange: resolve_o.info = {2'b0, first_range_q, 8'd8};
+        ErrBadCceAlign: resolve_o.info = {2'b0, first_align_q, 8'd8};
+        ErrBadKE: resolve_o.info = 16'd4;
+        default: resolve_o.info = 16'd8;
+      endcase
+    end
+  end
+
+  // JOBS
+  logic dispatch_open;
+  assign dispatch_open = (state_q == FDispatch) && live && !clamp_i && !aborting_i[ring_q];
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_job_valid
+    assign dec_job_valid_o[ring] = dispatch_open && is_decode_q && (ring_q == ring);
+  end
+  assign enc_job_valid_o = dispatch_open && !is_decode_q;
+
+  assign dispatch_valid_o = (dec_job_valid_o[ring_q] && dec_job_ready_i[ring_q])
+      || (enc_job_valid_o && enc_job_ready_i);
+  assign dispatch_ring_o = ring_q;
+  assign dispatch_entry_o = entry_q;
+
+  always_comb begin
+    dec_job_o                  = '0;
+    dec_job_o.ring             = ring_q;
+    dec_job_o.seq              = seq_q;
+    dec_job_o.tag              = job_tag;
+    dec_job_o.region           = region;
+    dec_job_o.occasion         = occasion;
+    dec_job_o.last_of_occasion = last_of_occasion;
+    dec_job_o.num_cands        = cand_count;
+    dec_job_o.cands            = cands_q;
+    dec_job_o.num_sizes        = size_count;
+    for (int unsigned size = 0; size < gsk_pkg::MaxSizes; size++) begin
+      dec_job_o.sizes[size] = word[4][8*size+:8];
+      dec_job_o.rnti[size]  = word[5+size/2][16*(size%2)+:16];
+    end
+    dec_job_o.n_max_log2_ten = (n_max == 4'(NMaxUplink));
+    dec_job_o.rnti_valid     = rnti_valid;
+    unique case (list_size)
+      4'd2: dec_job_o.list_log2 = 2'd1;
+      4'd4: dec_job_o.list_log2 = 2'd2;
+      4'd8: dec_job_o.list_log2 = 2'd3;
+      default: dec_job_o.list_log2 = 2'd0;
+    endcase
+    dec_job_o.threshold   = word[3][23:0];
+    dec_job_o.result_addr = result_addr;
+  end
+
+  always_comb begin
+    enc_job_o = '0;
+    enc_job_o.ring = ring_q;
+    enc_job_o.seq = seq_q;
+    enc_job_o.tag = job_tag;
+    enc_job_o.loopback = enc_loopback;
+    enc_job_o.bit_interleave = enc_bit_interleave;
+    enc_job_o.a = enc_a;
+    enc_job_o.k = enc_k_q;
+    enc_job_o.n_pc = enc_n_pc_q;
+    enc_job_o.e = enc_e;
+    enc_job_o.n_log2 = enc_n_log2_q;
+    enc_job_o.mode = gsk_pkg::polar_rm_mode(enc_k_q[gsk_pkg::KW+1:0], enc_e, enc_n_log2_q);
+    enc_job_o.rnti = word[3][15:0];
+    enc_job_o.payload_addr = table_addr;
+  end
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_active
+    assign fetch_active_o[ring] = (state_q != FIdle) && (ring_q == ring);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  alloc_needs_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o |-> in_flight_i[alloc_o.ring] < InFlightW'(JobsPerRing));
+
+  dispatch_is_live_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_valid_o |-> entry_live_i[ring_q][entry_q]);
+
+  dec_job_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_job_valid_o[ring_q] && !dec_job_ready_i[ring_q]
+      |=> $stable(
+      dec_job_o
+  ) || (dec_job_valid_o == '0));
+
+  single_event_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {alloc_valid_o, resolve_valid_o, dispatch_valid_o}
+  ));
+
+  single_read_tag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> rd_data_i.tag == '0);
+
+  data_only_when_reading_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_data_valid_i |-> (state_q == FDescData) || (state_q == FTableData));
+`endif
+
+endmodule
