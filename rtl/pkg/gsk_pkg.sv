@@ -26,8 +26,15 @@ package gsk_pkg;
       BufWords: 512
   };
 
+  // Build selected for the top level and the flows.
+`ifdef GSK_BUILD_SMALL
+  localparam gsk_cfg_t GskCfgBuild = GskCfgSmall;
+`else
+  localparam gsk_cfg_t GskCfgBuild = GskCfgLarge;
+`endif
+
   // DERIVED SIZES
-  // Each helper reads one field of the configuration.
+  // Each function reads one field of the configuration.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned cfg_n_max(gsk_cfg_t cfg);
     return 1 << cfg.NMaxLog2;
