@@ -10,6 +10,8 @@ package gsk_pkg;
     int unsigned BufWords;  // candidate buffer depth
   } gsk_cfg_t;
 
+  // Not every build or unit uses every constant of this package.
+  /* verilator lint_off UNUSEDPARAM */
   localparam gsk_cfg_t GskCfgLarge = '{
       NumPaths: 8,
       NumCores: 2,
@@ -340,7 +342,8 @@ package gsk_pkg;
     CandLlrError    = 3'd1,
     CandParityError = 3'd2,
     CandAborted     = 3'd3,
-    CandTimeout     = 3'd4
+    CandTimeout     = 3'd4,
+    CandWithdrawn   = 3'd5
   } gsk_cand_status_e;
 
   localparam int unsigned CyclesW = 16;
@@ -526,5 +529,7 @@ package gsk_pkg;
     if (((EncEW + 5)'(k) << 4) <= (EncEW + 5)'(7) * (EncEW + 5)'(e)) return RmPuncture;
     return RmShorten;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

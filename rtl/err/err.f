@@ -1,0 +1,1 @@
+rtl/err/gsk_err_ctrl.sv

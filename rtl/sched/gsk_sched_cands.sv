@@ -1,0 +1,236 @@
+// Open candidates of the scheduler: result merging, withdrawal limits and candidate records.
+module gsk_sched_cands
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+#(
+    parameter gsk_cfg_t Cfg = GskCfgLarge,
+    parameter type cand_rec_t = gsk_cand_rec_t,
+    localparam int unsigned NumOpen = sched_open(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation and closing by the job cursors
+    input  logic                          alloc_valid_i,
+    input  gsk_open_alloc_t               alloc_i,
+    input  logic            [NumOpen-1:0] close_mask_i,
+    output logic                          free_valid_o,
+    output logic            [  OpenW-1:0] free_index_o,
+    output logic            [  StopW-1:0] stop_o       [NumOpen],
+
+    // Tasks still referring to a candidate
+    input logic [NumOpen-1:0] ref_i,
+
+    // Task outcomes
+    input logic           res_valid_i,
+    input gsk_sched_res_t res_i,
+
+    // Job state
+    input  logic             [NumJobSlots-1:0] job_kill_i,
+    input  logic             [NumJobSlots-1:0] job_drop_i,
+    input  gsk_cand_status_e                   job_code_i[NumJobSlots],
+    input  logic             [       SeqW-1:0] job_seq_i [NumJobSlots],
+    output logic             [NumJobSlots-1:0] job_busy_o,
+    output logic             [NumJobSlots-1:0] job_open_o,
+
+    // Candidate records towards the tracker
+    output logic      cand_rec_valid_o,
+    input  logic      cand_rec_ready_i,
+    output cand_rec_t cand_rec_o
+);
+
+  // TABLE
+  logic             [ NumOpen-1:0] valid_q;
+  logic             [ NumOpen-1:0] closed_q;
+  logic             [ NumOpen-1:0] has_rec_q;
+  logic             [ NumOpen-1:0] killed_q;
+  logic             [JobSlotW-1:0] job_q     [NumOpen];
+  logic             [   CandW-1:0] cand_q    [NumOpen];
+  logic             [   StopW-1:0] stop_q    [NumOpen];
+  gsk_cand_result_t                rec_q     [NumOpen];
+
+  // Path metrics of a record that has no task result.
+  localparam logic [MaxPaths-1:0][OffsetW-1:0] NoPathMetrics = '1;
+
+  // FREE ENTRY
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_index_o = '0;
+    for (int unsigned i = 0; i < NumOpen; i++) begin
+      if (!valid_q[i] && !free_valid_o) begin
+        free_valid_o = 1'b1;
+        free_index_o = OpenW'(i);
+      end
+    end
+  end
+
+  // COMPLETION
+  logic      [ NumOpen-1:0] res_hit;
+  logic      [ NumOpen-1:0] complete;
+  logic      [ NumOpen-1:0] drop_free;
+  logic                     out_found;
+  logic      [   OpenW-1:0] out_index;
+  logic                     out_valid_q;
+  logic      [JobSlotW-1:0] out_job_q;
+  cand_rec_t                out_q;
+  logic                     out_load;
+
+  for (genvar i = 0; i < NumOpen; i++) begin : gen_state
+    assign res_hit[i] = res_valid_i && (res_i.open == OpenW'(i));
+    assign complete[i] = valid_q[i] && closed_q[i] && !ref_i[i] && !res_hit[i];
+    assign drop_free[i] = complete[i] && job_drop_i[job_q[i]];
+    assign stop_o[i] = job_kill_i[job_q[i]] ? '0 : stop_q[i];
+  end
+
+  always_comb begin
+    out_found = 1'b0;
+    out_index = '0;
+    for (int unsigned i = 0; i < NumOpen; i++) begin
+      if (complete[i] && !drop_free[i] && !out_found) begin
+        out_found = 1'b1;
+        out_index = OpenW'(i);
+      end
+    end
+  end
+
+  assign out_load = out_found && (!out_valid_q || cand_rec_ready_i);
+
+  // RESULT MERGE
+  // The lowest detected size wins. An error stands unless a task detected, and a plain
+  // miss keeps the highest size that ran.
+  for (genvar i = 0; i < NumOpen; i++) begin : gen_entry
+    logic             rec_detected;
+    logic             rec_error;
+    logic [StopW-1:0] res_stop;
+    logic             take_detect;
+    logic             take_miss;
+    logic             take_error;
+
+    assign rec_detected = has_rec_q[i] && rec_q[i].detected;
+    assign rec_error = has_rec_q[i] && (rec_q[i].status != CandOk);
+    assign res_stop = StopW'(res_i.size) + 1'b1;
+    assign take_detect = res_hit[i] && (res_i.kind == ResTask) &&
+        (res_i.result.status == TaskDone) && res_i.result.detected &&
+        (!rec_detected || (res_i.size < rec_q[i].size_index));
+    assign take_miss = res_hit[i] && (res_i.kind == ResTask) &&
+        (res_i.result.status == TaskDone) && !res_i.result.detected && !rec_detected &&
+        !rec_error && (!has_rec_q[i] || (res_i.size >= rec_q[i].size_index));
+    assign take_error = res_hit[i] && (res_i.kind == ResError) && !rec_detected &&
+        (!rec_error || (res_i.size < rec_q[i].size_index));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[i]   <= 1'b0;
+        closed_q[i]  <= 1'b0;
+        has_rec_q[i] <= 1'b0;
+        killed_q[i]  <= 1'b0;
+        job_q[i]     <= '0;
+        cand_q[i]    <= '0;
+        stop_q[i]    <= '0;
+      end else if (alloc_valid_i && (alloc_i.index == OpenW'(i))) begin
+        valid_q[i]   <= 1'b1;
+        closed_q[i]  <= alloc_i.closed;
+        has_rec_q[i] <= alloc_i.preset;
+        killed_q[i]  <= 1'b0;
+        job_q[i]     <= alloc_i.job;
+        cand_q[i]    <= alloc_i.cand;
+        stop_q[i]    <= alloc_i.stop;
+      end else begin
+        if (close_mask_i[i]) closed_q[i] <= 1'b1;
+        if (job_kill_i[job_q[i]] && !complete[i]) killed_q[i] <= 1'b1;
+        if (take_detect || take_miss || take_error) has_rec_q[i] <= 1'b1;
+        if ((take_detect || take_error) && (res_stop < stop_q[i])) stop_q[i] <= res_stop;
+        if (drop_free[i] || (out_load && (out_index == OpenW'(i)))) valid_q[i] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_valid_i && (alloc_i.index == OpenW'(i))) begin
+        rec_q[i]              <= '0;
+        rec_q[i].status       <= alloc_i.status;
+        rec_q[i].path_metrics <= NoPathMetrics;
+      end else if (take_detect || take_miss) begin
+        rec_q[i].status        <= CandOk;
+        rec_q[i].detected      <= res_i.result.detected;
+        rec_q[i].size_index    <= res_i.size;
+        rec_q[i].payload       <= take_detect ? res_i.result.payload : '0;
+        rec_q[i].rnti_index    <= take_detect ? res_i.result.rnti_index : '0;
+        rec_q[i].metric        <= take_detect ? res_i.result.metric : '0;
+        rec_q[i].path_metrics  <= res_i.result.path_metrics;
+        rec_q[i].selected_path <= take_detect ? res_i.result.selected_path : '0;
+        rec_q[i].cycles        <= res_i.result.cycles;
+        rec_q[i].et_index      <= res_i.result.et_index;
+      end else if (take_error) begin
+        rec_q[i]              <= '0;
+        rec_q[i].status       <= res_i.error;
+        rec_q[i].size_index   <= res_i.size;
+        rec_q[i].path_metrics <= NoPathMetrics;
+      end
+    end
+  end
+
+  // RECORD OUTPUT
+  // A candidate still open when its job is withdrawn reports only the withdrawal code,
+  // since its lower sizes may not all have run.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_job_q   <= '0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b1;
+      out_job_q   <= job_q[out_index];
+    end else if (cand_rec_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_q.ring   <= job_q[out_index][JobSlotW-1];
+      out_q.seq    <= job_seq_i[job_q[out_index]];
+      out_q.cand   <= cand_q[out_index];
+      out_q.result <= rec_q[out_index];
+      if (killed_q[out_index]) begin
+        out_q.result              <= '0;
+        out_q.result.status       <= job_code_i[job_q[out_index]];
+        out_q.result.path_metrics <= NoPathMetrics;
+      end
+    end
+  end
+
+  assign cand_rec_valid_o = out_valid_q;
+  assign cand_rec_o = out_q;
+
+  // JOB STATE
+  always_comb begin
+    job_busy_o = '0;
+    job_open_o = '0;
+    for (int unsigned i = 0; i < NumOpen; i++) begin
+      if (valid_q[i]) begin
+        job_open_o[job_q[i]] = 1'b1;
+        if (!closed_q[i] || ref_i[i] || res_hit[i]) job_busy_o[job_q[i]] = 1'b1;
+      end
+    end
+    if (out_valid_q) job_open_o[out_job_q] = 1'b1;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  alloc_into_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i |-> !valid_q[alloc_i.index]);
+
+  result_for_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_i |-> valid_q[res_i.open]);
+
+  ref_for_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_i & ~valid_q) == '0);
+
+  record_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_rec_valid_o && !cand_rec_ready_i |=> cand_rec_valid_o && $stable(
+      cand_rec_o
+  ));
+`endif
+
+endmodule
