@@ -1,0 +1,604 @@
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
+from gsk_tb.pkg import build  # noqa: E402
+
+BUILD = build(os.environ.get("GSK_BUILD", "large"))
+SLOTS = BUILD.cce_slots
+LLRS_PER_CCE = 108
+BEATS = 7
+WORDS_PER_SLOT = 8
+REASON_COUNT, REASON_KEEP, REASON_TAG, REASON_RANGE = 1, 2, 4, 8
+
+
+def sat6(value):
+    return max(-31, min(31, value))
+
+
+def pack_word(llrs):
+    word = 0
+    for lane, value in enumerate(llrs):
+        word |= (sat6(value) & 0x3F) << (6 * lane)
+    return word
+
+
+def expected_words(llrs):
+    words = []
+    for beat in range(BEATS):
+        lanes = llrs[beat * 16:(beat + 1) * 16]
+        lanes = lanes + [0] * (16 - len(lanes))
+        words.append(pack_word(lanes))
+    return words
+
+
+def tuser(region, cce, tag):
+    return region | (cce << 2) | ((tag & 0xF) << 10)
+
+
+def random_llrs(rng):
+    corner = [-128, -127, -33, -32, -31, -30, -1, 0, 1, 30, 31, 32, 33, 127]
+    return [rng.choice(corner) if rng.random() < 0.3 else rng.randint(-128, 127)
+            for _ in range(LLRS_PER_CCE)]
+
+
+def make_frame(llrs, region, cce, tag, nbytes=None, keep_holes=(), user_changes=None):
+    data = [v & 0xFF for v in llrs]
+    if nbytes is not None:
+        data = (data * 2)[:nbytes]
+    user = [tuser(region, cce, tag)] * len(data)
+    if user_changes:
+        for beat, value in user_changes.items():
+            for i in range(beat * 16, min(len(data), beat * 16 + 16)):
+                user[i] = value
+    keep = [1] * len(data)
+    for i in keep_holes:
+        keep[i] = 0
+    return AxiStreamFrame(tdata=data, tkeep=keep, tuser=user)
+
+
+class Env:
+    def __init__(self, dut, seed, pause=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_llr"), dut.clk_i)
+        if pause:
+            rng = self.rng
+
+            def pauses():
+                while True:
+                    yield rng.random() < pause
+
+            self.source.set_pause_generator(pauses())
+        self.read_queue = []
+        self.responses = []
+        self.events = {"malformed": [], "stale": []}
+        self.accepted_beats = 0
+        self.stall_cycles = 0
+        self.cycle = 0
+
+    async def start(self, regions):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.rst_ni.value = 0
+        bases = 0
+        counts = 0
+        for r, (base, count) in enumerate(regions):
+            bases |= base << (8 * r)
+            counts |= count << (8 * r)
+        dut.region_base_i.value = bases
+        dut.region_count_i.value = counts
+        dut.release_i.value = 0
+        dut.force_release_i.value = 0
+        dut.buf_req_valid_i.value = 0
+        dut.buf_req_addr_i.value = 0
+        dut.scrub_interval_i.value = 0
+        dut.ecc_inject_single_i.value = 0
+        dut.ecc_inject_double_i.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.reader())
+        await self.wait_ready()
+
+    async def wait_ready(self):
+        for _ in range(BUILD.buf_words + 50):
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.ready_o.value):
+                return
+        raise AssertionError("zero fill never finished")
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst_ni.value):
+                if int(dut.s_axis_llr_tvalid.value):
+                    if int(dut.s_axis_llr_tready.value):
+                        self.accepted_beats += 1
+                    else:
+                        self.stall_cycles += 1
+                if int(dut.buf_rsp_valid_o.value):
+                    self.responses.append((int(dut.buf_rsp_data_o.value),
+                                           int(dut.buf_rsp_uncorrectable_o.value)))
+                if int(dut.malformed_o.value):
+                    self.events["malformed"].append((int(dut.malformed_region_o.value),
+                                                     int(dut.malformed_cce_o.value),
+                                                     int(dut.malformed_reason_o.value)))
+                if int(dut.stale_o.value):
+                    self.events["stale"].append(int(dut.stale_region_o.value))
+                if int(dut.buf_req_valid_i.value) and int(dut.buf_req_ready_o.value):
+                    self.read_queue.pop(0)
+            await RisingEdge(dut.clk_i)
+
+    async def reader(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if self.read_queue:
+                dut.buf_req_valid_i.value = 1
+                dut.buf_req_addr_i.value = self.read_queue[0]
+            else:
+                dut.buf_req_valid_i.value = 0
+
+    async def read_words(self, addresses):
+        start = len(self.responses)
+        self.read_queue.extend(addresses)
+        for _ in range(20 * len(addresses) + 100):
+            await RisingEdge(self.dut.clk_i)
+            if len(self.responses) - start >= len(addresses) and not self.read_queue:
+                break
+        await ClockCycles(self.dut.clk_i, 5)
+        got = self.responses[start:]
+        assert len(got) == len(addresses), f"{len(got)} responses for {len(addresses)} reads"
+        return got
+
+    async def read_slot(self, slot):
+        return await self.read_words([slot * WORDS_PER_SLOT + b for b in range(BEATS)])
+
+    async def drain(self, extra=30, limit=20000):
+        for _ in range(limit):
+            if self.source.empty() and not self.source.active:
+                break
+            await RisingEdge(self.dut.clk_i)
+        else:
+            dut = self.dut
+            raise AssertionError(
+                f"stream stuck: tready {dut.s_axis_llr_tready.value} tuser "
+                f"{int(dut.s_axis_llr_tuser.value):#x} occasions "
+                f"{[self.occasion(r) for r in range(4)]} valid {sorted(self.valid_slots())}")
+        await ClockCycles(self.dut.clk_i, extra)
+
+    def slot_valid(self, slot):
+        return (int(self.dut.slot_valid_o.value) >> slot) & 1
+
+    def valid_slots(self):
+        value = int(self.dut.slot_valid_o.value)
+        return {s for s in range(SLOTS) if (value >> s) & 1}
+
+    def occasion(self, region):
+        return (int(self.dut.occasion_o.value) >> (8 * region)) & 0xFF
+
+    async def pulse(self, signal, bit=None):
+        signal.value = (1 << bit) if bit is not None else 1
+        await RisingEdge(self.dut.clk_i)
+        signal.value = 0
+
+
+def default_regions():
+    quarter = SLOTS // 4
+    return [(0, quarter), (quarter, quarter // 2), (quarter * 2, quarter), (quarter * 3, quarter)]
+
+
+async def check_slot(env, slot, llrs):
+    got = await env.read_slot(slot)
+    for beat, ((data, unc), want) in enumerate(zip(got, expected_words(llrs))):
+        assert unc == 0, f"slot {slot} word {beat}: uncorrectable"
+        assert data == want, f"slot {slot} word {beat}: {data:#x} expected {want:#x}"
+
+
+@cocotb.test()
+async def well_formed_cces(dut):
+    """Random well-formed CCEs under backpressure set exactly their slots, data saturated."""
+    env = Env(dut, 1, pause=0.3)
+    regions = default_regions()
+    await env.start(regions)
+    sent = {}
+    for region, (base, count) in enumerate(regions):
+        for cce in env.rng.sample(range(count), min(count, 6)):
+            llrs = random_llrs(env.rng)
+            sent[base + cce] = llrs
+            await env.source.send(make_frame(llrs, region, cce, 0))
+    # Compete for the port with reads of the first CCE while the rest stream in.
+    first_slot = next(iter(sent))
+    for _ in range(4):
+        await env.read_words([first_slot * 8 + b for b in range(7)] * 3)
+    await env.drain()
+    assert env.valid_slots() == set(sent)
+    for slot, llrs in sent.items():
+        await check_slot(env, slot, llrs)
+    assert not env.events["malformed"] and not env.events["stale"]
+    assert int(dut.corrected_count_o.value) == 0
+
+
+@cocotb.test()
+async def malformed_cces(dut):
+    """Each malformed CCE is drained and logged, and good traffic after it still flows."""
+    env = Env(dut, 2, pause=0.2)
+    regions = default_regions()
+    await env.start(regions)
+    base, count = regions[2]
+    cases = [
+        ("extra beat", lambda t: dict(nbytes=124), REASON_COUNT, 2),
+        ("short", lambda t: dict(nbytes=80), REASON_COUNT, 3),
+        ("bad tkeep", lambda t: dict(keep_holes=range(20, 24)), REASON_KEEP, 4),
+        ("tag change", lambda t: dict(user_changes={3: tuser(2, 5, t + 1)}), REASON_TAG, 5),
+        ("outside region", lambda t: dict(), REASON_RANGE, count),
+        ("region change", lambda t: dict(user_changes={6: tuser(1, 6, t)}), REASON_TAG, 6),
+    ]
+    for index, (name, extra, reason, cce) in enumerate(cases):
+        tag = env.occasion(2)
+        assert tag == index
+        good_cce = (cce + 1) % count
+        await env.source.send(make_frame(random_llrs(env.rng), 2, cce, tag, **extra(tag)))
+        good = random_llrs(env.rng)
+        await env.source.send(make_frame(good, 2, good_cce, tag))
+        await env.drain()
+        assert len(env.events["malformed"]) == index + 1, f"{name}: not logged"
+        region, logged_cce, logged_reason = env.events["malformed"][-1]
+        assert (region, logged_cce) == (2, cce), f"{name}: logged {region}, {logged_cce}"
+        assert logged_reason & reason, f"{name}: reason {logged_reason:#x}"
+        assert env.valid_slots() == {base + good_cce}, f"{name}: valid {env.valid_slots()}"
+        await check_slot(env, base + good_cce, good)
+        await env.pulse(dut.force_release_i, 2)
+        await ClockCycles(dut.clk_i, 2)
+        assert not env.valid_slots()
+    assert int(dut.malformed_count_o.value) == len(cases)
+    assert not env.events["stale"]
+
+
+@cocotb.test()
+async def occasion_tags(dut):
+    """Stale tags are drained without writing, newer tags wait for the release."""
+    env = Env(dut, 3, pause=0.1)
+    regions = default_regions()
+    await env.start(regions)
+    base, count = regions[1]
+    first = random_llrs(env.rng)
+    await env.source.send(make_frame(first, 1, 0, 0))
+    await env.drain()
+    assert env.valid_slots() == {base}
+
+    # Tags 8 to 15 behind the counter are stale, even for a valid slot.
+    for tag in (15, 8, 12):
+        await env.source.send(make_frame(random_llrs(env.rng), 1, 0, tag))
+        await env.source.send(make_frame(random_llrs(env.rng), 1, 1, tag))
+    await env.drain()
+    assert env.events["stale"] == [1] * 6
+    assert int(dut.stale_count_o.value) == 6
+    assert env.valid_slots() == {base}
+    await check_slot(env, base, first)
+
+    # Tags 1 to 7 ahead are held off until the region advances.
+    newer = random_llrs(env.rng)
+    await env.source.send(make_frame(newer, 1, 2, 1))
+    other = random_llrs(env.rng)
+    stalls_before = env.stall_cycles
+    await ClockCycles(dut.clk_i, 100)
+    assert env.valid_slots() == {base}
+    assert env.stall_cycles - stalls_before > 90, "newer CCE was not held"
+    await env.pulse(dut.release_i, 1)
+    await env.source.send(make_frame(other, 0, 3, 0))
+    await env.drain()
+    assert env.occasion(1) == 1
+    assert env.valid_slots() == {base + 2, regions[0][0] + 3}
+    await check_slot(env, base + 2, newer)
+    await check_slot(env, regions[0][0] + 3, other)
+    assert env.events["stale"] == [1] * 6
+
+    # The 8-bit counters compare on their low four bits.
+    for _ in range(17):
+        await env.pulse(dut.release_i, 3)
+    await ClockCycles(dut.clk_i, 1)
+    assert env.occasion(3) == 17
+    wrapped = random_llrs(env.rng)
+    await env.source.send(make_frame(wrapped, 3, 1, 17 & 0xF))
+    await env.drain()
+    assert env.slot_valid(regions[3][0] + 1)
+    await check_slot(env, regions[3][0] + 1, wrapped)
+
+
+@cocotb.test()
+async def release_and_hold_off(dut):
+    """A CCE for a valid slot waits until the release, and is then stale."""
+    env = Env(dut, 4)
+    regions = default_regions()
+    await env.start(regions)
+    base, count = regions[0]
+    first = random_llrs(env.rng)
+    await env.source.send(make_frame(first, 0, 4, 0))
+    await env.drain()
+    assert env.valid_slots() == {base + 4}
+    await env.source.send(make_frame(random_llrs(env.rng), 0, 4, 0))
+    # Traffic for another region queues behind the held CCE.
+    behind = random_llrs(env.rng)
+    await env.source.send(make_frame(behind, 2, 0, 0))
+    stalls_before = env.stall_cycles
+    await ClockCycles(dut.clk_i, 200)
+    assert env.valid_slots() == {base + 4}
+    assert env.stall_cycles - stalls_before > 190, "held CCE was not held"
+    await check_slot(env, base + 4, first)
+    await env.pulse(dut.release_i, 0)
+    await env.drain()
+    assert env.occasion(0) == 1
+    assert env.events["stale"] == [0]
+    assert env.valid_slots() == {regions[2][0]}
+    await check_slot(env, regions[2][0], behind)
+
+    # Each release input clears only its own region.
+    again = random_llrs(env.rng)
+    await env.source.send(make_frame(again, 0, 4, 1))
+    await env.drain()
+    assert env.valid_slots() == {base + 4, regions[2][0]}
+    await env.pulse(dut.force_release_i, 2)
+    await ClockCycles(dut.clk_i, 2)
+    assert env.valid_slots() == {base + 4}
+    assert env.occasion(2) == 1 and env.occasion(0) == 1
+    await check_slot(env, base + 4, again)
+
+
+@cocotb.test()
+async def ecc_single_and_double(dut):
+    """A single-bit error is corrected and counted, a double-bit error is flagged."""
+    env = Env(dut, 5)
+    regions = default_regions()
+    await env.start(regions)
+    base = regions[0][0]
+    llrs = [random_llrs(env.rng) for _ in range(2)]
+    await env.pulse(dut.ecc_inject_single_i)
+    await env.source.send(make_frame(llrs[0], 0, 0, 0))
+    await env.drain()
+    await env.pulse(dut.ecc_inject_double_i)
+    await env.source.send(make_frame(llrs[1], 0, 1, 0))
+    await env.drain()
+    got = await env.read_slot(base)
+    assert [d for d, _ in got] == expected_words(llrs[0])
+    assert all(u == 0 for _, u in got)
+    assert int(dut.corrected_count_o.value) == 1
+    got = await env.read_slot(base + 1)
+    assert got[0][1] == 1, "double-bit error not flagged"
+    assert [u for _, u in got[1:]] == [0] * 6
+    assert [d for d, _ in got[1:]] == expected_words(llrs[1])[1:]
+    assert int(dut.uncorrectable_count_o.value) == 1
+    # Reads do not write back, so a second read corrects again.
+    await env.read_words([base * 8])
+    assert int(dut.corrected_count_o.value) == 2
+    # Unwritten words read as zero with good check bits.
+    got = await env.read_words([(SLOTS - 1) * 8 + b for b in range(8)])
+    assert got == [(0, 0)] * 8
+
+
+@cocotb.test()
+async def scrub_under_full_traffic(dut):
+    """The scrubber takes idle cycles only and writes back a corrected word."""
+    env = Env(dut, 6)
+    regions = [(0, SLOTS // 2), (SLOTS // 2, SLOTS // 2), (0, 0), (0, 0)]
+    await env.start(regions)
+    dut.scrub_interval_i.value = 2
+    victim = random_llrs(env.rng)
+    await env.pulse(dut.ecc_inject_single_i)
+    await env.source.send(make_frame(victim, 1, 0, 0))
+    await env.drain(extra=5)
+    corrected_before = int(dut.corrected_count_o.value)
+    frames = []
+    for cce in range(min(SLOTS // 2, 24)):
+        llrs = random_llrs(env.rng)
+        frames.append((cce, llrs))
+        await env.source.send(make_frame(llrs, 0, cce, 0))
+    beats_before = env.accepted_beats
+    stalls_before = env.stall_cycles
+    await env.source.wait()
+    assert env.accepted_beats - beats_before == 7 * len(frames)
+    stalls = env.stall_cycles - stalls_before
+    assert stalls == 0, f"stream stalled {stalls} cycles"
+    for _ in range(BUILD.buf_words * 4 + 100):
+        await RisingEdge(dut.clk_i)
+        if int(dut.corrected_count_o.value) > corrected_before:
+            break
+    assert int(dut.corrected_count_o.value) == corrected_before + 1, "scrub did not correct"
+    await ClockCycles(dut.clk_i, BUILD.buf_words * 3 + 100)
+    assert int(dut.corrected_count_o.value) == corrected_before + 1, "scrub did not write back"
+    dut.scrub_interval_i.value = 0
+    await check_slot(env, SLOTS // 2, victim)
+    assert int(dut.corrected_count_o.value) == corrected_before + 1
+    for cce, llrs in frames[:4]:
+        await check_slot(env, cce, llrs)
+
+
+async def drive_beats(dut, beats, stop):
+    """Plain stream driver that keeps its beat valid across a reset."""
+    index = 0
+    while index < len(beats) and not stop():
+        data, keep, last, user = beats[index]
+        dut.s_axis_llr_tvalid.value = 1
+        dut.s_axis_llr_tdata.value = data
+        dut.s_axis_llr_tkeep.value = keep
+        dut.s_axis_llr_tlast.value = last
+        dut.s_axis_llr_tuser.value = user
+        await ReadOnly()
+        taken = int(dut.s_axis_llr_tready.value) and int(dut.rst_ni.value)
+        await RisingEdge(dut.clk_i)
+        if taken:
+            index += 1
+    dut.s_axis_llr_tvalid.value = 0
+    return index
+
+
+def frame_beats(llrs, region, cce, tag):
+    beats = []
+    for beat in range(BEATS):
+        lanes = llrs[beat * 16:(beat + 1) * 16]
+        data = 0
+        for lane, value in enumerate(lanes):
+            data |= (value & 0xFF) << (8 * lane)
+        keep = (1 << len(lanes)) - 1
+        beats.append((data, keep, int(beat == BEATS - 1), tuser(region, cce, tag)))
+    return beats
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset in the middle of a CCE, then a beat waiting in the first cycle after reset."""
+    env = Env(dut, 7)
+    regions = default_regions()
+    await env.start(regions)
+    await env.pulse(dut.release_i, 0)
+    old = [random_llrs(env.rng) for _ in range(3)]
+    beats = [b for i, l in enumerate(old) for b in frame_beats(l, 0, i, 1)]
+    stop = {"flag": False}
+    driver = cocotb.start_soon(drive_beats(dut, beats, lambda: stop["flag"]))
+    await ClockCycles(dut.clk_i, 18)
+    assert regions[0][0] in env.valid_slots(), "first CCE not in before the reset"
+    assert int(dut.s_axis_llr_tvalid.value) == 1, "reset does not fall in mid-traffic"
+    dut.rst_ni.value = 0
+    for _ in range(4):
+        await ReadOnly()
+        assert int(dut.s_axis_llr_tready.value) == 0, "tready high in reset"
+        assert int(dut.slot_valid_o.value) == 0
+        await RisingEdge(dut.clk_i)
+    stop["flag"] = True
+    await driver
+    fresh = random_llrs(env.rng)
+    new_beats = frame_beats(fresh, 0, 1, 0)
+    # The new CCE's first beat is already valid when reset ends.
+    dut.s_axis_llr_tvalid.value = 1
+    dut.s_axis_llr_tdata.value = new_beats[0][0]
+    dut.s_axis_llr_tkeep.value = new_beats[0][1]
+    dut.s_axis_llr_tlast.value = 0
+    dut.s_axis_llr_tuser.value = new_beats[0][3]
+    dut.rst_ni.value = 1
+    driver = cocotb.start_soon(drive_beats(dut, new_beats, lambda: False))
+    fill_cycles = 0
+    while True:
+        await ReadOnly()
+        if int(dut.s_axis_llr_tready.value):
+            break
+        fill_cycles += 1
+        await RisingEdge(dut.clk_i)
+    assert fill_cycles >= BUILD.buf_words, f"stream accepted after {fill_cycles} cycles"
+    await driver
+    await ClockCycles(dut.clk_i, 20)
+    assert env.occasion(0) == 0
+    assert env.valid_slots() == {regions[0][0] + 1}
+    await check_slot(env, regions[0][0] + 1, fresh)
+    got = await env.read_slot(regions[0][0])
+    assert got == [(0, 0)] * 7, "array not zero-filled after reset"
+
+
+class IngestModel:
+    """Expected slot state of the candidate buffer, from the ingest rules."""
+
+    def __init__(self, regions):
+        self.regions = regions
+        self.occasion = [0] * 4
+        self.valid = {}  # slot -> (region, words)
+        self.malformed = []
+        self.stale = []
+
+    def release(self, region):
+        self.occasion[region] = (self.occasion[region] + 1) & 0xFF
+        self.valid = {s: v for s, v in self.valid.items() if v[0] != region}
+
+    def good(self, region, cce, llrs):
+        self.valid[self.regions[region][0] + cce] = (region, expected_words(llrs))
+
+    def free_cces(self, region):
+        base, count = self.regions[region]
+        return [c for c in range(count) if base + c not in self.valid]
+
+
+@cocotb.test()
+async def random_mixed_traffic(dut):
+    """Random good, malformed and stale CCEs with releases, reads and ECC errors, against a model."""
+    env = Env(dut, 8, pause=0.25)
+    regions = default_regions()
+    await env.start(regions)
+    dut.scrub_interval_i.value = 16
+    model = IngestModel(regions)
+    rng = env.rng
+    kinds = ["good"] * 6 + ["extra", "short", "keep", "tag", "range", "stale"]
+    for round_index in range(30):
+        region = rng.randrange(4)
+        base, count = regions[region]
+        tag = model.occasion[region] & 0xF
+        free = model.free_cces(region)
+        rng.shuffle(free)
+        # Reads of slots that are already valid compete with the stream for the port.
+        reads = []
+        for slot, (_, words) in rng.sample(sorted(model.valid.items()), min(3, len(model.valid))):
+            reads.append((slot, words))
+        read_task = None
+        if reads:
+            addresses = [slot * 8 + b for slot, _ in reads for b in range(BEATS)]
+            read_task = cocotb.start_soon(env.read_words(addresses))
+        for _ in range(rng.randint(3, 8)):
+            kind = rng.choice(kinds)
+            llrs = random_llrs(rng)
+            if kind == "good":
+                if not free:
+                    continue
+                cce = free.pop()
+                frame = make_frame(llrs, region, cce, tag)
+                model.good(region, cce, llrs)
+            elif kind == "stale":
+                cce = rng.randrange(count)
+                # One to eight occasions behind the counter.
+                frame = make_frame(llrs, region, cce, (tag - rng.randint(1, 8)) & 0xF)
+                model.stale.append(region)
+            else:
+                # A malformed CCE for a valid slot would be held off, so it gets a free one.
+                if kind != "range" and not free:
+                    continue
+                cce = free[-1] if kind != "range" else count + rng.randrange(4)
+                extra = {
+                    "extra": dict(nbytes=124),
+                    "short": dict(nbytes=16 * rng.randint(1, 6)),
+                    "keep": dict(keep_holes=[16 * rng.randrange(6) + rng.randrange(16)]),
+                    "tag": dict(user_changes={rng.randint(1, 6): tuser(region, cce, tag + 1)}),
+                    "range": dict(),
+                }[kind]
+                frame = make_frame(llrs, region, cce, tag, **extra)
+                model.malformed.append((region, cce))
+            if rng.random() < 0.2:
+                await env.pulse(dut.ecc_inject_single_i)
+            await env.source.send(frame)
+        await env.drain()
+        if read_task is not None:
+            got = await read_task
+            flat = [w for _, words in reads for w in words]
+            assert [d for d, _ in got] == flat, f"round {round_index}: read data mismatch"
+            assert all(u == 0 for _, u in got)
+        assert env.valid_slots() == set(model.valid), f"round {round_index}: valid bits"
+        assert [(r, c) for r, c, _ in env.events["malformed"]] == model.malformed
+        assert env.events["stale"] == model.stale
+        for r in range(4):
+            assert env.occasion(r) == model.occasion[r]
+        if rng.random() < 0.5:
+            released = rng.randrange(4)
+            await env.pulse(dut.release_i if rng.random() < 0.5 else dut.force_release_i, released)
+            model.release(released)
+            await ClockCycles(dut.clk_i, 2)
+            assert env.valid_slots() == set(model.valid)
+    for slot, (_, words) in sorted(model.valid.items()):
+        got = await env.read_slot(slot)
+        assert [d for d, _ in got] == words, f"slot {slot}"
+    assert int(dut.uncorrectable_count_o.value) == 0
+    assert len(model.malformed) > 5 and len(model.valid) > 5

@@ -1,0 +1,105 @@
+// Candidate-buffer testbench wrapper with flat ports for the build selected by GSK_BUILD_SMALL.
+module tb_gsk_cand_buf
+  import gsk_pkg::*;
+#(
+    localparam gsk_cfg_t Cfg = GskCfgBuild,
+    localparam int unsigned Slots = cfg_cce_slots(Cfg)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            s_axis_llr_tvalid,
+    output logic                            s_axis_llr_tready,
+    input  logic [  AxiDataW-1:0]           s_axis_llr_tdata,
+    input  logic [  AxiStrbW-1:0]           s_axis_llr_tkeep,
+    input  logic                            s_axis_llr_tlast,
+    input  logic [  LlrUserW-1:0]           s_axis_llr_tuser,
+    input  logic [NumRegions-1:0][CceW-1:0] region_base_i,
+    input  logic [NumRegions-1:0][CceW-1:0] region_count_i,
+    input  logic [NumRegions-1:0]           release_i,
+    input  logic [NumRegions-1:0]           force_release_i,
+    output logic [     Slots-1:0]           slot_valid_o,
+    output logic [NumRegions-1:0][OccW-1:0] occasion_o,
+    input  logic                            buf_req_valid_i,
+    output logic                            buf_req_ready_o,
+    input  logic [          10:0]           buf_req_addr_i,
+    output logic                            buf_rsp_valid_o,
+    output logic [  BufDataW-1:0]           buf_rsp_data_o,
+    output logic                            buf_rsp_uncorrectable_o,
+    input  logic [          15:0]           scrub_interval_i,
+    input  logic                            ecc_inject_single_i,
+    input  logic                            ecc_inject_double_i,
+    output logic                            ready_o,
+    output logic                            corrected_o,
+    output logic                            uncorrectable_o,
+    output logic                            scrub_wrap_o,
+    output logic                            malformed_o,
+    output logic [   RegionW-1:0]           malformed_region_o,
+    output logic [      CceW-1:0]           malformed_cce_o,
+    output logic [           3:0]           malformed_reason_o,
+    output logic                            stale_o,
+    output logic [   RegionW-1:0]           stale_region_o,
+    output logic [          15:0]           corrected_count_o,
+    output logic [          15:0]           uncorrectable_count_o,
+    output logic [          15:0]           malformed_count_o,
+    output logic [          15:0]           stale_count_o
+);
+
+  gsk_region_cfg_t region_cfg[NumRegions];
+  logic [OccW-1:0] occasion[NumRegions];
+  gsk_buf_rd_req_t buf_req;
+  gsk_buf_rd_rsp_t buf_rsp;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : gen_region
+    always_comb begin
+      region_cfg[r]           = '0;
+      region_cfg[r].base_slot = region_base_i[r];
+      region_cfg[r].cce_count = region_count_i[r];
+    end
+    assign occasion_o[r] = occasion[r];
+  end
+
+  assign buf_req.addr = buf_req_addr_i;
+  assign buf_rsp_data_o = buf_rsp.data;
+  assign buf_rsp_uncorrectable_o = buf_rsp.uncorrectable;
+
+  gsk_cand_buf #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .s_axis_llr_tvalid_i  (s_axis_llr_tvalid),
+      .s_axis_llr_tready_o  (s_axis_llr_tready),
+      .s_axis_llr_tdata_i   (s_axis_llr_tdata),
+      .s_axis_llr_tkeep_i   (s_axis_llr_tkeep),
+      .s_axis_llr_tlast_i   (s_axis_llr_tlast),
+      .s_axis_llr_tuser_i   (s_axis_llr_tuser),
+      .region_cfg_i         (region_cfg),
+      .release_i            (release_i),
+      .force_release_i      (force_release_i),
+      .slot_valid_o         (slot_valid_o),
+      .occasion_o           (occasion),
+      .buf_req_valid_i      (buf_req_valid_i),
+      .buf_req_ready_o      (buf_req_ready_o),
+      .buf_req_i            (buf_req),
+      .buf_rsp_valid_o      (buf_rsp_valid_o),
+      .buf_rsp_o            (buf_rsp),
+      .scrub_interval_i     (scrub_interval_i),
+      .ecc_inject_single_i  (ecc_inject_single_i),
+      .ecc_inject_double_i  (ecc_inject_double_i),
+      .ready_o              (ready_o),
+      .corrected_o          (corrected_o),
+      .uncorrectable_o      (uncorrectable_o),
+      .scrub_wrap_o         (scrub_wrap_o),
+      .malformed_o          (malformed_o),
+      .malformed_region_o   (malformed_region_o),
+      .malformed_cce_o      (malformed_cce_o),
+      .malformed_reason_o   (malformed_reason_o),
+      .stale_o              (stale_o),
+      .stale_region_o       (stale_region_o),
+      .corrected_count_o    (corrected_count_o),
+      .uncorrectable_count_o(uncorrectable_count_o),
+      .malformed_count_o    (malformed_count_o),
+      .stale_count_o        (stale_count_o)
+  );
+
+endmodule

@@ -1,0 +1,346 @@
+// LLR stream front end of the candidate buffer.
+module gsk_llr_ingest #(
+    parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
+    localparam int unsigned AddrW = gsk_pkg::cfg_buf_addr_w(Cfg),
+    localparam int unsigned Slots = gsk_pkg::cfg_cce_slots(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // LLR stream
+    input logic s_axis_llr_tvalid_i,
+    output logic s_axis_llr_tready_o,
+    input logic [gsk_pkg::AxiDataW-1:0] s_axis_llr_tdata_i,
+    input logic [gsk_pkg::AxiStrbW-1:0] s_axis_llr_tkeep_i,
+    input logic s_axis_llr_tlast_i,
+    input gsk_pkg::gsk_llr_user_t s_axis_llr_tuser_i,
+    // regions and occasions
+    input gsk_pkg::gsk_region_cfg_t region_cfg_i[gsk_pkg::NumRegions],
+    input logic [gsk_pkg::NumRegions-1:0] release_i,
+    input logic [gsk_pkg::NumRegions-1:0] force_release_i,
+    output logic [Slots-1:0] slot_valid_o,
+    output logic [gsk_pkg::OccW-1:0] occasion_o[gsk_pkg::NumRegions],
+    // array writes
+    input logic fill_done_i,
+    output logic wr_valid_o,
+    input logic wr_ready_i,
+    output logic [AddrW-1:0] wr_addr_o,
+    output logic [gsk_pkg::BufDataW-1:0] wr_data_o,
+    output logic wr_commit_o,
+    input logic commit_done_i,
+    // events
+    output logic malformed_o,
+    output logic [gsk_pkg::RegionW-1:0] malformed_region_o,
+    output logic [gsk_pkg::CceW-1:0] malformed_cce_o,
+    output logic [3:0] malformed_reason_o,  // {range, tag, keep, count}
+    output logic stale_o,
+    output logic [gsk_pkg::RegionW-1:0] stale_region_o
+);
+
+  import gsk_pkg::*;
+
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned BeatW = 4;  // counts past the seventh beat to catch extra beats
+  localparam logic [BeatW-1:0] LastBeat = BeatW'(BeatsPerCce - 1);
+  localparam logic [BeatW-1:0] ExtraBeat = BeatW'(BeatsPerCce);
+  localparam int unsigned LastBeatLanes = LlrPerCce - (BeatsPerCce - 1) * LlrPerBeat;
+  localparam logic [AxiStrbW-1:0] FullKeep = '1;
+  localparam logic [AxiStrbW-1:0] LastKeep = AxiStrbW'((1 << LastBeatLanes) - 1);
+  localparam logic signed [InLlrW-1:0] SatHigh = InLlrW'(ChanLlrMax);
+  localparam logic signed [InLlrW-1:0] SatLow = -InLlrW'(ChanLlrMax);
+
+  // Reason bits of a malformed CCE
+  localparam int unsigned ReasonCount = 0;
+  localparam int unsigned ReasonKeep = 1;
+  localparam int unsigned ReasonTag = 2;
+  localparam int unsigned ReasonRange = 3;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] keep;
+    logic                last;
+    gsk_llr_user_t       user;
+  } beat_t;
+
+  typedef struct packed {
+    logic [AddrW-1:0]    addr;
+    logic [BufDataW-1:0] data;
+    logic                commit;
+  } write_t;
+
+  // INPUT SLICE
+  beat_t in_beat;
+  beat_t beat;
+  logic  slice_ready;
+  logic  beat_valid;
+  logic  accept;
+
+  assign in_beat = '{
+          data: s_axis_llr_tdata_i,
+          keep: s_axis_llr_tkeep_i,
+          last: s_axis_llr_tlast_i,
+          user: s_axis_llr_tuser_i
+      };
+
+  // The stream stays stalled until the array has been zero-filled after reset.
+  assign s_axis_llr_tready_o = slice_ready && fill_done_i;
+
+  gsk_skid #(
+      .data_t(beat_t)
+  ) u_in_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_axis_llr_tvalid_i && fill_done_i),
+      .in_ready_o (slice_ready),
+      .in_data_i  (in_beat),
+      .out_valid_o(beat_valid),
+      .out_ready_i(accept),
+      .out_data_o (beat)
+  );
+
+  // STATE
+  logic                          mid_q;  // inside a CCE, past its first beat
+  logic            [  BeatW-1:0] beat_q;  // index of the next beat
+  gsk_llr_user_t                 cce_user_q;
+  logic            [  SlotW-1:0] slot_q;
+  logic                          writing_q;
+  logic                          stale_q;
+  logic            [        3:0] bad_q;
+  logic            [  Slots-1:0] claimed_q;
+  logic            [RegionW-1:0] slot_region_q                               [     Slots];
+  logic            [   OccW-1:0] occasion_q                                  [NumRegions];
+  logic                          pending_q;
+  logic            [  SlotW-1:0] pending_slot_q;
+
+  // FIRST-BEAT CLASSIFICATION
+  logic                          first;
+  // Only the slot range of a region is read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gsk_region_cfg_t               region_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [     CceW:0] slot_sum;
+  logic                          in_range;
+  logic            [OccTagW-1:0] tag_diff;
+  logic                          tag_current;
+  logic                          tag_newer;
+  logic                          tag_stale;
+
+  assign first       = !mid_q;
+  assign region_cfg  = region_cfg_i[beat.user.region];
+  assign slot_sum    = (CceW + 1)'(region_cfg.base_slot) + (CceW + 1)'(beat.user.cce);
+  assign in_range    = (beat.user.cce < region_cfg.cce_count) && (slot_sum < (CceW + 1)'(Slots));
+  assign tag_diff    = beat.user.occasion - occasion_q[beat.user.region][OccTagW-1:0];
+  assign tag_current = (tag_diff == '0);
+  assign tag_newer   = !tag_diff[OccTagW-1] && (tag_diff != '0);
+  assign tag_stale   = tag_diff[OccTagW-1];
+
+  // BEAT CHECKS
+  logic          [BeatW-1:0] beat_index;
+  // The reserved bits of tuser are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gsk_llr_user_t             cce_user;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [SlotW-1:0] slot;
+  logic                      writing;
+  logic                      stale;
+  logic                      keep_ok;
+  logic                      tag_change;
+  logic          [      3:0] bad;
+  logic                      still_current;
+  logic                      do_write;
+  logic                      commit;
+  logic                      hold;
+  logic                      wr_ready_slice;
+
+  assign beat_index = first ? '0 : beat_q;
+  assign cce_user   = first ? beat.user : cce_user_q;
+  assign slot       = first ? SlotW'(slot_sum) : slot_q;
+  assign writing    = first ? (tag_current && in_range) : writing_q;
+  assign stale      = first ? tag_stale : stale_q;
+
+  always_comb begin
+    keep_ok = 1'b1;
+    if (beat_index < LastBeat) keep_ok = (beat.keep == FullKeep);
+    else if (beat_index == LastBeat) keep_ok = (beat.keep == LastKeep);
+  end
+
+  assign tag_change = !first && ({beat.user.occasion, beat.user.cce, beat.user.region} !=
+                                 {cce_user_q.occasion, cce_user_q.cce, cce_user_q.region});
+
+  always_comb begin
+    bad = first ? '0 : bad_q;
+    bad[ReasonRange] = bad[ReasonRange] || (first && tag_current && !in_range);
+    bad[ReasonTag] = bad[ReasonTag] || tag_change;
+    bad[ReasonKeep] = bad[ReasonKeep] || !keep_ok;
+    bad[ReasonCount]   = bad[ReasonCount] || (beat_index >= ExtraBeat) ||
+        (beat.last && beat_index < LastBeat);
+  end
+
+  assign still_current = (cce_user.occasion == occasion_q[cce_user.region][OccTagW-1:0]);
+  assign do_write = writing && (bad == '0) && (beat_index <= LastBeat);
+  assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
+
+  // A new CCE waits on a valid slot or a newer occasion. A second commit waits for the first
+  // one to reach the array, so slot_valid_o never runs ahead of the data.
+  always_comb begin
+    hold = 1'b0;
+    if (first && (tag_newer || (tag_current && in_range && claimed_q[SlotW'(slot_sum)])))
+      hold = 1'b1;
+    if (commit && pending_q && !commit_done_i) hold = 1'b1;
+    if (do_write && !wr_ready_slice) hold = 1'b1;
+  end
+
+  assign accept = beat_valid && !hold;
+
+  // SATURATION
+  logic [BufDataW-1:0] saturated;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LlrPerBeat; lane++) begin
+      logic signed [InLlrW-1:0] llr;
+      llr = beat.data[lane*InLlrW+:InLlrW];
+      if (!beat.keep[lane]) llr = '0;
+      else if (llr > SatHigh) llr = SatHigh;
+      else if (llr < SatLow) llr = SatLow;
+      saturated[lane*ChanLlrW+:ChanLlrW] = llr[ChanLlrW-1:0];
+    end
+  end
+
+  // WRITE SLICE
+  write_t write_in;
+  write_t write_out;
+
+  assign write_in = '{addr: {slot, beat_index[2:0]}, data: saturated, commit: commit};
+
+  gsk_skid #(
+      .data_t(write_t)
+  ) u_write_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept && do_write),
+      .in_ready_o (wr_ready_slice),
+      .in_data_i  (write_in),
+      .out_valid_o(wr_valid_o),
+      .out_ready_i(wr_ready_i),
+      .out_data_o (write_out)
+  );
+
+  assign wr_addr_o   = write_out.addr;
+  assign wr_data_o   = write_out.data;
+  assign wr_commit_o = write_out.commit;
+
+  // FRAMING STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_q      <= 1'b0;
+      beat_q     <= '0;
+      cce_user_q <= '0;
+      slot_q     <= '0;
+      writing_q  <= 1'b0;
+      stale_q    <= 1'b0;
+      bad_q      <= '0;
+    end else if (accept) begin
+      mid_q  <= !beat.last;
+      beat_q <= (beat_index == ExtraBeat) ? ExtraBeat : beat_index + 1'b1;
+      bad_q  <= bad;
+      if (first) begin
+        cce_user_q <= beat.user;
+        slot_q     <= slot;
+        writing_q  <= writing;
+        stale_q    <= stale;
+      end
+    end
+  end
+
+  // OCCASIONS AND SLOT VALID BITS
+  logic [NumRegions-1:0] release_any;
+  logic                  claim;
+  logic [     Slots-1:0] clear_mask;
+
+  assign release_any = release_i | force_release_i;
+  assign claim = accept && commit && !release_any[cce_user.region];
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      clear_mask[s] = release_any[slot_region_q[s]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q      <= '0;
+      slot_region_q  <= '{default: '0};
+      occasion_q     <= '{default: '0};
+      pending_q      <= 1'b0;
+      pending_slot_q <= '0;
+    end else begin
+      claimed_q <= claimed_q & ~clear_mask;
+      if (claim) begin
+        claimed_q[slot]     <= 1'b1;
+        slot_region_q[slot] <= cce_user.region;
+      end
+
+      for (int unsigned r = 0; r < NumRegions; r++) begin
+        if (release_any[r]) occasion_q[r] <= occasion_q[r] + 1'b1;
+      end
+
+      if (accept && commit) begin
+        pending_q      <= 1'b1;
+        pending_slot_q <= slot;
+      end else if (commit_done_i) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    slot_valid_o = claimed_q;
+    if (pending_q) slot_valid_o[pending_slot_q] = 1'b0;
+  end
+
+  assign occasion_o = occasion_q;
+
+  // EVENTS
+  logic cce_end;
+
+  assign cce_end = accept && beat.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      malformed_o        <= 1'b0;
+      malformed_region_o <= '0;
+      malformed_cce_o    <= '0;
+      malformed_reason_o <= '0;
+      stale_o            <= 1'b0;
+      stale_region_o     <= '0;
+    end else begin
+      malformed_o <= cce_end && (bad != '0);
+      stale_o     <= cce_end && (bad == '0) && (stale || (writing && !still_current));
+      if (cce_end) begin
+        malformed_region_o <= cce_user.region;
+        malformed_cce_o    <= cce_user.cce;
+        malformed_reason_o <= bad;
+        stale_region_o     <= cce_user.region;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  no_transfer_before_fill_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_done_i |-> !s_axis_llr_tready_o);
+
+  write_to_free_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && do_write |-> !claimed_q[slot]);
+
+  commit_done_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_done_i |-> pending_q);
+
+  stream_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_llr_tvalid_i && !s_axis_llr_tready_o && fill_done_i
+      |=> s_axis_llr_tvalid_i && $stable(
+      in_beat
+  ));
+`endif
+
+endmodule
