@@ -1,0 +1,517 @@
+// Path metrics, fork selection, index assignment, CRC checks and final selection of one core.
+module gsk_path_ctrl #(
+    parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
+    localparam int unsigned NumPaths = Cfg.NumPaths,
+    localparam int unsigned PathW = gsk_pkg::cfg_path_w(Cfg),
+    localparam int unsigned NIndexW = gsk_pkg::NIndexW,
+    localparam int unsigned PenaltyW = gsk_pkg::PenaltyW,
+    localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen
+) (
+    input  logic                                                       clk_i,
+    // Assertions sample the reset in disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                       start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Tag, slots, K and A of the task belong to the datapath and the core.
+    input  gsk_pkg::gsk_task_t                                         start_task_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         [DciCrcLen-1:0]               start_crc_init_i,
+    input  logic                                                       cancel_i,
+    input  logic                                                       pass_valid_i,
+    output logic                                                       pass_ready_o,
+    input  gsk_core_pkg::gsk_pass_kind_e                               pass_kind_i,
+    input  gsk_pkg::gsk_info_t                                         pass_info_i,
+    input  logic                         [  NIndexW-1:0]               pass_leaf_i,
+    input  logic                         [ NumPaths-1:0]               pass_hd_i,
+    input  logic                         [ NumPaths-1:0][PenaltyW-1:0] pass_base_i,
+    input  logic                         [ NumPaths-1:0][PenaltyW-1:0] pass_flip_i,
+    output logic                                                       rsp_valid_o,
+    output logic                         [ NumPaths-1:0][   PathW-1:0] rsp_parent_o,
+    output logic                         [ NumPaths-1:0]               rsp_bit_o,
+    output logic                         [ NumPaths-1:0]               rsp_active_o,
+    output logic                                                       rsp_none_o,
+    input  logic                                                       final_i,
+    output logic                                                       result_valid_o,
+    output gsk_pkg::gsk_task_result_t                                  result_o,
+    output logic                         [ NumPaths-1:0]               active_o
+);
+
+  import gsk_pkg::*;
+  import gsk_core_pkg::*;
+
+  localparam int unsigned NumForks = 2 * NumPaths;
+  localparam int unsigned SumW = MetricW + 3;  // metric plus two penalties, unsaturated
+  localparam int unsigned CountW = $clog2(NumPaths + 1);
+  localparam logic [MetricW-1:0] MetricMax = '1;
+
+  typedef logic [MetricW-1:0] metric_t;
+
+  // TASK STATE
+  logic                             running_q;
+  logic                             in_flight_q;
+  logic [       PathW:0]            list_size_q;
+  logic [ThresholdW-1:0]            threshold_q;
+  logic [   NumRnti-1:0][RntiW-1:0] rnti_q;
+  logic [   OffsetW-1:0]            offset_q;
+  logic [   NIndexW-1:0]            et_index_q;
+  logic                             pass_accept;
+
+  assign pass_ready_o = running_q && !in_flight_q;
+  assign pass_accept  = pass_valid_i && pass_ready_o;
+
+  // PER-PATH STATE
+  logic    [NumPaths-1:0]                active_q;
+  metric_t [NumPaths-1:0]                metric_q;
+  logic    [NumPaths-1:0][  NumRnti-1:0] mask_q;
+  logic    [NumPaths-1:0][DciCrcLen-1:0] crc_q;  // datapath state, loaded at start
+  logic    [NumPaths-1:0][     MaxA-1:0] payload_q;  // a_i at bit i
+
+  assign active_o = active_q;
+
+  // PASS INPUT REGISTER
+  // Held until the next pass, so later stages read the pass fields from here.
+  gsk_pass_kind_e                              kind_q;
+  gsk_info_t                                   info_q;
+  logic           [ NIndexW-1:0]               leaf_q;
+  logic           [NumPaths-1:0]               hd_q;
+  logic           [NumPaths-1:0][PenaltyW-1:0] base_q;
+  logic           [NumPaths-1:0][PenaltyW-1:0] flip_q;
+  logic                                        fork_start_q;
+  logic                                        plain_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pass_accept) begin
+      kind_q <= pass_kind_i;
+      info_q <= pass_info_i;
+      leaf_q <= pass_leaf_i;
+      hd_q   <= pass_hd_i;
+      base_q <= pass_base_i;
+      flip_q <= pass_flip_i;
+    end
+  end
+
+  // THRESHOLD HEADROOM
+  // Registered one cycle behind the offset. A pass is accepted no earlier than the cycle after
+  // the previous response, so the first stage always sees the updated value.
+  logic    headroom_all_q;  // every fork metric is within the threshold
+  logic    headroom_none_q;  // the offset alone exceeds the threshold
+  metric_t headroom_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      headroom_all_q  <= 1'b0;
+      headroom_none_q <= 1'b0;
+      headroom_q      <= '0;
+    end else begin
+      headroom_all_q  <= 1'b0;
+      headroom_none_q <= 1'b0;
+      headroom_q      <= '0;
+      if (threshold_q == '1) begin
+        headroom_all_q <= 1'b1;
+      end else if (offset_q > threshold_q) begin
+        headroom_none_q <= 1'b1;
+      end else if (threshold_q - offset_q >= ThresholdW'(MetricMax)) begin
+        headroom_all_q <= 1'b1;
+      end else begin
+        headroom_q <= MetricW'(threshold_q - offset_q);
+      end
+    end
+  end
+
+  function automatic logic within_threshold(logic [SumW-1:0] sum, logic all, logic none,
+                                            metric_t headroom);
+    return all || (!none && sum <= SumW'(headroom));
+  endfunction
+
+  function automatic metric_t saturate(logic [SumW-1:0] sum);
+    return (sum > SumW'(MetricMax)) ? MetricMax : metric_t'(sum);
+  endfunction
+
+  // FORK STAGE 1: FORK METRICS
+  logic                             fork_valid_q;
+  logic [NumForks-1:0][MetricW-1:0] fork_metric_d;
+  logic [NumForks-1:0][MetricW-1:0] fork_metric_q;
+  logic [NumForks-1:0]              fork_eligible_d;
+  logic [NumForks-1:0]              fork_eligible_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        logic [SumW-1:0] sum;
+        sum = SumW'(metric_q[p]) + SumW'(base_q[p]);
+        if (hd_q[p] != 1'(b)) sum += SumW'(flip_q[p]);
+        fork_metric_d[2*p+b] = saturate(sum);
+        fork_eligible_d[2*p+b] = active_q[p] &&
+            within_threshold(sum, headroom_all_q, headroom_none_q, headroom_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fork_start_q) begin
+      fork_metric_q   <= fork_metric_d;
+      fork_eligible_q <= fork_eligible_d;
+    end
+  end
+
+  // FORK STAGES 2 AND 3: SELECTION
+  logic                                sorted_valid;
+  logic    [NumForks-1:0]              sorted_survive;
+  metric_t                             sorted_min;
+  logic    [NumForks-1:0][MetricW-1:0] sorted_metric;
+
+  gsk_sorter #(
+      .Cfg(Cfg)
+  ) u_sorter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (start_i || cancel_i),
+      .valid_i     (fork_valid_q),
+      .metric_i    (fork_metric_q),
+      .eligible_i  (fork_eligible_q),
+      .list_size_i (list_size_q),
+      .valid_o     (sorted_valid),
+      .survive_o   (sorted_survive),
+      .min_metric_o(sorted_min),
+      .metric_o    (sorted_metric)
+  );
+
+  // FORK STAGE 4: INDEX ASSIGNMENT
+  logic    [NumPaths-1:0][PathW-1:0] assign_parent;
+  logic    [NumPaths-1:0]            assign_bit;
+  logic    [NumPaths-1:0]            assign_active;
+  metric_t [NumPaths-1:0]            assign_metric;
+  logic    [  CountW-1:0]            assign_split_count;
+
+  gsk_path_assign #(
+      .Cfg(Cfg)
+  ) u_assign (
+      .survive_i    (sorted_survive),
+      .metric_i     (sorted_metric),
+      .parent_o     (assign_parent),
+      .bit_o        (assign_bit),
+      .active_o     (assign_active),
+      .metric_o     (assign_metric),
+      .split_count_o(assign_split_count)
+  );
+
+  // PLAIN STAGE 1: PENALTY, THRESHOLD AND CRC CHECK
+  logic                                plain_valid_q;
+  logic    [NumPaths-1:0]              plain_decision;
+  metric_t [NumPaths-1:0]              plain_metric_d;
+  logic    [NumPaths-1:0]              plain_survive_d;
+  logic    [NumPaths-1:0]              crc_pass;
+  logic    [NumPaths-1:0][NumRnti-1:0] crc_mask;
+
+  for (genvar l = 0; l < NumPaths; l++) begin : g_crc_check
+    gsk_crc_check u_crc_check (
+        .crc_i      (crc_q[l]),
+        .mask_i     (mask_q[l]),
+        .rnti_i     (rnti_q),
+        .crc_index_i(info_q.index),
+        .decision_i (hd_q[l]),
+        .pass_o     (crc_pass[l]),
+        .mask_o     (crc_mask[l])
+    );
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumPaths; l++) begin
+      logic [SumW-1:0] sum;
+      sum = SumW'(metric_q[l]) + SumW'(base_q[l]);
+      plain_decision[l] = (kind_q == PassCrc) && hd_q[l];
+      plain_metric_d[l] = saturate(sum);
+      plain_survive_d[l] = active_q[l] && within_threshold(
+          sum, headroom_all_q, headroom_none_q, headroom_q) && (kind_q != PassCrc || crc_pass[l]);
+    end
+  end
+
+  logic    [NumPaths-1:0]              plain_survive_q;
+  metric_t [NumPaths-1:0]              plain_metric_q;
+  logic    [NumPaths-1:0]              plain_bit_q;
+  logic    [NumPaths-1:0][NumRnti-1:0] plain_mask_q;
+
+  always_ff @(posedge clk_i) begin
+    if (plain_start_q) begin
+      plain_survive_q <= plain_survive_d;
+      plain_metric_q  <= plain_metric_d;
+      plain_bit_q     <= plain_decision;
+      plain_mask_q    <= (kind_q == PassCrc) ? crc_mask : mask_q;
+    end
+  end
+
+  // PLAIN STAGE 2: MINIMUM OVER SURVIVORS
+  logic    [NumPaths-1:0][NumPaths-1:0] plain_ahead;
+  metric_t                              plain_min_d;
+
+  always_comb begin
+    plain_min_d = '0;
+    for (int unsigned i = 0; i < NumPaths; i++) begin
+      for (int unsigned j = 0; j < NumPaths; j++) begin
+        if (i == j || !plain_survive_q[j]) plain_ahead[i][j] = 1'b1;
+        else if (i < j) plain_ahead[i][j] = plain_metric_q[i] <= plain_metric_q[j];
+        else plain_ahead[i][j] = plain_metric_q[i] < plain_metric_q[j];
+      end
+      if (plain_survive_q[i] && (&plain_ahead[i])) plain_min_d |= plain_metric_q[i];
+    end
+  end
+
+  // RESPONSE REGISTER
+  // Both pipelines load one set of flops, so the response and the state update start at flops.
+  logic                                apply_valid;
+  logic                                apply_fork;
+  logic    [NumPaths-1:0][  PathW-1:0] apply_parent;
+  logic    [NumPaths-1:0]              apply_bit;
+  logic    [NumPaths-1:0]              apply_active;
+  metric_t [NumPaths-1:0]              apply_metric;
+  metric_t                             apply_min;
+  logic    [NumPaths-1:0][NumRnti-1:0] apply_mask;  // masks after a CRC bit
+  logic    [  CountW-1:0]              apply_split_count;
+  logic                                apply_none;
+
+  always_ff @(posedge clk_i) begin
+    if (sorted_valid) begin
+      apply_parent      <= assign_parent;
+      apply_bit         <= assign_bit;
+      apply_active      <= assign_active;
+      apply_metric      <= assign_metric;
+      apply_min         <= sorted_min;
+      apply_split_count <= assign_split_count;
+    end else if (plain_valid_q) begin
+      for (int unsigned l = 0; l < NumPaths; l++) apply_parent[l] <= PathW'(l);
+      apply_bit         <= plain_bit_q;
+      apply_active      <= plain_survive_q;
+      apply_metric      <= plain_metric_q;
+      apply_min         <= plain_min_d;
+      apply_mask        <= plain_mask_q;
+      apply_split_count <= '0;
+    end
+  end
+
+  assign apply_none   = !(|apply_active);
+  assign rsp_valid_o  = apply_valid;
+  assign rsp_parent_o = apply_parent;
+  assign rsp_bit_o    = apply_bit;
+  assign rsp_active_o = apply_active;
+  assign rsp_none_o   = apply_valid && apply_none;
+
+  // A list size above the build's is cut to the build's.
+  localparam int unsigned MaxListLog2 = $clog2(NumPaths);
+  localparam bit ListCanExceed = (2 ** ListW) - 1 > MaxListLog2;
+
+  logic [PathW:0] list_size;
+  logic           list_too_large;
+
+  if (ListCanExceed) begin : g_list_clamp
+    assign list_too_large = 32'(start_task_i.list_log2) > MaxListLog2;
+  end else begin : g_list_fits
+    assign list_too_large = 1'b0;
+  end
+
+  assign list_size = list_too_large ? (PathW + 1)'(NumPaths) :
+                                      (PathW + 1)'(1) << start_task_i.list_log2;
+
+  // PIPELINE CONTROL
+  logic flush;
+  assign flush = start_i || cancel_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q   <= 1'b0;
+      fork_start_q  <= 1'b0;
+      plain_start_q <= 1'b0;
+      fork_valid_q  <= 1'b0;
+      plain_valid_q <= 1'b0;
+      apply_valid   <= 1'b0;
+      apply_fork    <= 1'b0;
+    end else if (flush) begin
+      in_flight_q   <= 1'b0;
+      fork_start_q  <= 1'b0;
+      plain_start_q <= 1'b0;
+      fork_valid_q  <= 1'b0;
+      plain_valid_q <= 1'b0;
+      apply_valid   <= 1'b0;
+      apply_fork    <= 1'b0;
+    end else begin
+      fork_start_q  <= pass_accept && pass_kind_i == PassInfo;
+      plain_start_q <= pass_accept && pass_kind_i != PassInfo;
+      fork_valid_q  <= fork_start_q;
+      plain_valid_q <= plain_start_q;
+      apply_valid   <= sorted_valid || plain_valid_q;
+      apply_fork    <= sorted_valid;
+      if (pass_accept) in_flight_q <= 1'b1;
+      else if (apply_valid) in_flight_q <= 1'b0;
+    end
+  end
+
+  // TASK CONTROL AND NORMALIZATION
+  logic [OffsetW:0] offset_sum;
+  assign offset_sum = (OffsetW + 1)'(offset_q) + (OffsetW + 1)'(apply_min);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q   <= 1'b0;
+      list_size_q <= '0;
+      threshold_q <= '0;
+      rnti_q      <= '0;
+      offset_q    <= '0;
+      et_index_q  <= '0;
+      active_q    <= '0;
+      metric_q    <= '0;
+      mask_q      <= '0;
+    end else if (cancel_i) begin
+      running_q <= 1'b0;
+      offset_q  <= '0;
+      active_q  <= '0;
+      metric_q  <= '0;
+      mask_q    <= '0;
+    end else if (start_i) begin
+      running_q   <= 1'b1;
+      list_size_q <= list_size;
+      threshold_q <= start_task_i.threshold;
+      rnti_q      <= start_task_i.rnti;
+      offset_q    <= '0;
+      et_index_q  <= NIndexW'(1) << start_task_i.n_log2;
+      active_q    <= NumPaths'(1);
+      metric_q    <= '0;
+      mask_q      <= '0;
+      mask_q[0]   <= start_task_i.rnti_valid;
+    end else begin
+      if (final_i) running_q <= 1'b0;
+      if (apply_valid) begin
+        active_q <= apply_active;
+        if (apply_none) begin
+          if (|active_q) et_index_q <= leaf_q;
+        end else begin
+          offset_q <= (offset_sum > (OffsetW + 1)'(MetricNone)) ? MetricNone : OffsetW'(offset_sum);
+          for (int unsigned l = 0; l < NumPaths; l++) begin
+            metric_q[l] <= apply_active[l] ? apply_metric[l] - apply_min : '0;
+            mask_q[l]   <= apply_fork ? mask_q[apply_parent[l]] : apply_mask[l];
+          end
+        end
+      end
+    end
+  end
+
+  // CRC STATE AND DECIDED BITS
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      crc_q[0]     <= start_crc_init_i;
+      payload_q[0] <= '0;
+    end else if (apply_valid && apply_fork) begin
+      for (int unsigned l = 0; l < NumPaths; l++) begin
+        crc_q[l] <= crc_q[apply_parent[l]] ^ ((apply_bit[l] && !info_q.is_crc) ? info_q.row : '0);
+        payload_q[l] <= payload_q[apply_parent[l]];
+        payload_q[l][info_q.index] <= apply_bit[l];
+      end
+    end
+  end
+
+  // FINAL SELECTION
+  logic                             select_valid;
+  logic                             select_detected;
+  logic [    MaxA-1:0]              select_payload;
+  logic [         1:0]              select_rnti_index;
+  logic [ OffsetW-1:0]              select_metric;
+  logic [MaxPaths-1:0][OffsetW-1:0] select_path_metrics;
+  logic [MaxPathW-1:0]              select_path;
+
+  gsk_path_select #(
+      .Cfg(Cfg)
+  ) u_select (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .valid_i        (final_i && running_q && !flush),
+      .active_i       (active_q),
+      .metric_i       (metric_q),
+      .offset_i       (offset_q),
+      .mask_i         (mask_q),
+      .payload_i      (payload_q),
+      .valid_o        (select_valid),
+      .detected_o     (select_detected),
+      .payload_o      (select_payload),
+      .rnti_index_o   (select_rnti_index),
+      .metric_o       (select_metric),
+      .path_metrics_o (select_path_metrics),
+      .selected_path_o(select_path)
+  );
+
+  // The et_index register is stable from the final pulse, so the result reads it directly.
+  always_comb begin
+    result_o               = '0;
+    result_o.status        = TaskDone;
+    result_o.detected      = select_detected;
+    result_o.payload       = select_detected ? select_payload : '0;
+    result_o.rnti_index    = select_detected ? select_rnti_index : '0;
+    result_o.metric        = select_metric;
+    result_o.path_metrics  = select_path_metrics;
+    result_o.selected_path = select_detected ? select_path : '0;
+    result_o.et_index      = et_index_q;
+  end
+  assign result_valid_o = select_valid;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [CountW-1:0] active_count;
+  logic [CountW-1:0] apply_count;
+  always_comb begin
+    active_count = '0;
+    apply_count  = '0;
+    for (int unsigned l = 0; l < NumPaths; l++) begin
+      active_count += CountW'(active_q[l]);
+      apply_count += CountW'(apply_active[l]);
+    end
+  end
+
+  // Immediate forms, also read by the formal flow.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (active_count <= CountW'(NumPaths));
+      if (running_q) assert ((PathW + 1)'(active_count) <= list_size_q);
+      if (apply_valid && apply_fork)
+        assert ((CountW + 1)'(apply_count) <= (CountW + 1)'(active_count) +
+                (CountW + 1)'(apply_split_count));
+      if (apply_valid && !apply_fork) assert ((apply_active & ~active_q) == '0);
+    end
+  end
+
+`ifndef FORMAL
+  pass_handshake_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i && !pass_ready_o &&
+      !cancel_i && !start_i && running_q |=> pass_valid_i);
+  pass_kind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |->
+      pass_kind_i inside {PassFrozen, PassInfo, PassCrc});
+  crc_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && pass_kind_i == PassCrc
+      |-> pass_info_i.is_crc && pass_info_i.index < AW'(DciCrcLen));
+  payload_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && pass_kind_i == PassInfo
+      |-> !pass_info_i.is_crc && pass_info_i.index < AW'(MaxA));
+  list_size_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !list_too_large);
+  one_response_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid |-> in_flight_q);
+  final_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) final_i |-> !in_flight_q);
+  active_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_count <= CountW'(NumPaths));
+  active_growth_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && apply_fork |->
+      (CountW + 1)'(apply_count) <=
+      (CountW + 1)'(active_count) + (CountW + 1)'(apply_split_count));
+  plain_no_growth_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork |->
+      (apply_active & ~active_q) == '0);
+  bounded_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q |->
+      (PathW + 1)'(active_count) <= list_size_q);
+  result_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |=> !result_valid_o);
+`endif
+`endif
+
+endmodule
