@@ -1,0 +1,734 @@
+Gresik-SCL microarchitecture
+============================
+
+Gresik-SCL decodes PDCCH candidates with a CRC-aided successive-cancellation
+list (CA-SCL) decoder and encodes uplink control information with a polar
+encoder and rate matcher. Both builds come from ``gsk_pkg::gsk_cfg_t`` and run
+on one clock near 575 MHz. This note fixes the arithmetic of every unit that
+makes a decision, so that the Python model in ``dv/model`` can be written from
+it alone and agree with the RTL bit for bit. Ports, registers and records are
+in the interface specification, and we do not repeat them here.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - field
+     - ``GskCfgLarge``
+     - ``GskCfgSmall``
+   * - list size L (``NumPaths``)
+     - 8
+     - 4
+   * - decoder cores (``NumCores``)
+     - 2
+     - 1
+   * - processing elements per path P (``NumPe``)
+     - 64
+     - 16
+   * - N_MAX (``1 << NMaxLog2``)
+     - 1,024
+     - 512
+   * - candidate buffer (``BufWords``)
+     - 2,048 words
+     - 512 words
+
+A descriptor may ask for list size 1, 2, 4 or 8 up to the build's L. In this
+note L is the descriptor's list size and path indices run from 0 to L - 1.
+
+Units
+-----
+
+The units below pass the shared types of ``gsk_pkg``. Each arrow of the block
+diagram in the README is one of these bundles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - takes
+     - produces
+   * - host interface, rings, job tracker
+     - ``gsk_host``
+     - AXI4-Lite, descriptors through the DMA client port
+     - ``gsk_dec_job_t`` per ring, job records
+   * - LLR ingest and candidate buffer
+     - ``gsk_llr_ingest``, ``gsk_cand_buf``
+     - ``s_axis_llr`` with ``gsk_llr_user_t``, ``gsk_region_cfg_t``
+     - slot valid bits, occasion counters, ``gsk_buf_rd_rsp_t``
+   * - blind-search scheduler
+     - ``gsk_sched``
+     - ``gsk_dec_job_t``
+     - ``gsk_plan_req_t``, ``gsk_rr_req_t``, ``gsk_task_t``, cancels, ``gsk_cand_rec_t``
+   * - rate recovery
+     - ``gsk_rate_recovery``
+     - ``gsk_rr_req_t``, buffer words
+     - channel-slot rows of 2P recovered LLRs, ``gsk_rr_rsp_t``
+   * - frozen-set and node planner
+     - ``gsk_planner``
+     - ``gsk_plan_req_t``
+     - ``gsk_plan_wr_t`` (``gsk_plan_hdr_t``, ``gsk_node_t``, ``gsk_info_t``)
+   * - decoder core (datapath, path manager, CRC and selection)
+     - ``gsk_core``
+     - ``gsk_task_t``, plan and channel-slot writes, cancels
+     - ``gsk_task_result_t``
+   * - polar encoder and rate matcher
+     - ``gsk_encoder``
+     - encode jobs, payload through the DMA client port
+     - ``m_axis_cw``
+   * - DMA engine
+     - ``gsk_dma``
+     - ``gsk_dma_req_t`` from two clients
+     - ``gsk_axi_req_t``
+   * - error and recovery controller
+     - ``gsk_err_ctrl``
+     - watchdog, parity and ECC events
+     - cancels, retries, engine reset
+
+Inside a core the SCL datapath and the path manager meet at one pass
+interface. The datapath computes, for one pass, each path's hard decision and
+two penalties (``pass_base`` for the hard-decision choice and ``pass_flip``,
+the extra cost of the other bit). The path manager (``gsk_path_ctrl``) answers
+with the parent and decided bit of every new path index, and the bank pointer
+tables (``gsk_bank_table``) follow the clones. A pass is one of three kinds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass kind
+     - used for
+     - fork
+   * - ``PassFrozen``
+     - a rate-0 node, or the frozen first leaf of an SPC node
+     - no
+   * - ``PassInfo``
+     - an information leaf, a REP node whose last leaf is a payload bit, each
+       information leaf of a rate-1 or SPC node
+     - yes
+   * - ``PassCrc``
+     - a CRC leaf, or a REP node whose last leaf is a CRC bit
+     - no
+
+Fixed-point formats
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - range
+   * - stream LLR
+     - 8-bit signed
+     - -128 to +127
+   * - channel LLR (candidate buffer)
+     - 6-bit signed, symmetric saturation on ingest
+     - -31 to +31
+   * - recovered LLR (channel slot)
+     - 7-bit signed
+     - -63 to +63
+   * - stage LLR
+     - 8-bit signed, symmetric
+     - -127 to +127 (-128 is never produced)
+   * - penalty sum
+     - 17-bit unsigned
+     -
+   * - path metric
+     - 16-bit unsigned, saturating
+     - 0 to 65,535
+   * - per-task offset and absolute metric
+     - 24-bit unsigned, saturating
+     - 0 to 0xFFFFFF
+   * - metric threshold (descriptor)
+     - 24-bit unsigned
+     -
+
+A positive LLR favours bit 0 everywhere. Channel-slot values are
+sign-extended into stage LLRs. We write sat127(x) for min(max(x, -127), 127),
+sat63 likewise, and sat16, sat24 for min(x, 65,535) and min(x, 0xFFFFFF).
+
+The absolute metric of a path is sat24(offset + metric).
+
+Code construction
+-----------------
+
+Polar coding, rate matching and the CRCs follow TS 38.212 as py3gpp
+implements them. Where py3gpp has no implementation (N below 2^n_max,
+puncturing, shortening, parity-check bits, coded-bit interleaving) we follow
+TS 38.212 directly.
+
+Code length and mode
+~~~~~~~~~~~~~~~~~~~~
+
+N = 2^n with n from TS 38.212 section 5.3.1.2:
+
+- n1 = ceil(log2 E) - 1 if 8E <= 9 * 2^(ceil(log2 E) - 1) and 16K < 9E, else
+  n1 = ceil(log2 E);
+- n2 = ceil(log2 8K);
+- n = max(min(n1, n2, n_max), 5).
+
+A decode job has n_max = 9, or 10 when its descriptor asks for it on a build
+whose N_MAX is 1,024. The rate-matching mode is repetition when E >= N,
+puncturing when 16K <= 7E, and shortening otherwise. ``gsk_pkg`` carries both
+rules as ``polar_n_log2`` and ``polar_rm_mode``.
+
+Frozen set
+~~~~~~~~~~
+
+The reliability sequence is Table 5.3.1.2-1 of TS 38.212, Q_0 (least
+reliable) to Q_1023. For a code of length N we keep its entries below N in
+their order. J(n) = P(floor(32n/N)) * N/32 + (n mod N/32) is the sub-block
+interleaver of section 5.4.1.1 with the pattern P of Table 5.4.1.1-1.
+
+Pre-freezing follows TS 38.212 section 5.4.1.1 when E < N:
+
+- puncturing freezes J(0) to J(N - E - 1), and also every index below
+  ceil(3N/4 - E/2) when 4E >= 3N, or below ceil(9N/16 - E/4) otherwise;
+- shortening freezes J(E) to J(N - 1).
+
+The K + n_PC most reliable indices that are not pre-frozen form the
+information set. For uplink payloads of 12 to 19 bits, n_PC = 3 parity-check
+bits take the n_PC - n_PC_wm least reliable of these indices, and n_PC_wm = 1
+(when E - K + 3 > 192) takes the most reliable index of minimum row weight
+among the K + n_PC_wm most reliable ones. The parity-check values come from
+the cyclic 5-bit register of section 5.3.1.2.
+
+For the target code (A = 40, K = 64, aggregation level 4, E = 432, N = 512,
+puncturing) the information set is u247, u251, u253 to u255, u351, u367,
+u375, u379, u381 to u383, u415, u431, u438, u439, u441 to u447, u461 to u463,
+u467, u469 to u471, u473 to u479, u483, u485 to u487 and u489 to u511.
+
+CRC and input interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DCI carries K = A + 24 bits c_0 .. c_(K-1): the payload a_0 .. a_(A-1)
+followed by CRC bits p_0 .. p_23. The CRC is CRC24C of TS 38.212 section 5.1
+over 24 ones followed by the payload. The last 16 CRC bits are XORed with the
+RNTI, its most significant bit onto p_8. The interleaver of section 5.3.1.1
+(I_IL = 1, Table 5.3.1.1-1 with K_IL_max = 164) gives c'_k = c_(Pi(k)), where
+Pi lists the table entries at or above 164 - K, minus 164 - K, in table
+order. Information leaf k in increasing index order carries c'_k.
+
+The decoder checks the CRC incrementally. The CRC of the 24 ones followed by
+a payload is linear in the payload:
+
+- ``crc_init`` is the CRC of 24 ones followed by A zeros;
+- the check row G_i of payload bit a_i is x^(24 + A - 1 - i) mod g(x);
+- the CRC of a payload is ``crc_init`` XOR the rows of its one bits.
+
+Rows and states are 24-bit words with p_0 in bit 23. For A = 40,
+``crc_init`` is 0x2F11FD. The interleaver places every CRC bit after all
+payload bits that its row depends on, and the planner checks this.
+
+Uplink control uses CRC6 (A of 12 to 19) or CRC11 (A of 20 to 1,012), no
+input interleaving and n_max = 10. Coded-bit interleaving follows section
+5.4.1.3: the smallest T with T(T + 1)/2 >= E, a triangle filled row by row
+and read column by column, skipping empty cells. Payloads that need
+code-block segmentation are refused.
+
+Encoder
+-------
+
+The encoder builds u from the information set and the interleaved or plain
+bits, computes x = u G_N with G_N the n-fold Kronecker power of [[1, 0], [1,
+1]], then y_n = x_(J(n)) and selects E bits:
+
+- repetition: e_k = y_(k mod N);
+- puncturing: e_k = y_(k + N - E);
+- shortening: e_k = y_k.
+
+The uplink mode then applies coded-bit interleaving when the descriptor asks
+for it. Downlink loopback runs the DCI chain above with n_max = 9 and without
+coded-bit interleaving.
+
+Candidate gather
+----------------
+
+A CORESET region of D symbols (1 to 3) holds 6 * CCE_COUNT REGs. REGs are
+numbered time first (TS 38.211 section 7.3.2.2), so REG r lies in resource
+block r div D and symbol r mod D. A REG bundle of size B holds REGs iB to iB
++ B - 1. B is 6 in a non-interleaved region. CCE j consists of bundles f(6j/B
++ i) for i = 0 to 6/B - 1. Without interleaving f(x) = x. With interleaving
+and interleaver size R, C = 6 * CCE_COUNT / (B R), x = cR + r with r < R, and
+f(x) = (rC + c + n_shift) mod (6 * CCE_COUNT / B).
+
+Stream order
+~~~~~~~~~~~~
+
+A CCE arrives as 108 LLRs. Its six REGs are sent symbol by symbol, the first
+symbol first. Within one symbol the REGs follow the CCE's bundles in the
+order i = 0 to 6/B - 1, then resource blocks in increasing order within the
+bundle. Each REG gives 18 LLRs, which are its 9 data resource elements in
+increasing subcarrier order with the LLR of b(2i) before that of b(2i + 1).
+The REG at position q (0 to 5) of this order therefore occupies stream LLRs
+18q to 18q + 17 of its CCE, and stream LLR s sits in element s mod 16 of
+buffer word s div 16 of the CCE's slot.
+
+Gather order
+~~~~~~~~~~~~
+
+Rate recovery reads a candidate's E = 108 AL LLRs in the order of TS 38.211
+section 7.3.2.5, frequency first: for each symbol l = 0 to D - 1, the
+candidate's REGs of symbol l in increasing resource-block order, 18 LLRs
+each. For an interleaved region this sorts the candidate's bundles by their
+frequency position, which can interleave the REGs of different CCEs.
+
+As an example take a non-interleaved region of two symbols and a candidate of
+CCEs 0 and 1. CCE 0 covers resource blocks 0 to 2 and CCE 1 resource blocks 3
+to 5. The gather reads stream positions q = 0, 1, 2 of CCE 0, then q = 0, 1,
+2 of CCE 1 (symbol 0), then q = 3, 4, 5 of CCE 0 and q = 3, 4, 5 of CCE 1
+(symbol 1).
+
+A second example is an interleaved region of three symbols with two CCEs, B
+= 3, R = 2 and n_shift = 0. CCE 0 holds resource blocks 0 and 2, and CCE 1
+holds resource blocks 1 and 3. For each symbol the gather reads CCE 0, CCE 1,
+CCE 0, CCE 1, each time at the next stream position of that symbol.
+
+Rate recovery
+-------------
+
+Rate recovery builds y_0 .. y_(N-1) from the E channel LLRs e_k in gather
+order:
+
+- repetition: y_k = e_k for k < N, then for k = N to E - 1 in increasing
+  order y_(k mod N) = sat63(y_(k mod N) + e_k), saturating after every
+  addition;
+- puncturing: y_n = 0 for n < N - E, and y_n = e_(n - N + E) above;
+- shortening: y_n = e_n for n < E, and y_n = +63 above.
+
+Sub-block deinterleaving then gives the recovered LLRs d_(J(n)) = y_n, which
+are the root LLRs of the decoder. The order of the saturating additions
+matters: the sequence +31, +31, +31, -31 on one position ends at 32, not at
+62.
+
+Planner
+-------
+
+Every leaf u_i is frozen, a payload bit or a CRC bit. The planner classifies
+each subtree of the standard SC tree bottom-up, and the first class that
+matches wins:
+
+#. rate-0: every leaf frozen, any size including 1;
+#. REP: every leaf frozen except the last, which is a payload or CRC bit,
+   size 2 or more;
+#. rate-1: every leaf a payload bit, size 2 or 4;
+#. SPC: the first leaf frozen and every other leaf a payload bit, size 4;
+#. leaf: size 1, a payload bit (``NodeInfo``) or a CRC bit (``NodeCrc``).
+
+Every other subtree is descended. This covers rate-1 and SPC nodes above size
+4 and any node of size 2 or 4 that holds a CRC leaf and is not REP. The node
+list holds the largest classified subtrees in decoding order (depth first,
+left first). A ``gsk_node_t`` gives the kind, ``rep_crc`` for a REP whose last
+leaf is a CRC bit, the size, the first leaf, the decoding-order index of the
+node's first information bit and ``last`` on the final node. One
+``gsk_info_t`` per information bit, in decoding order, gives whether it is a
+CRC bit, its payload index i or CRC index j, and the check row G_i of a
+payload bit.
+
+The target code gives 56 nodes: 9 rate-0, 11 REP (one of them the size-2 REP
+at u488 whose last leaf is p_2), 3 rate-1 of size 2, 7 SPC, 3 information
+leaves and 23 CRC leaves. In decoding order they are rate-0 of 128, 64, 32
+and 16 at u0, u128, u192 and u224, REP 8 at u240, REP 4 at u248, SPC at u252,
+rate-0 64 at u256, REP 32, 16, 8 and 4 at u320, u352, u368 and u376, SPC at
+u380, REP 32 and 16 at u384 and u416, rate-0 4 and 2 at u432 and u436, rate-1
+at u438, SPC at u440, information leaf u444, CRC leaf u445, rate-1 at u446,
+rate-0 8 and 4 at u448 and u456, SPC at u460, REP 4 at u464, SPC at u468 and
+u472, information leaf u476, CRC leaf u477, rate-1 at u478, REP 4 at u480,
+SPC at u484, REP 2 at u488, information leaf u490 and CRC leaves u491 to
+u511. The CRC bits fall at information indices 20, 34, 41 and 43 to 63 (p_0
+at u445, p_1 at u477, p_2 at u489, p_3 to p_23 at u491 to u511).
+
+List decoding
+-------------
+
+Tree
+~~~~
+
+A node of size n with input LLRs alpha_0 .. alpha_(n-1) hands its left child
+f(alpha_i, alpha_(i + n/2)) and, once the left child has returned its
+codeword beta_left, its right child g(alpha_i, alpha_(i + n/2),
+beta_left_i). The node's codeword is beta_i = beta_left_i XOR beta_right_i and
+beta_(i + n/2) = beta_right_i.
+
+- f(a, b) = sign(a) sign(b) min(abs(a), abs(b)), which is 0 when either input is 0;
+- g(a, b, 0) = sat127(b + a) and g(a, b, 1) = sat127(b - a);
+- hd(x) = 1 when x < 0, else 0, so an LLR of 0 decides 0.
+
+A task starts with path 0 active at metric 0, offset 0, CRC state
+``crc_init`` and an RNTI mask equal to the descriptor's RNTI_VALID. Every
+other path index is inactive. The root LLRs are the recovered LLRs d_0 ..
+d_(N-1) sign-extended to 8 bits.
+
+Node rules
+~~~~~~~~~~
+
+Every rule below runs on all active paths in lock-step, each path on its own
+node input alpha.
+
+- **Rate-0.** No fork. Each path adds the sum of abs(alpha_i) over negative
+  alpha_i. The codeword is all zeros.
+- **REP, size n.** The decision LLR lambda is SC's own saturating g-tree with
+  zero partial sums: h = alpha, then h_i = sat127(h_i + h_(i + m)) for m =
+  n/2, n/4, .. 1, and lambda = h_0. With hd = hd(lambda), base is the sum of
+  abs(alpha_i) over the alpha_i that disagree with hd (negative when hd = 0,
+  positive when hd = 1). The fork with bit b costs base when b = hd and base
+  + abs(lambda) otherwise, and its codeword is n copies of b. A REP whose last
+  leaf is a CRC bit does not fork: b = hd, the penalty is base, and the CRC
+  check follows.
+- **Rate-1 (size 2 or 4) and SPC (size 4).** An exact SC inside the node,
+  leaf by leaf, with the same f and saturating g. A frozen leaf (the first
+  leaf of an SPC) decides 0 and costs abs(lambda) when lambda < 0, with no fork.
+  Each information leaf is one fork pass in which hd(lambda) costs 0 and the
+  other bit costs abs(lambda). Forks, kills and clones happen between the leaves
+  of the node, and each surviving path continues with its own decided bits.
+  The node's internal f and g are combinational.
+- **Information leaf.** One fork pass: hd(lambda) costs 0 and the other bit
+  costs abs(lambda).
+- **CRC leaf.** No fork. Each path takes hd(lambda) at no cost, and the CRC
+  check follows.
+
+At L = 1 every rule decides exactly as leaf-by-leaf SC with the same f and
+g. The model checks this exhaustively for rate-1 of size 2 and 4, SPC and REP
+of size 2 and 4 over the LLR alphabet {-127, -64, -2, -1, 0, 1, 3, 64, 127}.
+
+As a worked example of the REP rule take L = 2, a REP of size 2, path 0 with
+alpha = (10, -9) and path 1 with alpha = (1, 0), both at metric 0. Path 0 has
+lambda = 1 and base 9, so its forks cost 9 (bit 0) and 10 (bit 1). Path 1 has
+lambda = 1 and base 0, so its forks cost 0 and 1. Both forks of path 1
+survive and path 0 is retired. Path 1 keeps its index for bit 0 and its bit-1
+fork takes index 0.
+
+Fork pass
+~~~~~~~~~
+
+The fork metric is sat16(parent metric + penalty). A fork is eligible when
+its parent is active and its absolute fork metric sat24(offset + fork metric)
+does not exceed the threshold. Eligible forks are ordered by (fork metric,
+parent index, bit), lower first, and the first min(L, eligible count) are
+kept. When no more than L forks are eligible, every one of them is kept and
+the sort can be skipped.
+
+Indices are then assigned in this order:
+
+#. a parent with no surviving fork is retired, and its index is free;
+#. a parent with one surviving fork passes its index to that fork, whichever
+   bit it carries;
+#. a parent with both forks surviving keeps its index for the bit-0 fork;
+#. the bit-1 forks of such parents take the lowest free index, parents served
+   in increasing index order.
+
+A clone copies the metric, CRC state, RNTI mask, decided bits and the stage
+pointers of its parent. No LLR or partial-sum data is copied.
+
+Other passes
+~~~~~~~~~~~~
+
+In a pass without a fork every active path adds its penalty with sat16. A
+path whose absolute metric then exceeds the threshold is killed, and a CRC
+pass kills by the CRC rule below. Kills always come before any clone.
+
+The threshold kill is exact, because metrics never decrease, so such a path
+could never be reported. A threshold of 0xFFFFFF disables it in effect.
+
+Normalization
+~~~~~~~~~~~~~
+
+After every pass, fork or not, m is the smallest metric among the surviving
+paths. Every surviving metric drops by m and the offset becomes sat24(offset
++ m). When no path survives nothing changes.
+
+CRC rule
+~~~~~~~~
+
+Each path holds a 24-bit CRC state s, ``crc_init`` at the start. A decided
+payload bit a_i = 1 XORs G_i into s, after the pass that decided it. At CRC
+bit p_j the path's decided bit is compared as follows:
+
+- for j < 8 the path survives only if its bit equals s_j (bit 23 - j of s);
+- for j >= 8 each listed RNTI r (mask bit r set from RNTI_VALID) stays in the
+  path's 4-bit mask only if the bit equals s_j XOR bit 15 - (j - 8) of RNTI r,
+  and a path whose mask empties is killed.
+
+CRC bits are never forked. A fork at a CRC bit would let one fork of every
+parent match, so a noise-only candidate would pass all 24 checks.
+
+Early termination and result
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When no path survives a pass the task stops. Its ``et_index`` is the last
+leaf covered by that pass (the node's last leaf for a rate-0 or REP node, the
+leaf itself otherwise). A task that runs to the end reports ``et_index`` = N.
+
+At the end the surviving path of lowest metric wins, with ties to the lower
+index. Every survivor has a non-empty mask. Payload bit a_i of the result is
+the winner's decision at the leaf that carries a_i, which undoes the input
+interleaving.
+
+.. list-table:: Task result (``gsk_task_result_t``)
+   :header-rows: 1
+
+   * - field
+     - detected
+     - not detected
+   * - ``detected``
+     - 1, at least one survivor
+     - 0
+   * - ``payload``
+     - a_0 .. a_(A-1) of the winner, a_0 in bit 0
+     - 0
+   * - ``rnti_index``
+     - lowest set bit of the winner's mask
+     - 0
+   * - ``metric``
+     - absolute metric of the winner
+     - 0
+   * - ``path_metrics[p]``
+     - absolute metric of path p, 0xFFFFFF if inactive or p >= L
+     - 0xFFFFFF for every p
+   * - ``selected_path``
+     - index of the winner
+     - 0
+   * - ``et_index``
+     - N
+     - the leaf of the last pass
+   * - ``cycles``
+     - from the core, not part of the model
+     -
+
+Path storage
+------------
+
+Stage LLRs and partial sums live in L banks per stage. A per-stage pointer
+table maps each active path to a bank, a reference count per bank equals the
+number of active paths mapped to it, and a bank is free when its count is 0.
+``gsk_bank_table`` keeps one such table per banked memory.
+
+- At the start of a task path 0 maps to bank 0 of every stage and every
+  other bank is free.
+- After a pass, new path l takes every stage pointer of its parent, and a
+  killed or retired path drops its pointers. Counts follow.
+- When the active paths write a stage in lock-step, each group of paths that
+  share a bank is split. The lowest-index path of the group keeps the bank,
+  and the other writers of all groups take distinct free banks of that stage
+  by a prefix count over the free bitmap: the k-th such writer in increasing
+  path index takes the k-th lowest free bank. Tables and counts update in the
+  same cycle.
+
+Demand (active paths minus distinct banks in use) never exceeds the free
+banks, because the stage has L banks and at most L paths. Stage LLRs are
+recomputed whole, so a split moves no data. The model's ``BankTable`` class
+follows these rules, and a decode can log the tables after every clone, kill
+and stage write.
+
+Blind search
+------------
+
+A decode job expands into tasks, candidate by payload size in that order, with
+E = 108 AL and K = A + 24. A candidate's tasks wait until its region's
+occasion counter equals the job's occasion and its CCEs are valid.
+
+- **Dispatch.** A task goes to the least-loaded core with a free slot, where
+  load is the sum of N over the tasks queued and running on the core. Tasks
+  with the same region, occasion, start CCE, aggregation level, N and
+  rate-matching mode share one rate recovery (the channel-slot key), and such
+  a task goes to the core that holds the recovered LLRs while it has a free
+  slot. A region's release clears every slot tag that names it. A plan slot
+  is keyed by (N, K, A, E, mode), and an equal key skips planning.
+- **Rings.** The urgent ring is served first at task boundaries. Up to two
+  decode jobs per ring are active at once, so the next job fills the cores
+  while the previous one drains.
+- **Withdrawal.** A candidate's result is the lowest payload-size index that
+  is detected. Once a task is detected, only the candidate's later tasks (higher
+  size index) are withdrawn, from the queue or by a cancel. A detection at a
+  higher index withdraws nothing below it, so the record waits for the lower
+  tasks. Every cancel carries its task tag, and a core ignores a cancel that
+  matches neither its running nor its queued task.
+- **Record.** The candidate record is written when all of its tasks are
+  resolved. It carries the result of the lowest detected size index. When no
+  size is detected it carries the last size index, that task's ``et_index``
+  and cycles, and zero payload, RNTI index, metric and selected path.
+- **Retry.** A stage-memory parity error cancels the task and retries it once
+  on the other core (on the same core in the small build). A second failure
+  gives the candidate a PARITY_ERROR record. An uncorrectable ECC error while
+  gathering gives LLR_ERROR, and the job goes on. A watchdog expiry cancels the
+  job's tasks and ends the job with WATCHDOG.
+
+Cycle budget
+------------
+
+We budget one task of the target code from its real node list. The model's
+planner gives 110 dependent f and g steps outside the nodes, 40 fork passes,
+24 CRC passes (23 CRC leaves and the REP at u488) and 16 frozen passes (9
+rate-0 nodes and 7 SPC first leaves).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cost model
+     - cycles
+   * - f or g step producing n LLRs per path
+     - ceil(n/P) issue cycles plus the step latency (1 or 2)
+   * - rate-0 or REP sum over n LLRs
+     - ceil(n/2P) + 2
+   * - fork pass
+     - 6
+   * - CRC or frozen pass
+     - 3
+   * - rate recovery and copy, overlapped with planning
+     - 90 large, 100 small (estimate, not from the node list)
+   * - selection and payload read-out
+     - 15
+
+.. list-table:: Target code, N = 512, K = 64, A = 40, AL4, E = 432, puncturing
+   :header-rows: 1
+
+   * - step
+     - large (L = 8, P = 64)
+     - small (L = 4, P = 16)
+   * - rate recovery and copy
+     - 90
+     - 100
+   * - f and g, 110 steps at latency 1 (issue cycles)
+     - 230 (120)
+     - 304 (194)
+   * - rate-0 and REP sums
+     - 60
+     - 65
+   * - 40 fork passes
+     - 240
+     - 240
+   * - 24 CRC passes
+     - 72
+     - 72
+   * - 16 frozen passes
+     - 48
+     - 48
+   * - selection and read-out
+     - 15
+     - 15
+   * - total at step latency 1
+     - 755 (target 900)
+     - 844 (target 1,500)
+   * - total at step latency 2
+     - 865
+     - 954
+
+The core's measured cycle count replaces these estimates in the README once
+the latency test runs.
+
+Early termination
+-----------------
+
+A noise-only candidate stops at its first pass without survivors. The CRC
+bits alone stop it late, since they fall at information indices 20, 34, 41
+and 43 to 63. The metric threshold can stop it earlier, but only as far as
+the metric of noise outgrows that of a correct path, which at the BLER 1e-2
+point happens late in the code.
+
+We take the threshold from the BLER run below. At its LLR scale of 4 the
+largest winning metric of a correct decode near BLER 1e-2 was 459 for AL4
+and 573 for AL8 (1,000 frames each, medians 349 and 409). The run therefore
+uses 512 for AL4 and 640 for AL8, and the noise-only measurement uses the
+AL4 value, 512. A job that mixes aggregation levels needs the larger value.
+
+For budget purposes the model converts an ``et_index`` into a share of the
+decode cycles by charging every node up to the one that holds it with the
+costs above (rate recovery, selection and read-out left out).
+
+Measured results
+----------------
+
+``make bler`` runs ``dv/bler/run_bler.py``. It decodes the same noisy frames
+at fixed seeds with four decoders:
+
+- the fixed-point model with the threshold;
+- the fixed-point model without it;
+- a floating-point CA-SCL with exact LLR updates (log-domain f and path
+  metric), every information bit forked and the CRC checked on the final
+  list;
+- the same floating-point decoder with the fixed-point CRC rule (hard
+  decision and a check at every CRC bit), which separates the CRC rule from
+  the arithmetic.
+
+Stream LLRs are 4 times the exact LLR, rounded and clipped to 8 bits. The
+code is A = 40, K = 64, N = 512, L = 8, with one RNTI, QPSK over AWGN and
+2,000 frames a point, so each crossing is good to about 0.1 dB.
+
+.. list-table:: Es/N0 at BLER 1e-2
+   :header-rows: 1
+
+   * - decoder
+     - AL4 (E = 432, puncturing)
+     - AL8 (E = 864, repetition)
+   * - fixed point, with threshold
+     - -3.96 dB (threshold 512)
+     - -6.94 dB (threshold 640)
+   * - fixed point, no threshold
+     - -3.96 dB
+     - -6.94 dB
+   * - floating-point CA-SCL
+     - -4.37 dB
+     - -7.32 dB
+   * - floating point, fixed-point CRC rule
+     - -4.04 dB
+     - -6.96 dB
+   * - gap, fixed point to floating-point CA-SCL
+     - 0.41 dB
+     - 0.38 dB
+   * - gap, fixed point to floating point with the same CRC rule
+     - 0.08 dB
+     - 0.03 dB
+
+The fixed-point model misses the 0.3 dB target against the floating-point
+CA-SCL. Nearly all of the loss comes from the CRC rule: a path whose hard
+decision at a CRC bit is wrong is killed, where the floating-point decoder
+keeps both forks. The fixed-point arithmetic (min-sum, node rules,
+saturation) costs under 0.1 dB. Forking the CRC bits and checking them only
+on the final list would remove the loss, but it gives up early termination,
+and forking with a check at every CRC bit gives up the protection against
+false detection.
+
+With a threshold of 512 at AL8 the BLER floors near 1 % (1.45 % at -6.75 dB
+against 0.75 % without it), since about 1 % of correct AL8 decodes end
+above 512. This is why AL8 runs at 640. The AL4 figures and the noise-only
+figures below come from a full run, and the AL8 column from a second run
+with ``--levels 8`` after the AL8 threshold was raised. On a shared 8-core
+machine they took 2,602 s and 735 s.
+
+.. list-table:: Noise-only AL4 candidates at -3.96 dB, 1,000 candidates
+   :header-rows: 1
+
+   * - threshold
+     - RNTIs
+     - leaves (et_index / N)
+     - budgeted cycles, large
+     - budgeted cycles, small
+     - false detections
+   * - 512
+     - 1
+     - 0.940
+     - 0.711
+     - 0.742
+     - 0
+   * - 512
+     - 4
+     - 0.940
+     - 0.712
+     - 0.742
+     - 0
+   * - none (CRC only)
+     - 1
+     - 0.963
+     - 0.818
+     - 0.837
+     - 0
+   * - none (CRC only)
+     - 4
+     - 0.964
+     - 0.821
+     - 0.840
+     - 0
+
+Noise-only samples have the total power of signal plus noise at the same
+Es/N0, as after AGC. At this operating point the threshold saves about 11 %
+of the budgeted cycles, which leaves the 60 % target unmet by the budget
+model. The top-level test measures the real cycle counts.

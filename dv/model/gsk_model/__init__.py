@@ -1,0 +1,6 @@
+from . import banks, blind, budget, coding, coreset, crc, decoder, encoder, planner, reference
+from . import stimulus, tables
+from .blind import Candidate, CandidateRecord, DecodeJob, run_job
+from .coreset import Region
+from .decoder import DecodeResult, decode
+from .planner import dci_plan, plain_plan

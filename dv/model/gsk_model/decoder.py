@@ -1,0 +1,357 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import planner as pl
+from .banks import BankTable
+
+INT_MAX = 127
+METRIC_MAX = 0xFFFF
+OFFSET_MAX = 0xFFFFFF
+METRIC_NONE = OFFSET_MAX
+MAX_PATHS = 8
+THRESHOLD_OFF = OFFSET_MAX
+
+
+def f_op(a, b):
+    magnitude = np.minimum(np.abs(a), np.abs(b))
+    return np.where((a ^ b) < 0, -magnitude, magnitude)
+
+
+def g_op(a, b, u):
+    return np.minimum(np.maximum(b + np.where(u != 0, -a, a), -INT_MAX), INT_MAX)
+
+
+def sat_add(a, b):
+    return np.minimum(np.maximum(a + b, -INT_MAX), INT_MAX)
+
+
+def hard(x):
+    return (x < 0).astype(np.int64)
+
+
+@dataclass
+class DecodeResult:
+    """Outcome of one decode task, field for field as gsk_task_result_t (cycles excepted)."""
+
+    detected: bool
+    payload: np.ndarray  # a_0..a_{A-1}
+    rnti_index: int
+    metric: int  # absolute winning metric, 24-bit, 0 when not detected
+    path_metrics: list  # absolute final metric of path 0..7, METRIC_NONE when inactive
+    selected_path: int
+    et_index: int  # last leaf of the pass that left no survivor, N when the decode ran out
+    fork_passes: int = 0
+    plain_passes: int = 0
+    decided: np.ndarray = field(default=None, repr=False)  # u of every path index
+    bank_log: list = field(default=None, repr=False)
+
+    @property
+    def payload_int(self):
+        """Payload as an integer with a_0 at bit 0."""
+        return sum(int(b) << i for i, b in enumerate(self.payload))
+
+
+class _Terminated(Exception):
+    def __init__(self, leaf):
+        super().__init__(leaf)
+        self.leaf = leaf
+
+
+class ListDecoder:
+    """CA-SCL decoder state for one task. Use decode() rather than this class."""
+
+    def __init__(self, plan, list_size, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
+                 track_banks=False):
+        if list_size not in (1, 2, 4, 8):
+            raise ValueError("list size must be 1, 2, 4 or 8")
+        self.plan = plan
+        self.size = list_size
+        self.threshold = int(threshold)
+        self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
+        if rnti_valid is None:
+            rnti_valid = (1 << len(rnti)) - 1
+        self.rnti_valid = int(rnti_valid) & 0xF
+        n = plan.n
+        paths = list_size
+        self.active = np.zeros(paths, dtype=bool)
+        self.active[0] = True
+        self.metric = np.zeros(paths, dtype=np.int64)
+        self.offset = 0
+        self.crc = np.full(paths, plan.crc_init, dtype=np.int64)
+        self.mask = np.full(paths, self.rnti_valid, dtype=np.int64)
+        # alpha, beta, hold (2N each) and decided (N) side by side, so a clone is one gather
+        self.state = np.zeros((paths, 7 * n), dtype=np.int16)
+        self.special = {(node.size_log2, node.leaf): node for node in plan.nodes}
+        self.visited = []
+        self.fork_passes = 0
+        self.plain_passes = 0
+        self.banks = BankTable(plan.n_log2, paths) if track_banks else None
+        self.bank_log = [] if track_banks else None
+
+    # PASSES
+    def _normalize(self):
+        if not self.active.any():
+            return False
+        low = int(self.metric[self.active].min())
+        self.metric[self.active] -= low
+        self.offset = min(self.offset + low, OFFSET_MAX)
+        return True
+
+    def _absolute(self, metric):
+        return np.minimum(self.offset + metric, OFFSET_MAX)
+
+    @property
+    def alpha(self):
+        return self.state[:, :2 * self.plan.n]
+
+    @property
+    def beta(self):
+        return self.state[:, 2 * self.plan.n:4 * self.plan.n]
+
+    @property
+    def hold(self):
+        return self.state[:, 4 * self.plan.n:6 * self.plan.n]
+
+    @property
+    def decided(self):
+        return self.state[:, 6 * self.plan.n:]
+
+    def _gather(self, parent):
+        source = np.where(parent >= 0, parent, 0)
+        self.state = self.state[source]
+        self.crc = self.crc[source]
+        self.mask = self.mask[source]
+
+    def fork(self, hd, base, flip, leaf):
+        """One fork pass. Returns the parent of every new path index (-1 when inactive)."""
+        self.fork_passes += 1
+        paths = self.size
+        penalty = np.stack([base + np.where(hd == 0, 0, flip), base + np.where(hd == 1, 0, flip)],
+                           axis=1)
+        fork_metric = np.minimum(self.metric[:, None] + penalty, METRIC_MAX)
+        eligible = self.active[:, None] & (self._absolute(fork_metric) <= self.threshold)
+        metric_list = fork_metric.tolist()
+        eligible_list = eligible.tolist()
+        forks = sorted((metric_list[p][b], p, b)
+                       for p in range(paths) for b in range(2) if eligible_list[p][b])
+        kept = [[False, False] for _ in range(paths)]
+        for _, p, b in forks[:paths]:
+            kept[p][b] = True
+        parent = [-1] * paths
+        bit = [0] * paths
+        for p in range(paths):
+            if kept[p][0] or kept[p][1]:
+                parent[p] = p
+                bit[p] = 0 if kept[p][0] else 1
+        free = [i for i in range(paths) if parent[i] < 0]
+        for p in range(paths):
+            if kept[p][0] and kept[p][1]:
+                child = free.pop(0)
+                parent[child] = p
+                bit[child] = 1
+        new_metric = [metric_list[q][b] if q >= 0 else 0 for q, b in zip(parent, bit)]
+        parent = np.array(parent, dtype=np.int64)
+        bit = np.array(bit, dtype=np.int64)
+        self._gather(parent)
+        self.metric = np.array(new_metric, dtype=np.int64)
+        self.active = parent >= 0
+        if self.banks is not None:
+            self.banks.clone(parent)
+            self.bank_log.append(("clone", leaf, self.banks.snapshot()))
+        if not self._normalize():
+            raise _Terminated(leaf)
+        return parent, bit
+
+    def plain(self, penalty, leaf, crc_index=None, bits=None):
+        """One pass without a fork: penalty, threshold kill, CRC kill, normalization."""
+        self.plain_passes += 1
+        self.metric = np.where(self.active, np.minimum(self.metric + penalty, METRIC_MAX), 0)
+        self.active &= self._absolute(self.metric) <= self.threshold
+        if crc_index is not None:
+            self._crc_check(crc_index, bits)
+        if self.banks is not None:
+            self.banks.clone(np.where(self.active, np.arange(self.size), -1))
+            self.bank_log.append(("retire", leaf, self.banks.snapshot()))
+        if not self._normalize():
+            raise _Terminated(leaf)
+
+    def _crc_check(self, j, bits):
+        expected = (self.crc >> (23 - j)) & 1
+        if j < 8:
+            self.active &= bits == expected
+            return
+        shift = 15 - (j - 8)
+        mask = np.zeros_like(self.mask)
+        for r in range(4):
+            keep = ((self.mask >> r) & 1).astype(bool)
+            keep &= bits == (expected ^ ((self.rnti[r] >> shift) & 1))
+            mask |= keep.astype(np.int64) << r
+        self.mask = mask
+        self.active &= mask != 0
+
+    def _decide(self, leaf, bits):
+        self.decided[:, leaf] = bits
+        if self.plan.leaf_kind[leaf] == pl.PAYLOAD:
+            row = self.plan.rows[self.plan.leaf_index[leaf]] if len(self.plan.rows) else 0
+            self.crc = np.where(bits == 1, self.crc ^ row, self.crc)
+
+    def info_leaf(self, llr, leaf):
+        """Decision of one information or CRC leaf from its LLR. Returns the bits and the parent."""
+        hd = hard(llr)
+        if self.plan.leaf_kind[leaf] == pl.CRC:
+            self.plain(np.zeros(self.size, dtype=np.int64), leaf, self.plan.leaf_index[leaf], hd)
+            self._decide(leaf, hd)
+            return hd, None
+        parent, bit = self.fork(hd, np.zeros(self.size, dtype=np.int64), np.abs(llr), leaf)
+        self._decide(leaf, bit)
+        return bit, parent
+
+    def frozen_leaf(self, llr, leaf):
+        self.plain(np.where(llr < 0, -llr, 0), leaf)
+        return np.zeros(self.size, dtype=np.int64)
+
+    # NODES
+    def _rate0(self, alpha, node):
+        self.plain(np.where(alpha < 0, -alpha, 0).sum(axis=1), node.last_leaf)
+        return np.zeros_like(alpha)
+
+    def _rep(self, alpha, node):
+        h = alpha.copy()
+        m = node.size // 2
+        while m >= 1:
+            h[:, :m] = sat_add(h[:, :m], h[:, m:2 * m])
+            m //= 2
+        llr = h[:, 0]
+        hd = hard(llr)
+        disagree = np.where(hd[:, None] == 0, alpha < 0, alpha > 0)
+        base = np.where(disagree, np.abs(alpha), 0).sum(axis=1)
+        leaf = node.last_leaf
+        if node.rep_crc:
+            self.plain(base, leaf, self.plan.leaf_index[leaf], hd)
+            bits = hd
+        else:
+            _, bits = self.fork(hd, base, np.abs(llr), leaf)
+        self._decide(leaf, bits)
+        return np.repeat(bits[:, None], node.size, axis=1)
+
+    def _leaf_step(self, llr, leaf, local):
+        """Decide one leaf inside a rate-1 or SPC node and regather the node's local arrays."""
+        if self.plan.leaf_kind[leaf] == pl.FROZEN:
+            return self.frozen_leaf(llr, leaf), local
+        bits, parent = self.info_leaf(llr, leaf)
+        if parent is not None:
+            source = np.where(parent >= 0, parent, 0)
+            local = [array[source] for array in local]
+        return bits, local
+
+    def _small(self, alpha, node):
+        """Exact in-node SC of a rate-1 (size 2 or 4) or SPC (size 4) node."""
+        leaf = node.leaf
+        if node.size == 2:
+            u0, (alpha,) = self._leaf_step(f_op(alpha[:, 0], alpha[:, 1]), leaf, [alpha])
+            u1, (alpha, u0) = self._leaf_step(g_op(alpha[:, 0], alpha[:, 1], u0), leaf + 1,
+                                              [alpha, u0])
+            return np.stack([u0 ^ u1, u1], axis=1)
+        b0 = f_op(alpha[:, 0], alpha[:, 2])
+        b1 = f_op(alpha[:, 1], alpha[:, 3])
+        u0, (alpha, b0, b1) = self._leaf_step(f_op(b0, b1), leaf, [alpha, b0, b1])
+        u1, (alpha, b0, b1, u0) = self._leaf_step(g_op(b0, b1, u0), leaf + 1,
+                                                  [alpha, b0, b1, u0])
+        v0 = u0 ^ u1
+        v1 = u1
+        c0 = g_op(alpha[:, 0], alpha[:, 2], v0)
+        c1 = g_op(alpha[:, 1], alpha[:, 3], v1)
+        u2, (v0, v1, c0, c1) = self._leaf_step(f_op(c0, c1), leaf + 2, [v0, v1, c0, c1])
+        u3, (v0, v1, u2) = self._leaf_step(g_op(c0, c1, u2), leaf + 3, [v0, v1, u2])
+        return np.stack([v0 ^ u2 ^ u3, v1 ^ u3, u2 ^ u3, u3], axis=1)
+
+    def _execute(self, node, stage):
+        alpha = self.alpha[:, 1 << stage:2 << stage].copy()
+        if node.kind == pl.RATE0:
+            beta = self._rate0(alpha, node)
+        elif node.kind == pl.REP:
+            beta = self._rep(alpha, node)
+        elif node.kind in (pl.RATE1, pl.SPC):
+            beta = self._small(alpha, node)
+        else:
+            beta, _ = self.info_leaf(alpha[:, 0], node.leaf)
+            beta = beta[:, None]
+        self.beta[:, 1 << stage:2 << stage] = beta
+
+    def _write_stage(self, stage, values):
+        self.alpha[:, 1 << stage:2 << stage] = values
+        if self.banks is not None:
+            self.banks.alloc(stage, self.active)
+            self.bank_log.append(("alloc", stage, self.banks.snapshot()))
+
+    def _walk(self, stage, leaf):
+        node = self.special.get((stage, leaf))
+        if node is not None:
+            self.visited.append(node)
+            self._execute(node, stage)
+            return
+        half = 1 << (stage - 1)
+        alpha = self.alpha[:, 1 << stage:2 << stage]
+        self._write_stage(stage - 1, f_op(alpha[:, :half], alpha[:, half:]))
+        self._walk(stage - 1, leaf)
+        self.hold[:, half:2 * half] = self.beta[:, half:2 * half]
+        alpha = self.alpha[:, 1 << stage:2 << stage]
+        self._write_stage(stage - 1, g_op(alpha[:, :half], alpha[:, half:],
+                                          self.hold[:, half:2 * half]))
+        self._walk(stage - 1, leaf + half)
+        left = self.hold[:, half:2 * half]
+        right = self.beta[:, half:2 * half]
+        self.beta[:, 1 << stage:2 << stage] = np.concatenate([left ^ right, right], axis=1)
+
+    def run(self, llrs):
+        n = self.plan.n
+        self.alpha[:, n:] = np.asarray(llrs, dtype=np.int64)[None, :]
+        try:
+            self._walk(self.plan.n_log2, 0)
+            et_index = n
+        except _Terminated as stop:
+            et_index = stop.leaf
+        return self._result(et_index)
+
+    def _result(self, et_index):
+        plan = self.plan
+        path_metrics = [METRIC_NONE] * MAX_PATHS
+        for p in range(self.size):
+            if self.active[p]:
+                path_metrics[p] = int(self._absolute(self.metric[p]))
+        detected = bool(self.active.any())
+        payload = np.zeros(plan.a, dtype=np.int8)
+        rnti_index = 0
+        metric = 0
+        selected = 0
+        if detected:
+            order = [(int(self.metric[p]), p) for p in range(self.size) if self.active[p]]
+            _, selected = min(order)
+            metric = path_metrics[selected]
+            winner = self.decided[selected]
+            for bit in plan.info:
+                if not bit.is_crc:
+                    payload[bit.index] = winner[bit.leaf]
+            if plan.crc_init or any(bit.is_crc for bit in plan.info):
+                mask = int(self.mask[selected])
+                rnti_index = (mask & -mask).bit_length() - 1 if mask else 0
+        decided = self.decided.copy()
+        decided[~self.active] = 0
+        return DecodeResult(detected, payload, rnti_index, metric, path_metrics, selected,
+                            et_index, self.fork_passes, self.plain_passes, decided, self.bank_log)
+
+
+def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
+           track_banks=False):
+    """Decode one task.
+
+    plan: planner.Plan (dci_plan or plain_plan). llrs: N recovered LLRs (7-bit, d_0 first).
+    rnti: up to four 16-bit RNTIs; rnti_valid: 4-bit mask of listed entries (all given by
+    default). threshold: 24-bit metric threshold (0xFFFFFF disables it in effect).
+    """
+    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, threshold, track_banks)
+    result = decoder.run(llrs)
+    if result.et_index == plan.n and decoder.visited != plan.nodes:
+        raise AssertionError("walk order differs from the node list")
+    return result
