@@ -1,0 +1,33 @@
+// Number of set bits below each position, as a log-depth prefix sum.
+module gsk_prefix_count #(
+    parameter int unsigned Width  = 32,
+    parameter int unsigned CountW = $clog2(Width) + 1
+) (
+    input  logic [ Width-1:0]             bits_i,
+    output logic [ Width-1:0][CountW-1:0] below_o,
+    output logic [CountW-1:0]             total_o
+);
+
+  localparam int unsigned Levels = $clog2(Width);
+
+  // Kogge-Stone over the inclusive counts
+  for (genvar level = 0; level <= Levels; level++) begin : g_level
+    logic [Width-1:0][CountW-1:0] partial;
+    for (genvar i = 0; i < Width; i++) begin : g_bit
+      if (level == 0) begin : g_leaf
+        assign partial[i] = CountW'(bits_i[i]);
+      end else if (2 * i >= (1 << level)) begin : g_add
+        assign partial[i] = g_level[level-1].partial[i] + g_level[level-1].partial[i-(1<<(level-1))];
+      end else begin : g_pass
+        assign partial[i] = g_level[level-1].partial[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Width; i++) begin : g_below
+    assign below_o[i] = g_level[Levels].partial[i] - CountW'(bits_i[i]);
+  end
+
+  assign total_o = g_level[Levels].partial[Width-1];
+
+endmodule
