@@ -1,0 +1,37 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+CLOCK_PERIOD_NS = 2
+
+
+class CycleCounter:
+    """Counts rising edges of the clock from the start of the test."""
+
+    def __init__(self, clock):
+        self.value = 0
+        self._task = cocotb.start_soon(self._run(clock))
+
+    async def _run(self, clock):
+        while True:
+            await RisingEdge(clock)
+            self.value += 1
+
+
+def start_clock(dut, clock_name="clk_i"):
+    """Clock starting low, so that the first rising edge follows the first input writes."""
+    clock = getattr(dut, clock_name)
+    cocotb.start_soon(Clock(clock, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
+    return CycleCounter(clock)
+
+
+async def reset(dut, cycles=5, reset_name="rst_ni", clock_name="clk_i"):
+    """Active-low reset, asserted at a falling edge and released at a falling edge."""
+    clock = getattr(dut, clock_name)
+    rst = getattr(dut, reset_name)
+    await FallingEdge(clock)
+    rst.value = 0
+    await ClockCycles(clock, cycles)
+    await FallingEdge(clock)
+    rst.value = 1
+    await RisingEdge(clock)

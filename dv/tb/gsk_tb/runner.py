@@ -1,0 +1,139 @@
+import fcntl
+import hashlib
+import json
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import Verilator, VerilatorControlFile
+
+from .pkg import REPO
+
+BUILD_ROOT = Path(os.environ.get("GSK_TB_BUILD", REPO / "build" / "tb"))
+TB_DIR = REPO / "dv" / "tb"
+
+# Assertions on, X state randomized so nothing relies on initial values. The common
+# wrappers are also a library folder, so a wrapper missing from a file list still resolves.
+# Warnings are make lint's job (Verilator -Wall on every build), so they are printed here
+# but do not stop a test build.
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
+              "-y", str(REPO / "rtl" / "common"), "-Wno-fatal"]
+
+
+class TestbenchVerilator(Verilator):
+    """Verilator runner that keeps only the signals a bench names public.
+
+    The stock runner makes every signal public, which stops Verilator from optimizing a
+    design of this size. A bench lists its internal probes in a control file instead.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [("--public-depth" if arg == "--public-flat-rw" else arg)
+                       for arg in commands[0]]
+        commands[0].insert(commands[0].index("--public-depth") + 1, "1")
+        return commands
+
+
+def read_file_list(path):
+    """Sources of a .f file list (paths relative to the repository root)."""
+    out = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith(("+", "-")):
+            continue
+        out.append(REPO / line)
+    return out
+
+
+def unit_sources(*units):
+    """Packages, the common wrappers and the files of the given rtl/ folders."""
+    packages = [REPO / "rtl" / "pkg" / "gsk_pkg.sv"]
+    packages += sorted(p for p in (REPO / "rtl" / "pkg").glob("*_pkg.sv") if p not in packages)
+    common_list = REPO / "rtl" / "common" / "common.f"
+    common = read_file_list(common_list) if common_list.exists() else sorted(
+        (REPO / "rtl" / "common").glob("*.sv"))
+    sources = []
+    for unit in units:
+        folder = REPO / "rtl" / unit
+        file_list = folder / f"{unit}.f"
+        files = read_file_list(file_list) if file_list.exists() else sorted(folder.glob("*.sv"))
+        sources += sorted((p for p in files if p.name.endswith("_pkg.sv")), key=str)
+        sources += [p for p in files if not p.name.endswith("_pkg.sv")]
+    return packages + common + sources
+
+
+def top_sources():
+    file_list = REPO / "rtl" / "gsk.f"
+    if not file_list.exists():
+        raise FileNotFoundError("rtl/gsk.f is missing: the top level is not assembled yet")
+    return read_file_list(file_list)
+
+
+def _stamp(sources, defines, toplevel):
+    digest = hashlib.sha256()
+    for path in sources:
+        digest.update(str(path).encode())
+        digest.update(Path(path).read_bytes())
+    digest.update(repr((sorted(defines.items()), toplevel, BUILD_ARGS)).encode())
+    return digest.hexdigest()
+
+
+def build(bench, build_name, toplevel, sources, defines=None):
+    """Build once per bench and configuration; parallel workers share it under a lock."""
+    defines = dict(defines or {})
+    if build_name == "small":
+        defines["GSK_BUILD_SMALL"] = 1
+    build_dir = BUILD_ROOT / f"{bench}-{build_name}" / "sim"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    missing = [str(p) for p in sources if not Path(p).exists()]
+    if missing:
+        raise FileNotFoundError(f"missing sources: {missing}")
+    stamp = _stamp(sources, defines, toplevel)
+    runner = TestbenchVerilator()
+    with open(build_dir / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp_file = build_dir / "stamp"
+        if not (stamp_file.exists() and stamp_file.read_text() == stamp
+                and (build_dir / toplevel).exists()):
+            tagged = [VerilatorControlFile(str(p)) if str(p).endswith(".vlt") else str(p)
+                      for p in sources]
+            runner.build(sources=tagged, hdl_toplevel=toplevel,
+                         build_dir=build_dir, defines=defines, build_args=BUILD_ARGS,
+                         timescale=("1ns", "1ps"), always=True)
+            stamp_file.write_text(stamp)
+    return runner, build_dir
+
+
+def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=None, seed=1,
+        reset_values=2):
+    """Run one cocotb test in its own folder; returns the figures the test wrote."""
+    runner, build_dir = build(bench, build_name, toplevel, sources)
+    test_dir = BUILD_ROOT / f"{bench}-{build_name}" / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    figures = test_dir / "figures.json"
+    if figures.exists():
+        figures.unlink()
+    for folder in (str(TB_DIR), str(Path(test_module).parent)):
+        if folder not in sys.path:
+            sys.path.insert(0, folder)
+    env = {"GSK_BUILD": build_name}
+    env.update(extra_env or {})
+    for name in ("GSK_LONG",):
+        if name in os.environ:
+            env[name] = os.environ[name]
+    try:
+        runner.test(hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
+                    test_module=Path(test_module).stem,
+                    testcase=testcase, build_dir=build_dir, test_dir=test_dir, extra_env=env,
+                    seed=seed, plusargs=[f"+verilator+rand+reset+{reset_values}",
+                              f"+verilator+seed+{seed}"])
+    finally:
+        if figures.exists():
+            print(f"{bench} {build_name} {testcase}: {figures.read_text()}")
+    return json.loads(figures.read_text()) if figures.exists() else {}
+
+
+def write_figures(figures):
+    """Called inside a test: figures for the runner to print."""
+    Path("figures.json").write_text(json.dumps(figures, indent=1, default=str))

@@ -1,0 +1,36 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[0] / "tb"))
+
+from gsk_tb import runner  # noqa: E402
+
+TESTS = [
+    "test_top_aggregation_levels",
+    "test_top_coreset_mappings",
+    "test_top_largest_n",
+    "test_top_list_sizes",
+    "test_top_rntis",
+    "test_top_illegal_descriptors",
+    "test_top_malformed_cce",
+    "test_top_stale_llrs",
+    "test_top_back_to_back_occasions",
+    "test_top_scrub_under_traffic",
+    "test_top_reset_mid_traffic",
+    "test_top_first_cycle_access",
+    "test_top_engine_reset",
+    "test_top_ring_abort",
+    "test_top_record_write_errors",
+    "test_top_latency",
+    "test_top_busy_fraction",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_tests.py", testcase)

@@ -1,0 +1,39 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "tb"))
+
+from gsk_tb import runner  # noqa: E402
+
+TESTS = [
+    "test_code_lengths",
+    "test_list_sizes",
+    "test_rate_matching",
+    "test_random_dci",
+    "test_noise_only",
+    "test_n32",
+    "test_repetition_saturation",
+    "test_first_crc_kill",
+    "test_equal_fork_metrics",
+    "test_cancel_running",
+    "test_cancel_queued",
+    "test_cancel_mismatch",
+    "test_back_to_back",
+    "test_latency_target",
+    "test_noise_fraction",
+]
+
+
+def sources():
+    return runner.unit_sources("core") + [HERE / "tb_gsk_core.sv"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_core(build, testcase):
+    figures = runner.run("core", build, "tb_gsk_core", sources(), HERE / "core_tests.py",
+                         testcase)
+    print(f"{build} {testcase}: {figures}")
