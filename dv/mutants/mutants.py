@@ -1,0 +1,183 @@
+"""Draw one-line RTL faults and run each against its catching test on a copy of the tree.
+
+Every fault here is a deliberate test bug. It is applied to a copy of the repository
+under build/mutants/, never to the product sources.
+"""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+NOTE = "# Deliberate test bugs. Each row is applied to a copy of the tree, never to the product sources.\n"
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+    (r"(?<![<>])<(?![<=])", "<="),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"'1\b", "'0"),
+    (r"'0\b", "'1"),
+    (r"(?<![&|])&(?![&])", "|"),
+    (r"(?<![&|])\|(?![|])", "&"),
+    (r"\^", "&"),
+    (r"(?<=[\s(])!(?!=)", ""),
+    (r"(?<=[\s(])~(?![&|^])", ""),
+    (r"(?<![+])\+(?![+:=])", "-"),
+]
+
+CONTROL = re.compile(r"valid|ready|state|busy|done|start|cancel|kill|active|\bif\b|\bcase\b|count|last|error")
+SKIP = re.compile(r"^\s*(//|/\*|\*|`|import|module|endmodule|package|endpackage|parameter|localparam|typedef|input|output|logic|assert|assume|cover|property|endproperty|function|endfunction)")
+
+
+def candidate_lines(files):
+    lines = []
+    for path in files:
+        text = (ROOT / path).read_text().splitlines()
+        in_assertions = False
+        for number, line in enumerate(text, start=1):
+            if "ifndef SYNTHESIS" in line:
+                in_assertions = True
+            if in_assertions:
+                if "endif" in line:
+                    in_assertions = False
+                continue
+            if not line.strip() or SKIP.match(line):
+                continue
+            code = line.split("//")[0]
+            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                kind = "control" if CONTROL.search(code) else "data"
+                lines.append((path, number, code.rstrip(), kind))
+    return lines
+
+
+def shuf(items, count, seed):
+    """Draw with shuf so that the draw is reproducible from its seed."""
+    source = ROOT / "build" / "mutants" / "seed"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    proc = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                          input="\n".join(str(i) for i in range(len(items))),
+                          capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in proc.stdout.split()]
+
+
+def mutate(code, seed):
+    rng = random.Random(seed)
+    order = list(range(len(OPERATORS)))
+    rng.shuffle(order)
+    for index in order:
+        pattern, replacement = OPERATORS[index]
+        matches = list(re.finditer(pattern, code))
+        if matches:
+            match = matches[rng.randrange(len(matches))]
+            return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
+
+
+def draw(args):
+    rows = read_table()
+    files = sorted(str(p.relative_to(ROOT)) for pattern in args.files for p in ROOT.glob(pattern))
+    lines = candidate_lines(files)
+    taken = {(row["file"], row["line"]) for row in rows}
+    lines = [line for line in lines if (line[0], str(line[1])) not in taken]
+    control = [line for line in lines if line[3] == "control"]
+    data = [line for line in lines if line[3] == "data"]
+    drawn = shuf(control, args.control, args.seed) + shuf(data, args.count - args.control, args.seed + 1)
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for offset, (path, number, code, kind) in enumerate(drawn):
+        new = mutate(code, args.seed + offset)
+        rows.append({"id": next_id, "unit": args.unit, "kind": kind, "file": path, "line": number,
+                     "old": code.strip(), "new": new.strip(), "test": args.test})
+        next_id += 1
+    with TABLE.open("w", newline="") as handle:
+        handle.write(NOTE)
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = work / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if row["old"] not in text[index]:
+        return row, "line gone"
+    text[index] = text[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(text))
+    env = dict(os.environ, GSK_BUILD_ROOT=str(work / "build"))
+    proc = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
+                          cwd=work, env=env, capture_output=True, text=True)
+    log = proc.stdout + proc.stderr
+    (work.parent / f"m{row['id']}.log").write_text(log)
+    if proc.returncode == 0:
+        return row, "survived"
+    if re.search(r"Error-|%Error|error: |Build failed|CalledProcessError", log) and "FAILED" not in log:
+        return row, "build error"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, "killed"
+
+
+def run(args):
+    units = set(args.units)
+    rows = [row for row in read_table() if row["unit"] in units]
+    if not rows:
+        print("no mutants selected")
+        return 1
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    failed = 0
+    for row, verdict in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}")
+        failed += verdict != "killed"
+    killed = len(results) - failed
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--unit", required=True)
+    p_draw.add_argument("--count", type=int, required=True)
+    p_draw.add_argument("--control", type=int, required=True, help="how many of them in control logic")
+    p_draw.add_argument("--seed", type=int, required=True)
+    p_draw.add_argument("--test", required=True)
+    p_draw.add_argument("files", nargs="+")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count())
+    p_run.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    sys.exit(draw(args) if args.command == "draw" else run(args))
+
+
+if __name__ == "__main__":
+    main()
