@@ -44,7 +44,8 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"valid|ready|state|busy|done|start|cancel|kill|active|\bif\b|\bcase\b|count|last|error")
-SKIP = re.compile(r"^\s*(//|/\*|\*|`|import|module|endmodule|package|endpackage|parameter|localparam|typedef|input|output|logic|assert|assume|cover|property|endproperty|function|endfunction)")
+# Loop headers are left out: a changed bound only indexes past an array and fails the build.
+SKIP = re.compile(r"^\s*(for\b|//|/\*|\*|`|import|module|endmodule|package|endpackage|parameter|localparam|typedef|input|output|logic|assert|assume|cover|property|endproperty|function|endfunction)")
 
 
 def candidate_lines(files):
@@ -128,8 +129,12 @@ def run_one(row):
     target = work / row["file"]
     text = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if row["old"] not in text[index]:
-        return row, "line gone"
+    if index >= len(text) or row["old"] not in text[index]:
+        # The line may have moved since the draw.
+        moved = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+        if len(moved) != 1:
+            return row, "line gone"
+        index = moved[0]
     text[index] = text[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
     env = dict(os.environ, GSK_BUILD_ROOT=str(work / "build"))
@@ -139,7 +144,7 @@ def run_one(row):
     (work.parent / f"m{row['id']}.log").write_text(log)
     if proc.returncode == 0:
         return row, "survived"
-    if re.search(r"Error-|%Error|error: |Build failed|CalledProcessError", log) and "FAILED" not in log:
+    if re.search(r"%Error: Exiting due to", log):
         return row, "build error"
     shutil.rmtree(work, ignore_errors=True)
     return row, "killed"

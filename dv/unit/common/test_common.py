@@ -27,7 +27,7 @@ def test_fifo(depth):
         test_module="common_tests",
         test_filter="fifo_random",
         build_dir=build_dir,
-        test_dir=HERE,
+        test_dir=build_dir,
         extra_env={"FIFO_DEPTH": str(depth)},
     )
     check(results)
@@ -51,7 +51,7 @@ def test_rr_arb(count):
         test_module="common_tests",
         test_filter="rr_arb_random",
         build_dir=build_dir,
-        test_dir=HERE,
+        test_dir=build_dir,
         extra_env={"ARB_REQS": str(count)},
     )
     check(results)
