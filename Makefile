@@ -1,0 +1,60 @@
+# Gresik-SCL build and check targets.
+
+BUILD   ?= build
+BUILDS  := large small
+TOP     := gsk_top
+FLIST   := rtl/gsk.f
+PYTEST  ?= python3 -m pytest
+JOBS    ?= $(shell nproc)
+
+define_large :=
+define_small := GSK_BUILD_SMALL
+
+.PHONY: all lint test elab formal mutants bler synth clean
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(FLIST) \
+	  $(if $(define_$*),+define+$(define_$*))
+	slang --top $(TOP) -f $(FLIST) --error-limit 50 \
+	  $(if $(define_$*),-D $(define_$*))
+
+# TESTS
+test:
+	$(PYTEST) -n $(JOBS) dv
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab-$*
+	GSK_FLIST=$(FLIST) GSK_TOP=$(TOP) GSK_DEFINE=$(define_$*) \
+	  yosys -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl
+
+# PROOFS
+FORMAL := dv/formal/tracker/tracker.sby dv/formal/path_mgr/bank_table.sby dv/formal/path_mgr/path_mgr.sby
+
+formal:
+	mkdir -p $(BUILD)/formal
+	for sby in $(FORMAL); do \
+	  sby -f -d $(abspath $(BUILD))/formal/$$(basename $$sby .sby) $$sby || exit 1; done
+
+# MUTANTS (units whose tests pass)
+MUTANT_UNITS := host ingest sched rate_rec planner datapath path_mgr crc_sel dma err
+
+mutants:
+	python3 dv/mutants/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+
+# OUTSIDE CI
+bler:
+	python3 dv/bler/run_bler.py
+
+synth:
+	$(MAKE) -C syn synth
+
+clean:
+	rm -rf $(BUILD)

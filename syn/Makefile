@@ -1,0 +1,27 @@
+GSK_ROOT      ?= $(abspath ..)
+GSK_SYN_TOP   ?= gsk_top
+GSK_SYN_BUILD ?= large
+GSK_SYN_FLIST ?= rtl/gsk.f
+WORK          ?= $(GSK_ROOT)/build/syn/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+RESULTS       := $(WORK)/results/asap7/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)/base
+FLOW          := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/config.mk \
+                 WORK_HOME=$(WORK) GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) \
+                 GSK_SYN_BUILD=$(GSK_SYN_BUILD) GSK_SYN_FLIST="$(GSK_SYN_FLIST)" \
+                 NUM_CORES=$(shell nproc)
+PLATFORM_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS     := $(wildcard $(PLATFORM_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+                 $(wildcard $(PLATFORM_LIB)/fake*.lib)
+
+.PHONY: synth sta pnr
+
+synth:
+	TMPDIR=/tmp $(FLOW) $(RESULTS)/1_2_yosys.v
+	$(MAKE) sta
+
+sta:
+	GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) GSK_STA_LIBS="$(SLOW_LIBS)" \
+	GSK_STA_NETLIST=$(RESULTS)/1_2_yosys.v \
+	  sta -exit $(GSK_ROOT)/syn/sta.tcl | tee $(WORK)/sta_slow.rpt
+
+pnr:
+	TMPDIR=/tmp $(FLOW)

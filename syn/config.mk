@@ -1,0 +1,36 @@
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(GSK_SYN_TOP)
+export DESIGN_NICKNAME    = $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+
+# SOURCES
+# A unit run can name its own file lists here.
+GSK_SYN_FLIST            ?= rtl/gsk.f
+export VERILOG_FILES      = $(addprefix $(GSK_ROOT)/,$(shell cd $(GSK_ROOT) && \
+                              cat $(GSK_SYN_FLIST) | grep -v '^\s*\(#\|$$\)' | awk '!seen[$$0]++'))
+export VERILOG_DEFINES    = -DGSK_ASAP7_MACROS $(if $(filter small,$(GSK_SYN_BUILD)),-DGSK_BUILD_SMALL)
+export SDC_FILE           = $(GSK_ROOT)/syn/gsk.sdc
+
+# Unit tops default to the large configuration, so the small build overrides it.
+export VERILOG_TOP_PARAMS = $(if $(filter small,$(GSK_SYN_BUILD)),Cfg gsk_pkg::GskCfgSmall)
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# CORNERS
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS    = $(wildcard $(PLATFORM_DIR)/lef/fake*.lef)
+export ADDITIONAL_LIBS    = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.55

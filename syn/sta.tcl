@@ -1,0 +1,17 @@
+foreach lib $::env(GSK_STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(GSK_STA_NETLIST)
+link_design $::env(GSK_SYN_TOP)
+read_sdc $::env(GSK_ROOT)/syn/gsk.sdc
+
+# Reset nets are unbuffered until placement, so only data pins are timed here.
+set_false_path -to [all_registers -async_pins]
+
+# SETUP
+report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1
+report_checks -path_delay max -group_path_count 200 -format end -digits 1
+
+# SUMMARY
+report_worst_slack -max -digits 1
+report_tns -digits 1
