@@ -146,7 +146,7 @@ module gsk_plan_walk #(
   logic [CountW-1:0] picked_q;
   logic [Lanes-1:0] take;
   logic [Groups-1:0] group_hot;
-  logic done_q;
+  logic done_q;  // also high from reset until the first start
 
   // Lanes above this one, counted on the reversed lane order and registered
   logic [Lanes-1:0] usable_reversed;
@@ -201,7 +201,7 @@ module gsk_plan_walk #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       picked_q <= '0;
-      done_q   <= 1'b0;
+      done_q   <= 1'b1;
     end else if (start_i) begin
       picked_q <= '0;
       done_q   <= 1'b0;
@@ -229,6 +229,18 @@ module gsk_plan_walk #(
   n_in_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> n_log2_i >= NLog2W'(BlockLog2Min) && n_log2_i <= NLog2W'(Cfg.NMaxLog2));
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> done_q);
+  inputs_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i || !done_q |=> $stable(
+      k_i
+  ) && $stable(
+      n_log2_i
+  ) && $stable(
+      e_i
+  ) && $stable(
+      mode_i
+  ));
   enough_positions :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       done_q

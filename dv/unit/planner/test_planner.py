@@ -145,17 +145,32 @@ def compare(case, core, slot, writes, error):
     return problems
 
 
+async def reset(dut, cycles=3):
+    dut.req_valid_i.value = 0
+    dut.rst_ni.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+
+
+async def watch_idle(dut, cycles):
+    """Cycles with a slot write or a done pulse while no request was made."""
+    seen = []
+    for cycle in range(cycles):
+        await ReadOnly()
+        if int(dut.wr_valid_o.value) or int(dut.done_valid_o.value):
+            seen.append(cycle)
+        await RisingEdge(dut.clk_i)
+    return seen
+
+
 @cocotb.test()
 async def planner_matches_model(dut):
     n_max_log2 = int(os.environ["GSK_N_MAX_LOG2"])
     num_cores = int(os.environ["GSK_NUM_CORES"])
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
-    dut.req_valid_i.value = 0
-    dut.rst_ni.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-    await RisingEdge(dut.clk_i)
+    await reset(dut)
 
     cases = all_cases(n_max_log2)
     failures = []
@@ -177,6 +192,56 @@ async def planner_matches_model(dut):
     assert not failures, f"{len(failures)} of {len(cases)} plans differ from the model"
 
 
+@cocotb.test()
+async def planner_reset_mid_plan(dut):
+    """Reset at points through a plan: nothing is written afterwards, and the next plan is whole."""
+    num_cores = int(os.environ["GSK_NUM_CORES"])
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    await reset(dut)
+    idle = await watch_idle(dut, 50)
+    assert not idle, f"write or done pulse in idle cycles {idle[:5]} after the first reset"
+
+    core = 1 << (num_cores - 1)
+    writes, full_cycles, error = await run_case(dut, TARGET, core, 1)
+    problems = compare(TARGET, core, 1, writes, error)
+    assert not problems, f"plan before the resets: {problems[:3]}"
+
+    failures = []
+    cuts = sorted({0, 1, 2, 3, 4, 6, 10, full_cycles // 4, full_cycles // 2,
+                   3 * full_cycles // 4, full_cycles - 3, full_cycles - 2, full_cycles - 1})
+    for number, cut in enumerate(cuts):
+        n, k, a, e, mode = TARGET
+        dut.req_core_i.value = core
+        dut.req_slot_i.value = number % 2
+        dut.req_n_log2_i.value = n.bit_length() - 1
+        dut.req_k_i.value = k
+        dut.req_a_i.value = a
+        dut.req_e_i.value = e
+        dut.req_mode_i.value = MODE_CODE[mode]
+        dut.req_valid_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.req_valid_i.value = 0
+        for _ in range(cut):
+            await ReadOnly()
+            assert not int(dut.done_valid_o.value), f"plan done before the cut at {cut}"
+            await RisingEdge(dut.clk_i)
+        await reset(dut, cycles=1 + number % 3)
+        idle = await watch_idle(dut, full_cycles + 20)
+        if idle:
+            failures.append(f"cut at {cut}: write or done in cycles {idle[:5]} after the reset")
+        # The next plan starts in the first cycle the planner is ready
+        case = (64, 30, 6, 216, coding.rm_mode(30, 216, 64)) if number % 2 else TARGET
+        writes, _, error = await run_case(dut, case, core, number % 2)
+        problems = compare(case, core, number % 2, writes, error)
+        if problems:
+            failures.append(f"cut at {cut}: next plan {case}: {problems[:3]}")
+    for failure in failures:
+        dut._log.error(failure)
+    dut._log.info("%d reset points across a %d-cycle plan, %d failing", len(cuts), full_cycles,
+                  len(failures))
+    assert not failures, f"{len(failures)} of {len(cuts)} reset points failed"
+
+
 def test_node_list_bound():
     """Longest node list of a legal decode job, and of a wider sweep, stays within MaxNodes."""
     longest = 0
@@ -192,9 +257,11 @@ def test_planner(build):
     defines = {"GSK_BUILD_SMALL": 1} if build == "small" else {}
     sources = [ROOT / line for line in (ROOT / "rtl/front/front.f").read_text().split()]
     runner = get_runner("verilator")
+    # Every flop starts random, so nothing passes on a zero initial state
     runner.build(sources=sources + [HERE / "tb_gsk_planner.sv"], hdl_toplevel="tb_gsk_planner",
-                 build_dir=out, defines=defines, build_args=["--assert"])
+                 build_dir=out, defines=defines,
+                 build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"])
     runner.test(hdl_toplevel="tb_gsk_planner", test_module="test_planner", test_dir=out,
-                build_dir=out,
+                build_dir=out, plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
                 extra_env={"GSK_N_MAX_LOG2": "10" if build == "large" else "9",
                            "GSK_NUM_CORES": "2" if build == "large" else "1"})

@@ -271,8 +271,11 @@ def test_rate_recovery(build):
     defines = {"GSK_BUILD_SMALL": 1} if build == "small" else {}
     sources = [ROOT / line for line in (ROOT / "rtl/front/front.f").read_text().split()]
     runner = get_runner("verilator")
+    # Every flop starts random, so nothing passes on a zero initial state
     runner.build(sources=sources + [HERE / "tb_gsk_rate_recovery.sv"],
                  hdl_toplevel="tb_gsk_rate_recovery", build_dir=out, defines=defines,
-                 build_args=["--assert"])
+                 build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"])
     runner.test(hdl_toplevel="tb_gsk_rate_recovery", test_module="test_rate_recovery",
-                test_dir=out, build_dir=out, extra_env={"GSK_BUILD_NAME": build})
+                test_dir=out, build_dir=out,
+                plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
+                extra_env={"GSK_BUILD_NAME": build})
