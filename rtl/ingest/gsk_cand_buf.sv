@@ -5,6 +5,7 @@ module gsk_cand_buf #(
     parameter type buf_rsp_t = gsk_pkg::gsk_buf_rd_rsp_t,
     parameter int unsigned ScrubIntervalW = 16,
     parameter int unsigned CountW = 16,
+    parameter int unsigned BeatCountW = 8,
     localparam int unsigned Slots = gsk_pkg::cfg_cce_slots(Cfg)
 ) (
     input logic clk_i,
@@ -29,6 +30,7 @@ module gsk_cand_buf #(
     output logic buf_rsp_valid_o,
     output buf_rsp_t buf_rsp_o,
     // maintenance
+    input logic scrub_enable_i,
     input logic [ScrubIntervalW-1:0] scrub_interval_i,
     input logic ecc_inject_single_i,
     input logic ecc_inject_double_i,
@@ -43,6 +45,8 @@ module gsk_cand_buf #(
     output logic [3:0] malformed_reason_o,
     output logic stale_o,
     output logic [gsk_pkg::RegionW-1:0] stale_region_o,
+    output gsk_pkg::gsk_llr_user_t event_user_o,
+    output logic [BeatCountW-1:0] event_beats_o,
     output logic [CountW-1:0] corrected_count_o,
     output logic [CountW-1:0] uncorrectable_count_o,
     output logic [CountW-1:0] malformed_count_o,
@@ -63,7 +67,8 @@ module gsk_cand_buf #(
 
   // STREAM FRONT END
   gsk_llr_ingest #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .BeatCountW(BeatCountW)
   ) u_ingest (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -90,7 +95,9 @@ module gsk_cand_buf #(
       .malformed_cce_o    (malformed_cce_o),
       .malformed_reason_o (malformed_reason_o),
       .stale_o            (stale_o),
-      .stale_region_o     (stale_region_o)
+      .stale_region_o     (stale_region_o),
+      .event_user_o       (event_user_o),
+      .event_beats_o      (event_beats_o)
   );
 
   // ARRAY
@@ -113,6 +120,7 @@ module gsk_cand_buf #(
       .buf_req_i          (buf_req_i),
       .buf_rsp_valid_o    (buf_rsp_valid_o),
       .buf_rsp_o          (buf_rsp_o),
+      .scrub_enable_i     (scrub_enable_i),
       .scrub_interval_i   (scrub_interval_i),
       .ecc_inject_single_i(ecc_inject_single_i),
       .ecc_inject_double_i(ecc_inject_double_i),

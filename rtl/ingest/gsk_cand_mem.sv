@@ -25,6 +25,7 @@ module gsk_cand_mem #(
     output logic                             buf_rsp_valid_o,
     output buf_rsp_t                         buf_rsp_o,
     // maintenance
+    input  logic                             scrub_enable_i,
     input  logic     [   ScrubIntervalW-1:0] scrub_interval_i,
     input  logic                             ecc_inject_single_i,
     input  logic                             ecc_inject_double_i,
@@ -101,12 +102,16 @@ module gsk_cand_mem #(
   assign fill_done_o = !fill_active_q;
 
   // SCRUBBER
+  logic             port_idle;
   logic             scrub_due;
   logic [AddrW-1:0] scrub_addr;
   logic             scrub_issue;
-  logic             scrub_busy_q;
-  logic [AddrW-1:0] scrub_busy_addr_q;
-  logic             scrub_done;
+  logic             scrub_pending;
+  logic [AddrW-1:0] scrub_addr_q;
+  logic             scrub_hit_q;
+  logic             write_hit;
+  logic             fix_valid_q;
+  logic             fix_write;
 
   gsk_scrubber #(
       .Words    (Words),
@@ -114,7 +119,9 @@ module gsk_cand_mem #(
   ) u_scrubber (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .enable_i  (scrub_enable_i),
       .interval_i(scrub_interval_i),
+      .idle_i    (port_idle),
       .due_o     (scrub_due),
       .addr_o    (scrub_addr),
       .issue_i   (scrub_issue),
@@ -122,23 +129,20 @@ module gsk_cand_mem #(
   );
 
   // PORT ARBITRATION
-  // A word under scrub is locked from its read to its write-back, so a stream write never
-  // lands between them and gets overwritten with older data.
+  // Scrub reads and write-backs only take cycles that no stream write or read wants. A stream
+  // write to the word under scrub is never held back. It cancels the write-back instead, so
+  // older corrected data never lands on top of it.
   logic [AddrW-1:0] read_addr;
-  logic             write_blocked;
-  logic             read_blocked;
   logic [      1:0] arb_req;
   logic [      1:0] arb_gnt;
-  logic             writeback;
   logic             read_grant;
   logic             any_request;
 
-  assign read_addr     = AddrW'(buf_req_i.addr);
-  assign write_blocked = scrub_busy_q && (write_head.addr == scrub_busy_addr_q);
-  assign read_blocked  = scrub_busy_q && (read_addr == scrub_busy_addr_q);
-  assign any_request   = write_valid || buf_req_valid_i;
-  assign arb_req[0]    = write_valid && !write_blocked && !fill_active_q && !writeback;
-  assign arb_req[1]    = buf_req_valid_i && !read_blocked && !fill_active_q && !writeback;
+  assign read_addr   = AddrW'(buf_req_i.addr);
+  assign any_request = write_valid || buf_req_valid_i;
+  assign port_idle   = !fill_active_q && !any_request;
+  assign arb_req[0]  = write_valid && !fill_active_q;
+  assign arb_req[1]  = buf_req_valid_i && !fill_active_q;
 
   gsk_rr_arb #(
       .NumReq(2)
@@ -150,11 +154,13 @@ module gsk_cand_mem #(
       .advance_i(1'b1)
   );
 
-  assign write_pop = arb_gnt[0];
-  assign read_grant = arb_gnt[1];
+  assign write_pop       = arb_gnt[0];
+  assign read_grant      = arb_gnt[1];
   assign buf_req_ready_o = read_grant;
-  assign commit_done_o = write_pop && write_head.commit;
-  assign scrub_issue = scrub_due && !scrub_busy_q && !any_request && !fill_active_q && !writeback;
+  assign commit_done_o   = write_pop && write_head.commit;
+  assign write_hit       = write_pop && (write_head.addr == scrub_addr_q);
+  assign fix_write       = fix_valid_q && port_idle;
+  assign scrub_issue     = scrub_due && port_idle && !scrub_pending;
 
   // ERROR INJECTION
   logic inject_single_q;
@@ -182,8 +188,6 @@ module gsk_cand_mem #(
   end
 
   // RAM ACCESS
-  logic                 fix_valid_q;
-  logic [    AddrW-1:0] fix_addr_q;
   logic [ BufDataW-1:0] fix_data_q;
   logic [BufCheckW-1:0] fix_check;
   logic                 ram_req;
@@ -191,8 +195,6 @@ module gsk_cand_mem #(
   logic [    AddrW-1:0] ram_addr;
   logic [ BufWordW-1:0] ram_wdata;
   logic [ BufWordW-1:0] ram_rdata;
-
-  assign writeback = fix_valid_q;
 
   gsk_secded_enc #(
       .DataW(BufDataW)
@@ -210,10 +212,10 @@ module gsk_cand_mem #(
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = fill_addr_q;
-    end else if (writeback) begin
+    end else if (fix_write) begin
       ram_req   = 1'b1;
       ram_we    = 1'b1;
-      ram_addr  = fix_addr_q;
+      ram_addr  = scrub_addr_q;
       ram_wdata = {fix_check, fix_data_q};
     end else if (write_pop) begin
       ram_req   = 1'b1;
@@ -243,10 +245,8 @@ module gsk_cand_mem #(
   // READ PIPELINE
   logic                read_valid_q1;
   logic                read_scrub_q1;
-  logic [   AddrW-1:0] read_addr_q1;
   logic                read_valid_q2;
   logic                read_scrub_q2;
-  logic [   AddrW-1:0] read_addr_q2;
   logic [BufWordW-1:0] read_word_q2;
   logic [BufDataW-1:0] decoded_data;
   logic                decoded_corrected;
@@ -267,8 +267,6 @@ module gsk_cand_mem #(
   end
 
   always_ff @(posedge clk_i) begin
-    read_addr_q1 <= ram_addr;
-    read_addr_q2 <= read_addr_q1;
     if (read_valid_q1) read_word_q2 <= ram_rdata;
   end
 
@@ -283,11 +281,15 @@ module gsk_cand_mem #(
   );
 
   // RESPONSES AND SCRUB WRITE-BACK
-  logic rsp_valid_q;
-  logic rsp_uncorrectable_q;
+  logic                rsp_valid_q;
+  logic                rsp_uncorrectable_q;
   logic [BufDataW-1:0] rsp_data_q;
-  logic corrected_q;
-  logic uncorrectable_q;
+  logic                corrected_q;
+  logic                uncorrectable_q;
+  logic                scrub_result;
+
+  assign scrub_result  = read_valid_q2 && read_scrub_q2;
+  assign scrub_pending = read_scrub_q1 || read_scrub_q2 || fix_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,34 +297,26 @@ module gsk_cand_mem #(
       corrected_q     <= 1'b0;
       uncorrectable_q <= 1'b0;
       fix_valid_q     <= 1'b0;
-      scrub_busy_q    <= 1'b0;
+      scrub_hit_q     <= 1'b0;
     end else begin
       rsp_valid_q     <= read_valid_q2 && !read_scrub_q2;
       corrected_q     <= read_valid_q2 && decoded_corrected;
       uncorrectable_q <= read_valid_q2 && decoded_uncorrectable;
-      fix_valid_q     <= read_valid_q2 && read_scrub_q2 && decoded_corrected;
-      if (scrub_issue) scrub_busy_q <= 1'b1;
-      else if (scrub_done) scrub_busy_q <= 1'b0;
+
+      if (scrub_issue) scrub_hit_q <= 1'b0;
+      else if (write_hit) scrub_hit_q <= 1'b1;
+
+      if (scrub_result) fix_valid_q <= decoded_corrected && !scrub_hit_q && !write_hit;
+      else if (fix_write || write_hit) fix_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     rsp_data_q          <= decoded_data;
     rsp_uncorrectable_q <= decoded_uncorrectable;
-    fix_data_q          <= decoded_data;
-    fix_addr_q          <= read_addr_q2;
-    if (scrub_issue) scrub_busy_addr_q <= scrub_addr;
+    if (scrub_result) fix_data_q <= decoded_data;
+    if (scrub_issue) scrub_addr_q <= scrub_addr;
   end
-
-  // The lock ends in the cycle that holds the decoded scrub word and its write-back.
-  logic scrub_result_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) scrub_result_q <= 1'b0;
-    else scrub_result_q <= read_valid_q2 && read_scrub_q2;
-  end
-
-  assign scrub_done = scrub_result_q;
 
   always_comb begin
     buf_rsp_o               = '0;
@@ -345,11 +339,19 @@ module gsk_cand_mem #(
 
   one_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {fill_active_q, writeback, write_pop, read_grant, scrub_issue}
+      {fill_active_q, fix_write, write_pop, read_grant, scrub_issue}
   ));
 
-  writeback_after_lock_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_valid_q |-> scrub_busy_q);
+  scrub_on_idle_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_issue || fix_write |-> !write_valid && !buf_req_valid_i);
+
+  stream_write_never_waits_on_scrub_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_valid && !fill_active_q && !buf_req_valid_i |-> write_pop);
+
+  one_scrub_in_flight_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_issue |-> !scrub_pending);
 
   request_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

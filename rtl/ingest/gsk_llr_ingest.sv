@@ -1,6 +1,7 @@
 // LLR stream front end of the candidate buffer.
 module gsk_llr_ingest #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
+    parameter int unsigned BeatCountW = 8,
     localparam int unsigned AddrW = gsk_pkg::cfg_buf_addr_w(Cfg),
     localparam int unsigned Slots = gsk_pkg::cfg_cce_slots(Cfg)
 ) (
@@ -33,7 +34,9 @@ module gsk_llr_ingest #(
     output logic [gsk_pkg::CceW-1:0] malformed_cce_o,
     output logic [3:0] malformed_reason_o,  // {range, tag, keep, count}
     output logic stale_o,
-    output logic [gsk_pkg::RegionW-1:0] stale_region_o
+    output logic [gsk_pkg::RegionW-1:0] stale_region_o,
+    output gsk_pkg::gsk_llr_user_t event_user_o,  // tuser of the first beat
+    output logic [BeatCountW-1:0] event_beats_o  // beats up to tlast, saturating
 );
 
   import gsk_pkg::*;
@@ -98,31 +101,32 @@ module gsk_llr_ingest #(
   );
 
   // STATE
-  logic                          mid_q;  // inside a CCE, past its first beat
-  logic            [  BeatW-1:0] beat_q;  // index of the next beat
-  gsk_llr_user_t                 cce_user_q;
-  logic            [  SlotW-1:0] slot_q;
-  logic                          writing_q;
-  logic                          stale_q;
-  logic            [        3:0] bad_q;
-  logic            [  Slots-1:0] claimed_q;
-  logic            [RegionW-1:0] slot_region_q                               [     Slots];
-  logic            [   OccW-1:0] occasion_q                                  [NumRegions];
-  logic                          pending_q;
-  logic            [  SlotW-1:0] pending_slot_q;
+  logic                             mid_q;  // inside a CCE, past its first beat
+  logic            [     BeatW-1:0] beat_q;  // index of the next beat
+  gsk_llr_user_t                    cce_user_q;
+  logic            [     SlotW-1:0] slot_q;
+  logic                             writing_q;
+  logic                             stale_q;
+  logic            [           3:0] bad_q;
+  logic            [     Slots-1:0] claimed_q;
+  logic            [   RegionW-1:0] slot_region_q                                [     Slots];
+  logic            [      OccW-1:0] occasion_q                                   [NumRegions];
+  logic                             pending_q;
+  logic            [     SlotW-1:0] pending_slot_q;
+  logic            [BeatCountW-1:0] beat_count_q;  // beats taken before this one
 
   // FIRST-BEAT CLASSIFICATION
-  logic                          first;
+  logic                             first;
   // Only the slot range of a region is read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  gsk_region_cfg_t               region_cfg;
+  gsk_region_cfg_t                  region_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [     CceW:0] slot_sum;
-  logic                          in_range;
-  logic            [OccTagW-1:0] tag_diff;
-  logic                          tag_current;
-  logic                          tag_newer;
-  logic                          tag_stale;
+  logic            [        CceW:0] slot_sum;
+  logic                             in_range;
+  logic            [   OccTagW-1:0] tag_diff;
+  logic                             tag_current;
+  logic                             tag_newer;
+  logic                             tag_stale;
 
   assign first       = !mid_q;
   assign region_cfg  = region_cfg_i[beat.user.region];
@@ -135,10 +139,7 @@ module gsk_llr_ingest #(
 
   // BEAT CHECKS
   logic          [BeatW-1:0] beat_index;
-  // The reserved bits of tuser are ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
   gsk_llr_user_t             cce_user;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [SlotW-1:0] slot;
   logic                      writing;
   logic                      stale;
@@ -229,19 +230,25 @@ module gsk_llr_ingest #(
   assign wr_commit_o = write_out.commit;
 
   // FRAMING STATE
+  logic [BeatCountW-1:0] beat_count;
+
+  assign beat_count = first ? '0 : beat_count_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mid_q      <= 1'b0;
-      beat_q     <= '0;
-      cce_user_q <= '0;
-      slot_q     <= '0;
-      writing_q  <= 1'b0;
-      stale_q    <= 1'b0;
-      bad_q      <= '0;
+      mid_q        <= 1'b0;
+      beat_q       <= '0;
+      beat_count_q <= '0;
+      cce_user_q   <= '0;
+      slot_q       <= '0;
+      writing_q    <= 1'b0;
+      stale_q      <= 1'b0;
+      bad_q        <= '0;
     end else if (accept) begin
-      mid_q  <= !beat.last;
-      beat_q <= (beat_index == ExtraBeat) ? ExtraBeat : beat_index + 1'b1;
-      bad_q  <= bad;
+      mid_q        <= !beat.last;
+      beat_q       <= (beat_index == ExtraBeat) ? ExtraBeat : beat_index + 1'b1;
+      beat_count_q <= (beat_count == '1) ? beat_count : beat_count + 1'b1;
+      bad_q        <= bad;
       if (first) begin
         cce_user_q <= beat.user;
         slot_q     <= slot;
@@ -300,29 +307,19 @@ module gsk_llr_ingest #(
   assign occasion_o = occasion_q;
 
   // EVENTS
+  // Events leave in the cycle the tlast beat is taken, not a cycle later, so the host
+  // counters already hold them when a register read follows the end of the stream.
   logic cce_end;
 
-  assign cce_end = accept && beat.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      malformed_o        <= 1'b0;
-      malformed_region_o <= '0;
-      malformed_cce_o    <= '0;
-      malformed_reason_o <= '0;
-      stale_o            <= 1'b0;
-      stale_region_o     <= '0;
-    end else begin
-      malformed_o <= cce_end && (bad != '0);
-      stale_o     <= cce_end && (bad == '0) && (stale || (writing && !still_current));
-      if (cce_end) begin
-        malformed_region_o <= cce_user.region;
-        malformed_cce_o    <= cce_user.cce;
-        malformed_reason_o <= bad;
-        stale_region_o     <= cce_user.region;
-      end
-    end
-  end
+  assign cce_end            = accept && beat.last;
+  assign malformed_o        = cce_end && (bad != '0);
+  assign stale_o            = cce_end && (bad == '0) && (stale || (writing && !still_current));
+  assign malformed_region_o = cce_user.region;
+  assign malformed_cce_o    = cce_user.cce;
+  assign malformed_reason_o = bad;
+  assign stale_region_o     = cce_user.region;
+  assign event_user_o       = cce_user;
+  assign event_beats_o      = (beat_count == '1) ? beat_count : beat_count + 1'b1;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Scrub address walker with a programmable interval.
+// Scrub address walker paced by idle cycles of the array port.
 module gsk_scrubber #(
     parameter int unsigned Words = 2048,
     parameter int unsigned IntervalW = 16,
@@ -6,7 +6,9 @@ module gsk_scrubber #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic [IntervalW-1:0] interval_i,  // cycles between scrub reads, zero stops the walk
+    input  logic                 enable_i,
+    input  logic [IntervalW-1:0] interval_i,  // idle cycles between scrub reads
+    input  logic                 idle_i,      // the port is free in this cycle
     output logic                 due_o,
     output logic [    AddrW-1:0] addr_o,
     input  logic                 issue_i,
@@ -15,36 +17,37 @@ module gsk_scrubber #(
 
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Words - 1);
 
-  logic [IntervalW-1:0] timer_q;
-  logic                 due_q;
+  logic [IntervalW-1:0] idle_count_q;
+  logic                 waited;
   logic [    AddrW-1:0] addr_q;
 
-  assign due_o  = due_q;
+  assign waited = (idle_count_q >= interval_i);
+  assign due_o  = enable_i && waited;
   assign addr_o = addr_q;
   assign wrap_o = issue_i && (addr_q == LastAddr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_q <= '0;
-      due_q   <= 1'b0;
-      addr_q  <= '0;
+      idle_count_q <= '0;
+      addr_q       <= '0;
     end else begin
       if (issue_i) begin
-        due_q  <= 1'b0;
         addr_q <= (addr_q == LastAddr) ? '0 : addr_q + 1'b1;
       end
 
-      if (interval_i == '0) begin
-        timer_q <= '0;
-      end else if (!due_q) begin
-        if (timer_q + 1'b1 >= interval_i) begin
-          timer_q <= '0;
-          due_q   <= 1'b1;
-        end else begin
-          timer_q <= timer_q + 1'b1;
-        end
+      // The count saturates at the interval, so it never wraps while the port is busy.
+      if (!enable_i || issue_i) begin
+        idle_count_q <= '0;
+      end else if (idle_i && !waited) begin
+        idle_count_q <= idle_count_q + 1'b1;
       end
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  issue_when_due_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> due_o && idle_i);
+`endif
 
 endmodule

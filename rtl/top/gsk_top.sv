@@ -112,6 +112,7 @@ module gsk_top
   localparam int unsigned LogRecovery = gsk_host_pkg::SourceRecovery - 1;
   localparam int unsigned LogEncoder = gsk_host_pkg::SourceEncoder - 1;
   localparam int unsigned ScrubIntervalW = 24;
+  localparam int unsigned EventBeatsW = 8;  // beat count field of a MALFORMED_CCE log entry
   localparam int unsigned Rows = cfg_chan_rows(Cfg);
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned NumJobSlots = gsk_sched_pkg::NumJobSlots;
@@ -313,36 +314,35 @@ module gsk_top
   );
 
   // LLR INGEST AND CANDIDATE BUFFER
-  gsk_region_cfg_t                  region_cfg_list  [NumRegions];
-  logic            [      OccW-1:0] occasion         [NumRegions];
-  logic            [  NumSlots-1:0] slot_valid;
-  logic            [NumRegions-1:0] release_req;
-  logic                             buf_req_valid;
-  logic                             buf_req_ready;
-  buf_req_t                         buf_req;
-  logic                             buf_rsp_valid;
-  buf_rsp_t                         buf_rsp;
-  logic                             llr_ready;
-  logic                             malformed_event;
-  logic            [   RegionW-1:0] malformed_region;
-  logic            [      CceW-1:0] malformed_cce;
-  logic            [           3:0] malformed_reason;
-  logic                             stale_event;
-  logic            [   RegionW-1:0] stale_region;
+  gsk_region_cfg_t                   region_cfg_list [NumRegions];
+  logic            [       OccW-1:0] occasion        [NumRegions];
+  logic            [   NumSlots-1:0] slot_valid;
+  logic            [ NumRegions-1:0] release_req;
+  logic                              buf_req_valid;
+  logic                              buf_req_ready;
+  buf_req_t                          buf_req;
+  logic                              buf_rsp_valid;
+  buf_rsp_t                          buf_rsp;
+  logic                              llr_ready;
+  logic                              malformed_event;
+  logic                              stale_event;
+  gsk_llr_user_t                     ingest_user;
+  logic            [EventBeatsW-1:0] ingest_beats;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_region
     assign region_cfg_list[r] = region_cfg[r];
     assign occasion_packed[r] = occasion[r];
   end
 
-  // Scrubbing is switched off by a zero interval. The host keeps the event counters, so
-  // the buffer's own counts are left open.
+  // The host keeps the event counters and logs the first beat's tuser, so the buffer's own
+  // counts and the decoded event fields are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   gsk_cand_buf #(
       .Cfg           (Cfg),
       .buf_req_t     (buf_req_t),
       .buf_rsp_t     (buf_rsp_t),
-      .ScrubIntervalW(ScrubIntervalW)
+      .ScrubIntervalW(ScrubIntervalW),
+      .BeatCountW    (EventBeatsW)
   ) u_cand_buf (
       .clk_i                (clk_i),
       .rst_ni               (engine_rst_n),
@@ -362,7 +362,8 @@ module gsk_top
       .buf_req_i            (buf_req),
       .buf_rsp_valid_o      (buf_rsp_valid),
       .buf_rsp_o            (buf_rsp),
-      .scrub_interval_i     (scrub_enable ? scrub_interval : '0),
+      .scrub_enable_i       (scrub_enable),
+      .scrub_interval_i     (scrub_interval),
       .ecc_inject_single_i  (ecc_inject.flip_one && !clamp),
       .ecc_inject_double_i  (ecc_inject.flip_two && !clamp),
       .ready_o              (buffer_ready),
@@ -370,11 +371,13 @@ module gsk_top
       .uncorrectable_o      (ecc_uncorrectable),
       .scrub_wrap_o         (),
       .malformed_o          (malformed_event),
-      .malformed_region_o   (malformed_region),
-      .malformed_cce_o      (malformed_cce),
-      .malformed_reason_o   (malformed_reason),
+      .malformed_region_o   (),
+      .malformed_cce_o      (),
+      .malformed_reason_o   (),
       .stale_o              (stale_event),
-      .stale_region_o       (stale_region),
+      .stale_region_o       (),
+      .event_user_o         (ingest_user),
+      .event_beats_o        (ingest_beats),
       .corrected_count_o    (),
       .uncorrectable_count_o(),
       .malformed_count_o    (),
@@ -393,10 +396,10 @@ module gsk_top
     log_event[LogIngest].seq_valid = 1'b0;
     if (malformed_event) begin
       log_event[LogIngest].code = gsk_host_pkg::LogMalformedCce;
-      log_event[LogIngest].info = 32'({malformed_reason, malformed_cce, malformed_region});
+      log_event[LogIngest].info = 32'({ingest_beats, ingest_user});
     end else begin
       log_event[LogIngest].code = gsk_host_pkg::LogStaleCce;
-      log_event[LogIngest].info = 32'(stale_region);
+      log_event[LogIngest].info = 32'(ingest_user);
     end
   end
   assign log_valid[LogIngest] = (malformed_event || stale_event) && !clamp;

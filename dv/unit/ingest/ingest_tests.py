@@ -80,6 +80,7 @@ class Env:
         self.read_queue = []
         self.responses = []
         self.events = {"malformed": [], "stale": []}
+        self.event_info = {"malformed": [], "stale": []}  # (tuser, beats) per event
         self.accepted_beats = 0
         self.stall_cycles = 0
         self.cycle = 0
@@ -99,6 +100,7 @@ class Env:
         dut.force_release_i.value = 0
         dut.buf_req_valid_i.value = 0
         dut.buf_req_addr_i.value = 0
+        dut.scrub_enable_i.value = 0
         dut.scrub_interval_i.value = 0
         dut.ecc_inject_single_i.value = 0
         dut.ecc_inject_double_i.value = 0
@@ -129,12 +131,15 @@ class Env:
                 if int(dut.buf_rsp_valid_o.value):
                     self.responses.append((int(dut.buf_rsp_data_o.value),
                                            int(dut.buf_rsp_uncorrectable_o.value)))
+                info = (int(dut.event_user_o.value), int(dut.event_beats_o.value))
                 if int(dut.malformed_o.value):
                     self.events["malformed"].append((int(dut.malformed_region_o.value),
                                                      int(dut.malformed_cce_o.value),
                                                      int(dut.malformed_reason_o.value)))
+                    self.event_info["malformed"].append(info)
                 if int(dut.stale_o.value):
                     self.events["stale"].append(int(dut.stale_region_o.value))
+                    self.event_info["stale"].append(info[0])
                 if int(dut.buf_req_valid_i.value) and int(dut.buf_req_ready_o.value):
                     self.read_queue.pop(0)
             await RisingEdge(dut.clk_i)
@@ -392,6 +397,7 @@ async def scrub_under_full_traffic(dut):
     env = Env(dut, 6)
     regions = [(0, SLOTS // 2), (SLOTS // 2, SLOTS // 2), (0, 0), (0, 0)]
     await env.start(regions)
+    dut.scrub_enable_i.value = 1
     dut.scrub_interval_i.value = 2
     victim = random_llrs(env.rng)
     await env.pulse(dut.ecc_inject_single_i)
@@ -416,7 +422,7 @@ async def scrub_under_full_traffic(dut):
     assert int(dut.corrected_count_o.value) == corrected_before + 1, "scrub did not correct"
     await ClockCycles(dut.clk_i, BUILD.buf_words * 3 + 100)
     assert int(dut.corrected_count_o.value) == corrected_before + 1, "scrub did not write back"
-    dut.scrub_interval_i.value = 0
+    dut.scrub_enable_i.value = 0
     await check_slot(env, SLOTS // 2, victim)
     assert int(dut.corrected_count_o.value) == corrected_before + 1
     for cce, llrs in frames[:4]:
@@ -531,6 +537,7 @@ async def random_mixed_traffic(dut):
     env = Env(dut, 8, pause=0.25)
     regions = default_regions()
     await env.start(regions)
+    dut.scrub_enable_i.value = 1
     dut.scrub_interval_i.value = 16
     model = IngestModel(regions)
     rng = env.rng
@@ -602,3 +609,145 @@ async def random_mixed_traffic(dut):
         assert [d for d, _ in got] == words, f"slot {slot}"
     assert int(dut.uncorrectable_count_o.value) == 0
     assert len(model.malformed) > 5 and len(model.valid) > 5
+
+
+
+async def counts_after_stream(env, name):
+    """A counter one clock after the stream's last handshake, as a register read sees it."""
+    await env.source.wait()
+    await RisingEdge(env.dut.clk_i)
+    await ReadOnly()
+    value = int(getattr(env.dut, name).value)
+    await RisingEdge(env.dut.clk_i)
+    return value
+
+
+@cocotb.test()
+async def malformed_back_to_back(dut):
+    """Six malformed CCEs with no gap: each counted by the end of the stream, tuser and beats logged."""
+    env = Env(dut, 10)
+    quarter = SLOTS // 4
+    regions = [(0, quarter), (quarter, quarter), (2 * quarter, quarter), (0, 0)]
+    await env.start(regions)
+    reserved = 0xC000
+    cases = [
+        (dict(nbytes=96), 0, 0, 0, 6),
+        (dict(nbytes=124), 0, 1, 0, 8),
+        (dict(keep_holes=[16 * 2 + 3]), 0, 2, reserved, 7),
+        (dict(user_changes={3: tuser(0, 3, 1)}), 0, 3, 0, 7),
+        (dict(), 0, quarter, 0, 7),
+        (dict(), 3, 0, 0, 7),
+    ]
+    want = []
+    for extra, region, cce, high, beats in cases:
+        frame = make_frame(random_llrs(env.rng), region, cce, 0, **extra)
+        first = tuser(region, cce, 0) | high
+        for i in range(16):
+            frame.tuser[i] = first
+        want.append((first, beats))
+        await env.source.send(frame)
+    count = await counts_after_stream(env, "malformed_count_o")
+    assert count == len(cases), f"malformed count {count} one clock after the stream"
+    await env.drain()
+    assert env.event_info["malformed"] == want, f"{env.event_info['malformed']}"
+    assert not env.valid_slots() and not env.events["stale"]
+
+
+@cocotb.test()
+async def stale_back_to_back(dut):
+    """A released occasion resent with no gap: every CCE counted as stale by the end of the stream."""
+    env = Env(dut, 11)
+    regions = default_regions()
+    await env.start(regions)
+    base = regions[1][0]
+    sent = {cce: random_llrs(env.rng) for cce in range(8)}
+    for cce, llrs in sent.items():
+        await env.source.send(make_frame(llrs, 1, cce, 0))
+    await env.drain()
+    assert env.valid_slots() == {base + cce for cce in sent}
+    await env.pulse(dut.release_i, 1)
+    await ClockCycles(dut.clk_i, 2)
+    for cce, llrs in sent.items():
+        await env.source.send(make_frame(llrs, 1, cce, 0))
+    count = await counts_after_stream(env, "stale_count_o")
+    assert count == len(sent), f"stale count {count} one clock after the stream"
+    await env.drain()
+    assert env.event_info["stale"] == [tuser(1, cce, 0) for cce in sent]
+    assert not env.valid_slots() and not env.events["malformed"]
+
+
+@cocotb.test()
+async def scrub_enable_and_interval(dut):
+    """SCRUB_ENABLE gates the walk, and an interval of 0 or 1 still never stalls the stream."""
+    env = Env(dut, 12)
+    regions = [(0, SLOTS // 2), (SLOTS // 2, SLOTS // 2), (0, 0), (0, 0)]
+    await env.start(regions)
+    words = BUILD.buf_words
+
+    # Disabled with interval 0: no scrub read finds the planted error.
+    dut.scrub_interval_i.value = 0
+    victim = random_llrs(env.rng)
+    await env.pulse(dut.ecc_inject_single_i)
+    await env.source.send(make_frame(victim, 1, 0, 0))
+    await env.drain(extra=5)
+    await ClockCycles(dut.clk_i, 4 * words)
+    assert int(dut.corrected_count_o.value) == 0, "scrub ran while disabled"
+
+    # Enabled with interval 0: every idle cycle may scrub, so one pass finds it.
+    dut.scrub_enable_i.value = 1
+    await ClockCycles(dut.clk_i, 4 * words)
+    assert int(dut.corrected_count_o.value) == 1, "scrub at interval 0 did not correct"
+    await ClockCycles(dut.clk_i, 4 * words)
+    assert int(dut.corrected_count_o.value) == 1, "scrub did not write back"
+
+    # Full traffic with errors planted in the stream: no stall, data intact.
+    async def plant():
+        while True:
+            await ClockCycles(dut.clk_i, 37)
+            await env.pulse(dut.ecc_inject_single_i)
+
+    for interval in (0, 1):
+        dut.scrub_interval_i.value = interval
+        sent = {}
+        for cce in range(SLOTS // 2):
+            llrs = random_llrs(env.rng)
+            sent[cce] = llrs
+            await env.source.send(make_frame(llrs, 0, cce, interval))
+        stalls_before = env.stall_cycles
+        planter = cocotb.start_soon(plant())
+        await env.source.wait()
+        planter.cancel()
+        dut.ecc_inject_single_i.value = 0
+        assert env.stall_cycles == stalls_before, f"interval {interval}: stream stalled"
+        await env.drain()
+        assert env.valid_slots() == {cce for cce in sent} | {SLOTS // 2}
+        for cce, llrs in sent.items():
+            await check_slot(env, cce, llrs)
+        await env.pulse(dut.release_i, 0)
+    assert int(dut.uncorrectable_count_o.value) == 0
+    await check_slot(env, SLOTS // 2, victim)
+
+
+@cocotb.test()
+async def scrub_races_stream_writes(dut):
+    """Writes over words the scrubber is correcting: the newer data always wins."""
+    env = Env(dut, 13, pause=0.5)
+    regions = [(0, 4), (0, 0), (0, 0), (0, 0)]
+    await env.start(regions)
+    dut.scrub_enable_i.value = 1
+    dut.scrub_interval_i.value = 0
+    # Four slots rewritten over and over keep the scrubber's walk crossing fresh writes.
+    for occasion in range(40):
+        sent = {}
+        for cce in range(4):
+            llrs = random_llrs(env.rng)
+            sent[cce] = llrs
+            if env.rng.random() < 0.5:
+                await env.pulse(dut.ecc_inject_single_i)
+            await env.source.send(make_frame(llrs, 0, cce, occasion))
+        await env.drain(extra=10 + env.rng.randint(0, 40))
+        assert env.valid_slots() == set(sent)
+        for cce, llrs in sent.items():
+            await check_slot(env, cce, llrs)
+        await env.pulse(dut.release_i, 0)
+    assert int(dut.uncorrectable_count_o.value) == 0

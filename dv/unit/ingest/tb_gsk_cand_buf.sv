@@ -25,6 +25,7 @@ module tb_gsk_cand_buf
     output logic                            buf_rsp_valid_o,
     output logic [  BufDataW-1:0]           buf_rsp_data_o,
     output logic                            buf_rsp_uncorrectable_o,
+    input  logic                            scrub_enable_i,
     input  logic [          15:0]           scrub_interval_i,
     input  logic                            ecc_inject_single_i,
     input  logic                            ecc_inject_double_i,
@@ -38,6 +39,8 @@ module tb_gsk_cand_buf
     output logic [           3:0]           malformed_reason_o,
     output logic                            stale_o,
     output logic [   RegionW-1:0]           stale_region_o,
+    output logic [  LlrUserW-1:0]           event_user_o,
+    output logic [           7:0]           event_beats_o,
     output logic [          15:0]           corrected_count_o,
     output logic [          15:0]           uncorrectable_count_o,
     output logic [          15:0]           malformed_count_o,
@@ -48,6 +51,7 @@ module tb_gsk_cand_buf
   logic [OccW-1:0] occasion[NumRegions];
   gsk_buf_rd_req_t buf_req;
   gsk_buf_rd_rsp_t buf_rsp;
+  gsk_llr_user_t event_user;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_region
     always_comb begin
@@ -61,6 +65,7 @@ module tb_gsk_cand_buf
   assign buf_req.addr = buf_req_addr_i;
   assign buf_rsp_data_o = buf_rsp.data;
   assign buf_rsp_uncorrectable_o = buf_rsp.uncorrectable;
+  assign event_user_o = event_user;
 
   gsk_cand_buf #(
       .Cfg(Cfg)
@@ -83,6 +88,7 @@ module tb_gsk_cand_buf
       .buf_req_i            (buf_req),
       .buf_rsp_valid_o      (buf_rsp_valid_o),
       .buf_rsp_o            (buf_rsp),
+      .scrub_enable_i       (scrub_enable_i),
       .scrub_interval_i     (scrub_interval_i),
       .ecc_inject_single_i  (ecc_inject_single_i),
       .ecc_inject_double_i  (ecc_inject_double_i),
@@ -96,6 +102,8 @@ module tb_gsk_cand_buf
       .malformed_reason_o   (malformed_reason_o),
       .stale_o              (stale_o),
       .stale_region_o       (stale_region_o),
+      .event_user_o         (event_user),
+      .event_beats_o        (event_beats_o),
       .corrected_count_o    (corrected_count_o),
       .uncorrectable_count_o(uncorrectable_count_o),
       .malformed_count_o    (malformed_count_o),

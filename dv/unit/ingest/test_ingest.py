@@ -1,3 +1,4 @@
+import os
 from pathlib import Path
 
 import pytest
@@ -5,11 +6,12 @@ from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "dma_ingest" / "ingest"
+BUILD = Path(os.environ.get("GSK_INGEST_BUILD", REPO / "build" / "dma_ingest" / "ingest"))
 
 TESTS = ["well_formed_cces", "malformed_cces", "occasion_tags", "release_and_hold_off",
          "ecc_single_and_double", "scrub_under_full_traffic", "reset_mid_traffic",
-         "random_mixed_traffic"]
+         "random_mixed_traffic", "malformed_back_to_back", "stale_back_to_back",
+         "scrub_enable_and_interval", "scrub_races_stream_writes"]
 
 
 def file_list(name):
