@@ -80,16 +80,13 @@ class TopTest(uvm_test):
         await ProgramRegionsSequence("regions", self.bench, regions).start()
         return {index: self.bench.regions[index] for index in regions}
 
-    async def occasion(self, jobs, region_index, occasion, cce_llrs, stream_first=False):
+    async def occasion(self, jobs, region_index, occasion, cce_llrs):
         """Predict, post, stream, collect and compare one occasion's jobs."""
         for _, spec in jobs:
             spec.predict(cce_llrs)
         stream = StreamOccasionSequence("stream", self.bench, region_index, occasion, cce_llrs)
-        if stream_first:
-            await stream.start()
         await PostJobsSequence("post", self.bench, jobs).start()
-        if not stream_first:
-            cocotb.start_soon(stream.start())
+        cocotb.start_soon(stream.start())
         check = CheckJobsSequence("check", self.bench, jobs, self.failures, LIMIT)
         await check.start()
         return check.records
@@ -427,7 +424,9 @@ class test_top_scrub_under_traffic(TopTest):
             counter.cancel()
             stalls.append(self._stalls)
             spec = self.spec(setup, occasion, [Candidate(0, 8), Candidate(16, 4), Candidate(8, 8)])
-            await self.occasion([(0, spec)], 0, occasion, llrs, stream_first=True)
+            spec.predict(llrs)
+            await PostJobsSequence("post", bench, [(0, spec)]).start()
+            await CheckJobsSequence("check", bench, [(0, spec)], self.failures, LIMIT).start()
         if any(stalls):
             self.failures.append(("full stream with SCRUB_INTERVAL 1", "no stall cycle", stalls))
         corrected = await bench.regs.read("CNT_ECC_CORRECTED")
