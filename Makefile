@@ -41,7 +41,8 @@ FORMAL := dv/formal/tracker/tracker.sby dv/formal/path_mgr/bank_table.sby dv/for
 formal:
 	mkdir -p $(BUILD)/formal
 	for sby in $(FORMAL); do \
-	  sby -f -d $(abspath $(BUILD))/formal/$$(basename $$sby .sby) $$sby || exit 1; done
+	  (cd $$(dirname $$sby) && sby -f --prefix $(abspath $(BUILD))/formal/$$(basename $$sby .sby) \
+	    $$(basename $$sby)) || exit 1; done
 
 # MUTANTS (units whose tests pass)
 MUTANT_UNITS := host ingest sched rate_rec planner datapath path_mgr crc_sel dma err

@@ -314,13 +314,16 @@ module gsk_top
   );
 
   // LLR INGEST AND CANDIDATE BUFFER
-  gsk_region_cfg_t                   region_cfg_list [NumRegions];
-  logic            [       OccW-1:0] occasion        [NumRegions];
+  gsk_region_cfg_t                   region_cfg_list  [NumRegions];
+  logic            [       OccW-1:0] occasion         [NumRegions];
   logic            [   NumSlots-1:0] slot_valid;
   logic            [ NumRegions-1:0] release_req;
   logic                              buf_req_valid;
   logic                              buf_req_ready;
   buf_req_t                          buf_req;
+  logic                              gather_req_valid;
+  logic                              gather_req_ready;
+  buf_req_t                          gather_req;
   logic                              buf_rsp_valid;
   buf_rsp_t                          buf_rsp;
   logic                              llr_ready;
@@ -571,9 +574,9 @@ module gsk_top
       .req_valid_i    (rr_req_valid),
       .req_ready_o    (rr_req_ready),
       .req_i          (rr_req),
-      .buf_req_valid_o(buf_req_valid),
-      .buf_req_ready_i(buf_req_ready),
-      .buf_req_o      (buf_req),
+      .buf_req_valid_o(gather_req_valid),
+      .buf_req_ready_i(gather_req_ready),
+      .buf_req_o      (gather_req),
       .buf_rsp_valid_i(buf_rsp_valid),
       .buf_rsp_i      (buf_rsp),
       .chan_wr_valid_o(chan_wr_valid),
@@ -582,6 +585,21 @@ module gsk_top
       .chan_wr_data_o (chan_wr_data),
       .done_valid_o   (rr_done_valid),
       .done_o         (rr_done)
+  );
+
+  // The buffer grant and the next gather address would form one combinational loop
+  // through both units, so the read requests pass a register slice.
+  gsk_skid #(
+      .data_t(buf_req_t)
+  ) u_gather_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (engine_rst_n),
+      .in_valid_i (gather_req_valid),
+      .in_ready_o (gather_req_ready),
+      .in_data_i  (gather_req),
+      .out_valid_o(buf_req_valid),
+      .out_ready_i(buf_req_ready),
+      .out_data_o (buf_req)
   );
 
   // DECODER CORES
