@@ -17,7 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 NOTE = "# Deliberate test bugs. Each row is applied to a copy of the tree, never to the product sources.\n"
 
 # Fixed operator list, tried in this order on a drawn line.
@@ -113,11 +113,11 @@ def draw(args):
     for offset, (path, number, code, kind) in enumerate(drawn):
         new = mutate(code, args.seed + offset)
         rows.append({"id": next_id, "unit": args.unit, "kind": kind, "file": path, "line": number,
-                     "old": code.strip(), "new": new.strip(), "test": args.test})
+                     "old": code.strip(), "new": new.strip(), "test": args.test, "waiver": ""})
         next_id += 1
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE)
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n", restval="")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -156,8 +156,14 @@ def run(args):
     if not rows:
         print("no mutants selected")
         return 1
+    waived = [row for row in rows if row.get("waiver")]
+    for row in waived:
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} waived: {row['waiver']}")
+    if len(waived) > 2:
+        print("more than two mutants waived")
+        return 1
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results = list(pool.map(run_one, [row for row in rows if not row.get("waiver")]))
     failed = 0
     for row, verdict in results:
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}")

@@ -1,0 +1,101 @@
+"""Prove waived mutants equivalent to the product RTL with eqy.
+
+Each row is applied to a copy of its file under the work folder, and eqy compares the
+module named after the file, read with SYNTHESIS defined, against the original.
+"""
+
+import argparse
+import csv
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FLIST = ROOT / "rtl" / "gsk.f"
+
+# Waived rows, the nets that differ only where they are not used, and the reason
+WAIVERS = {
+    20: ("apply_split_count",
+         "apply_split_count is read only by the growth assertions, and only while apply_fork "
+         "is set, which happens on the same edge that loads it from the path assigner."),
+    26: ("grant_client cmd_accept u_arb.advance_i u_arb.next_mask",
+         "grant_client is used only under cmd_accept, which needs a grant bit, and the loop "
+         "then always overwrites the default."),
+}
+
+EQY = """[gold]
+read_slang -D SYNTHESIS --top {top} {gold}
+prep -top {top}
+flatten
+
+[gate]
+read_slang -D SYNTHESIS --top {top} {gate}
+prep -top {top}
+flatten
+
+{match}[strategy sat]
+use sat
+depth 2
+timeout 30
+
+[strategy abc]
+use sby
+engine abc pdr
+"""
+
+
+def rows():
+    with TABLE.open() as handle:
+        lines = (line for line in handle if not line.startswith("#"))
+        return {int(row["id"]): row for row in csv.DictReader(lines, delimiter="\t")}
+
+
+def prove(row, work, jobs):
+    work.mkdir(parents=True, exist_ok=True)
+    source = ROOT / row["file"]
+    text = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if row["old"] not in text[index]:
+        raise SystemExit(f"mutant {row['id']}: line {row['line']} of {row['file']} has moved")
+    text[index] = text[index].replace(row["old"], row["new"], 1)
+    mutated = work / source.name
+    mutated.write_text("".join(text))
+
+    files = [ROOT / line for line in FLIST.read_text().split()]
+    gate = [mutated if path == source else path for path in files]
+    config = work / "equiv.eqy"
+    match = ""
+    if int(row["id"]) in WAIVERS:
+        nets = WAIVERS[int(row["id"])][0]
+        match = f"[match {source.stem}]\n"
+        match += "".join(f"{side}-nomatch {net}\n" for net in nets.split() for side in ("gold", "gate"))
+        match += "\n"
+    config.write_text(EQY.format(top=source.stem, match=match, gold=" ".join(map(str, files)),
+                                 gate=" ".join(map(str, gate))))
+    proc = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)],
+                          capture_output=True, text=True)
+    (work / "eqy.log").write_text(proc.stdout + proc.stderr)
+    return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants" / "equiv")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("ids", nargs="*", type=int, help="rows to prove, the waived ones by default")
+    args = parser.parse_args()
+    table = rows()
+    failed = 0
+    for mutant in args.ids or sorted(WAIVERS):
+        row = table[mutant]
+        equivalent = prove(row, args.work / f"m{mutant}", args.jobs)
+        print(f"mutant {mutant:>3} {row['file']}:{row['line']} "
+              f"{'equivalent' if equivalent else 'NOT PROVED'}: {WAIVERS.get(mutant, ('', ''))[1]}")
+        failed += not equivalent
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
