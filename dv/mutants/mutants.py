@@ -17,7 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "resolution"]
 NOTE = "# Deliberate test bugs. Each row is applied to a copy of the tree, never to the product sources.\n"
 
 # Fixed operator list, tried in this order on a drawn line.
@@ -113,7 +113,7 @@ def draw(args):
     for offset, (path, number, code, kind) in enumerate(drawn):
         new = mutate(code, args.seed + offset)
         rows.append({"id": next_id, "unit": args.unit, "kind": kind, "file": path, "line": number,
-                     "old": code.strip(), "new": new.strip(), "test": args.test, "waiver": ""})
+                     "old": code.strip(), "new": new.strip(), "test": args.test, "resolution": ""})
         next_id += 1
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE)
@@ -156,18 +156,21 @@ def run(args):
     if not rows:
         print("no mutants selected")
         return 1
-    waived = [row for row in rows if row.get("waiver")]
-    for row in waived:
-        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} waived: {row['waiver']}")
-    if len(waived) > 2:
+    # A row that no test can kill carries its eqy proof, rerun here.
+    proved = [row for row in rows if row.get("resolution")]
+    if sum(row["resolution"].startswith("waived") for row in proved) > 2:
         print("more than two mutants waived")
         return 1
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(run_one, [row for row in rows if not row.get("waiver")]))
+        results = list(pool.map(run_one, [row for row in rows if not row.get("resolution")]))
+    for row in proved:
+        proc = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "equiv.py"),
+                               row["id"]], cwd=ROOT, capture_output=True, text=True)
+        results.append((row, row["resolution"].split(":")[0] if proc.returncode == 0 else "not proved"))
     failed = 0
     for row, verdict in results:
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}")
-        failed += verdict != "killed"
+        failed += verdict not in ("killed", "equivalent", "waived")
     killed = len(results) - failed
     print(f"mutants: {killed} passed, {failed} failed")
     return 1 if failed else 0

@@ -1,4 +1,4 @@
-"""Prove waived mutants equivalent to the product RTL with eqy.
+"""Prove surviving mutants equivalent to the product RTL with eqy.
 
 Each row is applied to a copy of its file under the work folder, and eqy compares the
 module named after the file, read with SYNTHESIS defined, against the original.
@@ -15,14 +15,10 @@ ROOT = Path(__file__).resolve().parents[3]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FLIST = ROOT / "rtl" / "gsk.f"
 
-# Waived rows, the nets that differ only where they are not used, and the reason
-WAIVERS = {
-    20: ("apply_split_count",
-         "apply_split_count is read only by the growth assertions, and only while apply_fork "
-         "is set, which happens on the same edge that loads it from the path assigner."),
-    26: ("grant_client cmd_accept u_arb.advance_i u_arb.next_mask",
-         "grant_client is used only under cmd_accept, which needs a grant bit, and the loop "
-         "then always overwrites the default."),
+# Nets left out of matching for the waived rows (reasons in the table)
+UNMATCHED = {
+    20: "apply_split_count",
+    26: "grant_client cmd_accept u_arb.advance_i u_arb.next_mask",
 }
 
 EQY = """[gold]
@@ -67,8 +63,8 @@ def prove(row, work, jobs):
     gate = [mutated if path == source else path for path in files]
     config = work / "equiv.eqy"
     match = ""
-    if int(row["id"]) in WAIVERS:
-        nets = WAIVERS[int(row["id"])][0]
+    if int(row["id"]) in UNMATCHED:
+        nets = UNMATCHED[int(row["id"])]
         match = f"[match {source.stem}]\n"
         match += "".join(f"{side}-nomatch {net}\n" for net in nets.split() for side in ("gold", "gate"))
         match += "\n"
@@ -84,15 +80,15 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants" / "equiv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("ids", nargs="*", type=int, help="rows to prove, the waived ones by default")
+    parser.add_argument("ids", nargs="+", type=int, help="rows to prove")
     args = parser.parse_args()
     table = rows()
     failed = 0
-    for mutant in args.ids or sorted(WAIVERS):
+    for mutant in args.ids:
         row = table[mutant]
         equivalent = prove(row, args.work / f"m{mutant}", args.jobs)
         print(f"mutant {mutant:>3} {row['file']}:{row['line']} "
-              f"{'equivalent' if equivalent else 'NOT PROVED'}: {WAIVERS.get(mutant, ('', ''))[1]}")
+              f"{'equivalent' if equivalent else 'NOT PROVED'}: {row['resolution']}")
         failed += not equivalent
     return 1 if failed else 0
 

@@ -158,3 +158,24 @@ async def flush_follows_abort(dut):
     await bench.run(16, stimulus)
     assert [i for i, f in enumerate(bench.flushes) if f] == list(range(5, 11)), bench.flushes
     assert all(f in (0, 0b10) for f in bench.flushes)
+
+
+@cocotb.test()
+async def watchdog_fires_at_limit(dut):
+    """A job that has held tasks for exactly LIMIT cycles has reached the limit and fires."""
+    bench = await setup(dut)
+    limit = 16
+    dut.watchdog_enable_i.value = 1
+    dut.watchdog_limit_i.value = limit
+    dut.job_active_i.value = 0b0011
+
+    def stimulus(cycle):
+        # Slot 0 holds tasks for LIMIT cycles, slot 1 for one cycle fewer, and both jobs stay.
+        dut.job_tasks_i.value = int(cycle < limit) | (int(cycle < limit - 1) << 1)
+
+    await bench.run(4 * limit, stimulus)
+    fired = {slot: [c for c, mask in bench.watchdogs if (mask >> slot) & 1] for slot in range(4)}
+    assert len(fired[0]) == 1, fired
+    assert not fired[1] and not fired[2] and not fired[3], fired
+    codes = [(e["code"], e["ring"], e["seq"], e["seq_valid"]) for _, e in bench.logs]
+    assert codes == [(WATCHDOG_CODE, 0, 0x100, 1)], codes

@@ -532,3 +532,32 @@ async def random_traffic(dut):
         record_cycle = [cy for cy, r in env.records if (r["ring"], r["seq"], r["cand"]) == (ring, seq, c)][0]
         assert record_cycle < env.done_of(ring, seq)[0][0], "job done before its record"
     assert len(env.releases) == 10, env.releases
+
+
+@cocotb.test()
+async def release_with_records_held(dut):
+    """The release follows the last task result even while the candidate records wait."""
+    env = await setup(dut)
+    region = 1
+    cands = [Cand(0, 4), Cand(4, 4), Cand(8, 4)]
+    job = Job(ring=0, seq=3, cands=cands, sizes=[20], region=region, last=True)
+    held = {"on": True}
+    env.rec_ready = lambda cycle: not held["on"]
+    env.set_valid(region, 0, 12)
+    env.add_job(job)
+    await env.run(3000, until=lambda: len(env.results) == len(cands))
+    assert len(env.results) == len(cands), env.results
+    last_result = max(cycle for cycle, _, _, _ in env.results)
+    await env.run(100, until=lambda: env.releases)
+    assert not env.records, "a record was taken while the port was held"
+    assert [r for _, r in env.releases] == [region], \
+        f"no release within 100 cycles of the last result at {last_result}: {env.releases}"
+    assert not env.done_of(0, 3), "job done before its records"
+
+    # Records drain once the port opens.
+    held["on"] = False
+    await env.run(2000, until=all_done(env, [job]))
+    finish(env)
+    assert sorted(env.records_of(0, 3)) == [0, 1, 2], env.records
+    assert env.done_of(0, 3)[0][3] == JOB_OK
+    assert [r for _, r in env.releases] == [region], env.releases

@@ -8,7 +8,7 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = REPO / "build" / "sched" / "err"
 TESTS = ["watchdog_counts_task_cycles", "isolation_stops_watchdog", "parity_events_logged",
-         "parity_injection_once", "flush_follows_abort"]
+         "parity_injection_once", "flush_follows_abort", "watchdog_fires_at_limit"]
 
 
 def sources():

@@ -11,6 +11,7 @@ BUILD = REPO / "build" / "sched"
 TESTS = ["expansion_order", "least_loaded", "shared_rate_recovery", "withdraw_after_detect",
          "cancel_while_switching", "urgent_first", "release_two_jobs", "occasion_hold",
          "parity_retry", "ring_flush", "watchdog", "llr_error", "forced_release_withdraws",
+         "release_with_records_held",
          "random_traffic"]
 
 
