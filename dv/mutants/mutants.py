@@ -150,6 +150,12 @@ def run_one(row):
     return row, "killed"
 
 
+def prove_one(row):
+    proc = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "equiv.py"),
+                           "--jobs", "2", row["id"]], cwd=ROOT, capture_output=True, text=True)
+    return row, row["resolution"].split(":")[0] if proc.returncode == 0 else "not proved"
+
+
 def run(args):
     units = set(args.units)
     rows = [row for row in read_table() if row["unit"] in units]
@@ -162,11 +168,8 @@ def run(args):
         print("more than two mutants waived")
         return 1
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(run_one, [row for row in rows if not row.get("resolution")]))
-    for row in proved:
-        proc = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "equiv.py"),
-                               row["id"]], cwd=ROOT, capture_output=True, text=True)
-        results.append((row, row["resolution"].split(":")[0] if proc.returncode == 0 else "not proved"))
+        results = list(pool.map(lambda row: prove_one(row) if row.get("resolution") else run_one(row),
+                                proved + [row for row in rows if not row.get("resolution")]))
     failed = 0
     for row, verdict in results:
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}")
