@@ -418,7 +418,7 @@ Global registers
      - CYCLES
      - RW
      - 0x00_1000
-     - idle cycles between scrub reads
+     - idle cycles between scrub reads (0 scrubs on every idle cycle)
    * - 0x028
      - ECC_INJECT
      - [0]

@@ -110,7 +110,13 @@ placement):
 | `gsk_cand_buf` | large | 13,300 | 2,232 | +86.3 ps |
 | `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps |
 
-These runs were made on copies of the tree during its development. The large
+`make formal` proves the job tracker's exactly-once, in-order completion
+(k-induction, depth 12), the bank tables' reference counts (k-induction, depth
+4, at L=4 and three stages) and the path manager's active-path count with the
+bank table (PDR, unbounded, cancel held off), each with a bounded check beside
+it. All passed on this tree.
+
+These synthesis runs were made on copies of the tree during its development. The large
 core run predates the two-cycle node sums, and the small top run predates the
 register slice on the gather requests, which cuts its failing path. Neither
 has been repeated, and no layout has been run.
@@ -134,4 +140,12 @@ has been repeated, and no layout has been run.
   other core are tested in their units but not at the top level.
 - The planner takes 131 cycles for the target code, because the plan-slot write
   port takes one entry a cycle. It is hidden behind rate recovery only in part.
-- Coverage is not measured yet.
+- ECC_INJECT.BIT is ignored. An injection always flips data bit 0, or bits 0
+  and 1, of the next stream word, and the register clears at once.
+- The region release counts the jobs that the scheduler holds. A job that the
+  host has accepted but not yet handed over is not counted, so a release can
+  come before it and the job then finds its occasion passed.
+- A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
+  with the block. Responses that arrive after the reset are not defined by the
+  specification.
+- Coverage is not measured yet, and `make formal` is not part of CI.
