@@ -302,6 +302,10 @@ Cases outside these testbenches
   exercised here yet. The bench can inject both through ECC_INJECT and
   PARITY_INJECT, and they belong in the top-level list once the recovery path
   is in the top.
+- An encode job whose payload read is outstanding when an engine reset or an
+  abort hits it must not feed its data to the next encode job (R3). The DMA
+  part is checked by ``orphaned_reads`` in the DMA unit test. The end-to-end
+  case joins the top-level list with the encoder.
 - The encoder's codeword stream, including an abort mid-packet (DR9), is not
   checked by these testbenches. The bench has a codeword sink with
   backpressure ready for it.
