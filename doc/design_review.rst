@@ -158,12 +158,12 @@ test names under ``dv/``.
        only if the tag still matches on the last beat.
      - ingest ``occasion_tags``; top ``test_top_stale_llrs``
    * - R2
-     - A REP node adds only |lambda| to the disagreeing fork and omits the
+     - A REP node adds only ``|lambda|`` to the disagreeing fork and omits the
        penalties of its frozen leaves, so pruning keeps the wrong forks (L =
        2, size-2 REP, alpha = (10, -9) and (1, 0)).
      - serious
-     - Both forks first add the sum of |alpha| that disagrees with the
-       hard-decision codeword, then |lambda| goes to the other fork. SPC
+     - Both forks first add the sum of ``|alpha|`` that disagrees with the
+       hard-decision codeword, then ``|lambda|`` goes to the other fork. SPC
        frozen leaves add their penalty.
      - ``test_rep_worked_example``, ``test_rep_penalties_hard_decision_one``
        (model); core tests compare every path metric with the model
