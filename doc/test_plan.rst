@@ -144,7 +144,7 @@ Measurements at the core
 The target code is N=512, K=64, A=40 at aggregation level 4 (E=432,
 puncturing), with L=8 on the large build and L=4 on the small build. The
 latency targets (900 and 1,500 cycles) are block-level, from LLRs ready to
-payload. The core test therefore adds the plan's rate-recovery budget (90
+payload. The core test therefore adds the budgeted rate-recovery cycles (90
 cycles large, 100 small) to the core's own count and asserts that the sum is
 within the target. Both numbers are printed. The top-level test measures the
 same path end to end.

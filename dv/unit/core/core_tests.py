@@ -18,7 +18,7 @@ TARGET_A = 40
 TARGET_E = 432
 RESULT_LIMIT = 200_000
 
-# Block-level latency targets and the plan's rate-recovery budget (overlapped with planning).
+# Block-level latency targets and the budgeted rate-recovery cycles (overlapped with planning).
 LATENCY_TARGET = {"large": 900, "small": 1500}
 RATE_RECOVERY_ALLOWANCE = {"large": 90, "small": 100}
 NOISE_FRACTION_TARGET = 0.60
