@@ -11,7 +11,7 @@ _build = runner.Runner.build
 def _locked_build(self, *args, build_dir="sim_build", **kwargs):
     folder = Path(build_dir)
     folder.mkdir(parents=True, exist_ok=True)
-    with open(folder / "build.lock", "w") as lock:
+    with open(folder / "cocotb-build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         return _build(self, *args, build_dir=build_dir, **kwargs)
 
