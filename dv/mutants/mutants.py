@@ -137,9 +137,8 @@ def run_one(row):
         index = moved[0]
     text[index] = text[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
-    env = dict(os.environ, GSK_BUILD_ROOT=str(work / "build"))
     proc = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
-                          cwd=work, env=env, capture_output=True, text=True)
+                          cwd=work, capture_output=True, text=True)
     log = proc.stdout + proc.stderr
     (work.parent / f"m{row['id']}.log").write_text(log)
     if proc.returncode == 0:
