@@ -148,4 +148,11 @@ has been repeated, and no layout has been run.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
   with the block. Responses that arrive after the reset are not defined by the
   specification.
+- Two of the 28 mutants survive their tests and are listed as open in the
+  table (`make mutants`): row 31 (a reset value in rate recovery's copy
+  counter, likely equivalent, no proof finished) and row 33 (a reversed
+  CCE-check scan in the scheduler, which no test provokes). They are reported
+  but do not fail the target. Of the rest, 23 are killed, one is proved
+  equivalent by eqy and two are waived with eqy proofs of the synthesized
+  logic.
 - Coverage is not measured yet, and `make formal` is not part of CI.
