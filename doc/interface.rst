@@ -1403,6 +1403,18 @@ of the region and advances the counter by one. Writing REGION_RELEASE.FORCE
 releases the region at once. Candidates of jobs still waiting for that
 occasion are not decoded and get WITHDRAWN.
 
+A job counts towards the release of its region and occasion from its
+acceptance, the cycle in which the last beat of its descriptor arrives (see
+Normal operation under Rings), until all its tasks are resolved. A job that
+fails validation runs no task and stops counting when its error is decided.
+A descriptor with a read error names no occasion and never counts.
+
+Because a job counts before the scheduler takes it, software must post the
+jobs of one region in occasion order within each ring. A job queued behind a
+job of a newer occasion of its own region holds that region's release, and
+the newer job waits for the release, so both wait until REGION_RELEASE.FORCE
+is written.
+
 Codeword stream
 ---------------
 
@@ -1539,6 +1551,9 @@ Where requests meet
      - the CCE is taken in the cycle after the release at the earliest
    * - forced release and a normal release in one cycle
      - one release, the counter advances by one
+   * - acceptance of a decode job and a release of its region and occasion
+       in one cycle
+     - the release waits for the new job to resolve
    * - engine soft reset and in-flight DMA reads
      - reads of a reset or aborted client are marked orphaned in the DMA
        engine, their remaining beats are accepted and discarded, and the ID

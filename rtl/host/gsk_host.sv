@@ -40,6 +40,11 @@ module gsk_host #(
     output logic                     job_done_ready_o,
     output logic      [NumRings-1:0] ring_abort_o,
 
+    // accepted decode job not yet taken by the scheduler
+    output logic                        held_valid_o,
+    output logic [gsk_pkg::RegionW-1:0] held_region_o,
+    output logic [            OccW-1:0] held_occasion_o,
+
     // engine soft reset
     output logic engine_clamp_o,
     output logic engine_rst_no,
@@ -264,6 +269,9 @@ module gsk_host #(
       .dispatch_valid_o(dispatch_valid),
       .dispatch_ring_o (dispatch_ring),
       .dispatch_entry_o(dispatch_entry),
+      .held_valid_o    (held_valid_o),
+      .held_region_o   (held_region_o),
+      .held_occasion_o (held_occasion_o),
       .dec_job_o       (dec_job_o),
       .dec_job_valid_o (dec_job_valid_o),
       .dec_job_ready_i (dec_job_ready_i),

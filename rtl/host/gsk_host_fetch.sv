@@ -52,6 +52,11 @@ module gsk_host_fetch #(
     output logic                                    dispatch_ring_o,
     output logic                       [EntryW-1:0] dispatch_entry_o,
 
+    // accepted decode job not yet taken by the scheduler
+    output logic                        held_valid_o,
+    output logic [gsk_pkg::RegionW-1:0] held_region_o,
+    output logic [   gsk_pkg::OccW-1:0] held_occasion_o,
+
     // jobs
     output dec_job_t                dec_job_o,
     output logic     [NumRings-1:0] dec_job_valid_o,
@@ -562,6 +567,20 @@ module gsk_host_fetch #(
     enc_job_o.rnti = word[3][15:0];
     enc_job_o.payload_addr = table_addr;
   end
+
+  // HELD DECODE JOB
+  // The job counts towards its occasion's release from the cycle of its acceptance, so a
+  // release decided in that cycle already waits for it.
+  logic held_state;
+  logic held_accept;
+
+  assign held_state = (state_q == FCheck) || (state_q == FDecide) || (state_q == FTableCmd) ||
+      (state_q == FTableData) || (state_q == FFinal) || (state_q == FDispatch);
+  assign held_accept = (state_q == FDescData) && desc_last && accept_now && !read_error_q &&
+      !rd_data_i.error;
+  assign held_valid_o = (held_state || held_accept) && (opcode == OpDecode);
+  assign held_region_o = region;
+  assign held_occasion_o = occasion;
 
   for (genvar ring = 0; ring < NumRings; ring++) begin : gen_active
     assign fetch_active_o[ring] = (state_q != FIdle) && (ring_q == ring);

@@ -37,6 +37,11 @@ module gsk_sched
     input  logic            [  NumSlots-1:0] slot_valid_i,
     output logic            [NumRegions-1:0] release_o,
 
+    // Accepted decode job still at the host
+    input logic               held_valid_i,
+    input logic [RegionW-1:0] held_region_i,
+    input logic [   OccW-1:0] held_occasion_i,
+
     // Decoder cores
     output logic         [NumCores-1:0] task_valid_o,
     input  logic         [NumCores-1:0] task_ready_i,
@@ -112,6 +117,9 @@ module gsk_sched
       .slot_valid_i     (slot_valid_i),
       .release_o        (release_o),
       .region_clear_o   (region_clear),
+      .held_valid_i     (held_valid_i),
+      .held_region_i    (held_region_i),
+      .held_occasion_i  (held_occasion_i),
       .open_free_valid_i(open_free_valid),
       .open_free_index_i(open_free_index),
       .open_stop_i      (open_stop),

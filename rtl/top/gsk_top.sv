@@ -204,6 +204,9 @@ module gsk_top
   logic job_done_valid;
   logic job_done_ready;
   logic [NumRings-1:0] ring_abort;
+  logic held_valid;
+  logic [RegionW-1:0] held_region;
+  logic [OccW-1:0] held_occasion;
   gsk_region_cfg_t [NumRegions-1:0] region_cfg;
   logic [NumRegions-1:0] force_release;
   logic [NumRegions-1:0][OccW-1:0] occasion_packed;
@@ -254,6 +257,9 @@ module gsk_top
       .job_done_valid_i    (job_done_valid && !clamp),
       .job_done_ready_o    (job_done_ready),
       .ring_abort_o        (ring_abort),
+      .held_valid_o        (held_valid),
+      .held_region_o       (held_region),
+      .held_occasion_o     (held_occasion),
       .engine_clamp_o      (clamp),
       .engine_rst_no       (engine_rst_n),
       .region_cfg_o        (region_cfg),
@@ -472,6 +478,9 @@ module gsk_top
       .occasion_i       (occasion),
       .slot_valid_i     (slot_valid),
       .release_o        (release_req),
+      .held_valid_i     (held_valid),
+      .held_region_i    (held_region),
+      .held_occasion_i  (held_occasion),
       .task_valid_o     (task_valid),
       .task_ready_i     (task_ready),
       .task_o           (task_list),

@@ -126,6 +126,9 @@ module tb_gsk_host #(
 
     // other units
     output logic [ 1:0] ring_abort_o,
+    output logic        held_valid_o,
+    output logic [ 1:0] held_region_o,
+    output logic [ 7:0] held_occasion_o,
     output logic        engine_clamp_o,
     output logic        engine_rst_no,
     output logic [ 3:0] force_release_o,
@@ -361,6 +364,9 @@ module tb_gsk_host #(
       .job_done_valid_i    (done_valid_i),
       .job_done_ready_o    (done_ready_o),
       .ring_abort_o        (ring_abort_o),
+      .held_valid_o        (held_valid_o),
+      .held_region_o       (held_region_o),
+      .held_occasion_o     (held_occasion_o),
       .engine_clamp_o      (engine_clamp_o),
       .engine_rst_no       (engine_rst_no),
       .region_cfg_o        (region_cfg),

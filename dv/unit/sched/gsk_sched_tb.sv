@@ -28,6 +28,9 @@ module gsk_sched_tb
     input  logic            [NumRegions-1:0][OccW-1:0] occasion_i,
     input  logic            [  NumSlots-1:0]           slot_valid_i,
     output logic            [NumRegions-1:0]           release_o,
+    input  logic                                       held_valid_i,
+    input  logic            [   RegionW-1:0]           held_region_i,
+    input  logic            [      OccW-1:0]           held_occasion_i,
 
     output logic             [MaxCores-1:0]               task_valid_o,
     // Core 1 inputs are unused in the one-core build.
@@ -135,6 +138,9 @@ module gsk_sched_tb
       .occasion_i       (occasion),
       .slot_valid_i     (slot_valid_i),
       .release_o        (release_o),
+      .held_valid_i     (held_valid_i),
+      .held_region_i    (held_region_i),
+      .held_occasion_i  (held_occasion_i),
       .task_valid_o     (task_valid_o[NumCores-1:0]),
       .task_ready_i     (task_ready_i[NumCores-1:0]),
       .task_o           (core_task),

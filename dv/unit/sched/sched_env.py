@@ -247,6 +247,7 @@ class Env:
         self.slot_valid = 0
         self.flush = 0
         self.watchdog = 0
+        self.held = None  # (region, occasion) of a job accepted at the host
         self.rec_ready = lambda cycle: True
         self.done_ready = lambda cycle: True
         self.release_follows = True
@@ -332,6 +333,9 @@ class Env:
         dut.rr_llr_error_i.value = int(self.rr.done_pulse and self.llr_error_now())
         dut.flush_i.value = self.flush
         dut.watchdog_i.value = self.watchdog
+        dut.held_valid_i.value = int(self.held is not None)
+        dut.held_region_i.value = self.held[0] if self.held else 0
+        dut.held_occasion_i.value = (self.held[1] & 0xFF) if self.held else 0
 
     def llr_error_now(self):
         content = self.rr.busy[3] if self.rr.busy else self.rr.requests[-1][3]
