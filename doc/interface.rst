@@ -425,21 +425,22 @@ Global registers
      - SINGLE
      - W1S
      - 0
-     - flip bit BIT of the next buffer word written, clears when done
+     - flip bit BIT of the next word that the LLR stream writes into the
+       buffer, reads 1 until that word is written
    * -
      -
      - [1]
      - DOUBLE
      - W1S
      - 0
-     - flip bits BIT and BIT+1 of the next buffer word written
+     - flip bits BIT and BIT+1 of that word, reads 1 until it is written
    * -
      -
      - [14:8]
      - BIT
      - RW
      - 0
-     - bit position 0 to 102 of the 104-bit word
+     - bit position in the 104-bit buffer word, see below
    * - 0x02C
      - PARITY_INJECT
      - [0]
@@ -562,6 +563,34 @@ Global registers
 
 Counters saturate at 0xFFFF_FFFF. Events that arrive in the cycle of a
 COUNTER_CLEAR write are lost.
+
+A buffer word holds 96 data bits and 8 check bits. The extended Hamming code
+places data bit j at the j-th Hamming position that is not a power of two,
+counting from position 3.
+
+.. list-table:: ECC_INJECT.BIT positions
+   :header-rows: 1
+
+   * - BIT
+     - bit of the buffer word
+   * - 0 to 95
+     - data bit BIT, which is bit BIT mod 6 of LLR BIT div 6 of the stream word
+   * - 96 to 102
+     - Hamming check bit BIT - 96, covering Hamming position 2^(BIT - 96)
+   * - 103
+     - overall parity bit
+   * - 104 to 127
+     - none
+
+The flip is applied as the word is written, so the stored check bits are
+those of the unflipped data. BIT is read in that cycle. With DOUBLE the
+second bit is BIT + 1, except that BIT = 103 pairs the overall parity bit
+with data bit 0, so DOUBLE always gives an uncorrectable word for BIT up to
+103. When SINGLE and DOUBLE are both set, two bits are flipped. Both request
+bits clear in the cycle after the word is written, also when BIT is 104 or
+more and nothing is flipped. Zero-fill writes and scrub write-backs never
+take the injection. A request made while the engine soft reset is in
+progress waits for the first stream word after it.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -1554,6 +1583,10 @@ Where requests meet
    * - acceptance of a decode job and a release of its region and occasion
        in one cycle
      - the release waits for the new job to resolve
+   * - a write that sets ECC_INJECT.SINGLE or DOUBLE and the stream word that
+       takes the earlier request, in one cycle
+     - the earlier request flips that word, and the new request stays set for
+       the next stream word
    * - engine soft reset and in-flight DMA reads
      - reads of a reset or aborted client are marked orphaned in the DMA
        engine, their remaining beats are accepted and discarded, and the ID

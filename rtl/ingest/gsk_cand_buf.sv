@@ -34,6 +34,8 @@ module gsk_cand_buf #(
     input logic [ScrubIntervalW-1:0] scrub_interval_i,
     input logic ecc_inject_single_i,
     input logic ecc_inject_double_i,
+    input logic [6:0] ecc_inject_bit_i,
+    output logic ecc_inject_done_o,
     output logic ready_o,  // zero fill done
     // events and counters
     output logic corrected_o,
@@ -124,6 +126,8 @@ module gsk_cand_buf #(
       .scrub_interval_i   (scrub_interval_i),
       .ecc_inject_single_i(ecc_inject_single_i),
       .ecc_inject_double_i(ecc_inject_double_i),
+      .ecc_inject_bit_i   (ecc_inject_bit_i),
+      .ecc_inject_done_o  (ecc_inject_done_o),
       .fill_done_o        (fill_done),
       .corrected_o        (corrected_o),
       .uncorrectable_o    (uncorrectable_o),

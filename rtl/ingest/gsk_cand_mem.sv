@@ -29,6 +29,8 @@ module gsk_cand_mem #(
     input  logic     [   ScrubIntervalW-1:0] scrub_interval_i,
     input  logic                             ecc_inject_single_i,
     input  logic                             ecc_inject_double_i,
+    input  logic     [                  6:0] ecc_inject_bit_i,
+    output logic                             ecc_inject_done_o,
     output logic                             fill_done_o,
     output logic                             corrected_o,
     output logic                             uncorrectable_o,
@@ -163,29 +165,40 @@ module gsk_cand_mem #(
   assign scrub_issue     = scrub_due && port_idle && !scrub_pending;
 
   // ERROR INJECTION
-  logic inject_single_q;
-  logic inject_double_q;
+  // A request waits for the next stream word. The host drops its request bits one cycle after
+  // done, so a request still present in the done cycle is not taken a second time.
+  logic                inject_single_q;
+  logic                inject_double_q;
+  logic                inject_now;
+  logic [         7:0] inject_next_bit;
   logic [BufWordW-1:0] inject_mask;
+
+  assign inject_now = write_pop && (inject_single_q || inject_double_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_single_q <= 1'b0;
       inject_double_q <= 1'b0;
+    end else if (inject_now) begin
+      inject_single_q <= 1'b0;
+      inject_double_q <= 1'b0;
     end else begin
-      if (write_pop) begin
-        inject_single_q <= 1'b0;
-        inject_double_q <= 1'b0;
-      end
       if (ecc_inject_single_i) inject_single_q <= 1'b1;
       if (ecc_inject_double_i) inject_double_q <= 1'b1;
     end
   end
 
+  // The second bit of a double injection at the top check bit wraps to data bit 0. Positions
+  // past the word flip nothing.
+  assign inject_next_bit = (ecc_inject_bit_i == 7'(BufWordW - 1)) ? '0 : 8'(ecc_inject_bit_i) + 1'b1;
+
   always_comb begin
     inject_mask = '0;
-    if (inject_single_q || inject_double_q) inject_mask[0] = 1'b1;
-    if (inject_double_q) inject_mask[1] = 1'b1;
+    if (inject_single_q || inject_double_q) inject_mask = BufWordW'(1) << ecc_inject_bit_i;
+    if (inject_double_q) inject_mask = inject_mask | (BufWordW'(1) << inject_next_bit);
   end
+
+  assign ecc_inject_done_o = inject_now;
 
   // RAM ACCESS
   logic [ BufDataW-1:0] fix_data_q;

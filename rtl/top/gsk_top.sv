@@ -215,10 +215,8 @@ module gsk_top
   logic [ScrubIntervalW-1:0] scrub_interval;
   logic watchdog_enable;
   logic [31:0] watchdog_limit;
-  // The buffer flips fixed bits, so ECC_INJECT.BIT has no input there yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   gsk_host_pkg::gsk_ecc_inject_t ecc_inject;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic ecc_inject_done;
   gsk_host_pkg::gsk_parity_inject_t parity_inject;
   logic parity_inject_done;
   logic ecc_corrected;
@@ -271,7 +269,7 @@ module gsk_top
       .watchdog_enable_o   (watchdog_enable),
       .watchdog_limit_o    (watchdog_limit),
       .ecc_inject_o        (ecc_inject),
-      .ecc_inject_done_i   (ecc_inject.flip_one || ecc_inject.flip_two),
+      .ecc_inject_done_i   (ecc_inject_done),
       .parity_inject_o     (parity_inject),
       .parity_inject_done_i(parity_inject_done),
       .ecc_corrected_i     (ecc_corrected && !clamp),
@@ -375,6 +373,8 @@ module gsk_top
       .scrub_interval_i     (scrub_interval),
       .ecc_inject_single_i  (ecc_inject.flip_one && !clamp),
       .ecc_inject_double_i  (ecc_inject.flip_two && !clamp),
+      .ecc_inject_bit_i     (ecc_inject.bit_index),
+      .ecc_inject_done_o    (ecc_inject_done),
       .ready_o              (buffer_ready),
       .corrected_o          (ecc_corrected),
       .uncorrectable_o      (ecc_uncorrectable),

@@ -104,6 +104,7 @@ class Env:
         dut.scrub_interval_i.value = 0
         dut.ecc_inject_single_i.value = 0
         dut.ecc_inject_double_i.value = 0
+        dut.ecc_inject_bit_i.value = 0
         await ClockCycles(dut.clk_i, 3)
         dut.rst_ni.value = 1
         cocotb.start_soon(self.monitor())
