@@ -1367,12 +1367,14 @@ OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
      - host interface
    * - 1
      - LLR ingest
-   * - 2
-     - scheduler
    * - 3
      - recovery controller
    * - 4
      - encoder
+
+SOURCE 2 is not used. The scheduler reports its outcomes in job and
+candidate records only (STALE_OCCASION, WITHDRAWN, LLR_ERROR and the
+others), so no log event comes from it.
 
 LLR stream
 ----------

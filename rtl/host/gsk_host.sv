@@ -347,7 +347,8 @@ module gsk_host #(
 
   gsk_host_errlog #(
       .NumSources(NumLogSources),
-      .Depth     (LogDepth)
+      .Depth     (LogDepth),
+      .SourceIds (LogSourceIds)
   ) u_errlog (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

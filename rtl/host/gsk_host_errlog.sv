@@ -1,6 +1,8 @@
 // Error log: events from several units, taken in fixed priority into a small queue.
 module gsk_host_errlog #(
     parameter int unsigned NumSources = gsk_host_pkg::NumLogSources,
+    parameter logic [NumSources-1:0][gsk_host_pkg::LogSourceW-1:0] SourceIds =
+        gsk_host_pkg::LogSourceIds,
     parameter int unsigned Depth = gsk_host_pkg::LogDepth,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
@@ -22,7 +24,7 @@ module gsk_host_errlog #(
   import gsk_host_pkg::*;
 
   // SOURCE SELECT
-  // Lower source numbers win.
+  // Inputs are in increasing SOURCE order, so lower source numbers win.
   logic           [NumSources-1:0] grant;
   gsk_log_entry_t                  chosen;
   logic                            chosen_valid;
@@ -36,7 +38,7 @@ module gsk_host_errlog #(
         grant[source]    = 1'b1;
         chosen_valid     = 1'b1;
         chosen.code      = event_i[source].code;
-        chosen.source    = LogSourceW'(source);
+        chosen.source    = SourceIds[source];
         chosen.seq_valid = event_i[source].seq_valid;
         chosen.ring      = event_i[source].ring;
         chosen.seq       = event_i[source].seq;

@@ -91,15 +91,19 @@ package gsk_host_pkg;
   // ERROR LOG
   localparam int unsigned LogDepth = 8;
   localparam int unsigned LogSourceW = 4;
-  localparam int unsigned NumLogSources = 5;
+  localparam int unsigned NumLogSources = 4;  // log inputs, the host first
   localparam int unsigned SourceHost = 0;
-  // Source numbers of the other units, for the top level that wires their log ports.
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned SourceIngest = 1;
-  localparam int unsigned SourceScheduler = 2;
   localparam int unsigned SourceRecovery = 3;
   localparam int unsigned SourceEncoder = 4;
-  /* verilator lint_on UNUSEDPARAM */
+  // SOURCE of each log input in priority order. SOURCE 2 is not used, so software that
+  // decodes the field keeps its numbers.
+  localparam logic [NumLogSources-1:0][LogSourceW-1:0] LogSourceIds = {
+    LogSourceW'(SourceEncoder),
+    LogSourceW'(SourceRecovery),
+    LogSourceW'(SourceIngest),
+    LogSourceW'(SourceHost)
+  };
 
   typedef struct packed {
     logic [StatusW-1:0]       code;

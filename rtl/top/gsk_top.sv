@@ -107,10 +107,10 @@ module gsk_top
   localparam int unsigned NumRings = gsk_host_pkg::NumRings;
   localparam int unsigned NumSlots = cfg_cce_slots(Cfg);
   localparam int unsigned NumUnitSources = gsk_host_pkg::NumLogSources - 1;
-  localparam int unsigned LogIngest = gsk_host_pkg::SourceIngest - 1;
-  localparam int unsigned LogScheduler = gsk_host_pkg::SourceScheduler - 1;
-  localparam int unsigned LogRecovery = gsk_host_pkg::SourceRecovery - 1;
-  localparam int unsigned LogEncoder = gsk_host_pkg::SourceEncoder - 1;
+  // Unit log inputs of the host, in the order of gsk_host_pkg::LogSourceIds
+  localparam int unsigned LogIngest = 0;
+  localparam int unsigned LogRecovery = 1;
+  localparam int unsigned LogEncoder = 2;
   localparam int unsigned ScrubIntervalW = 24;
   localparam int unsigned EventBeatsW = 8;  // beat count field of a MALFORMED_CCE log entry
   localparam int unsigned Rows = cfg_chan_rows(Cfg);
@@ -510,9 +510,7 @@ module gsk_top
 
   assign job_done.status = job_done_status;
 
-  // The scheduler logs nothing itself, and the encoder is absent.
-  assign log_event[LogScheduler] = '0;
-  assign log_valid[LogScheduler] = 1'b0;
+  // The encoder is absent.
   assign log_event[LogEncoder] = '0;
   assign log_valid[LogEncoder] = 1'b0;
 

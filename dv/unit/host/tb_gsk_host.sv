@@ -155,9 +155,9 @@ module tb_gsk_host #(
   gsk_host_pkg::gsk_enc_job_t                   enc_job;
   gsk_pkg::gsk_cand_rec_t                       cand_rec;
   gsk_host_pkg::gsk_job_done_t                  job_done;
-  gsk_host_pkg::gsk_log_event_t     [ 3:0]      log_events;
-  logic                             [ 3:0]      log_valids;
-  logic                             [ 3:0]      log_readies;
+  gsk_host_pkg::gsk_log_event_t     [ 2:0]      log_events;
+  logic                             [ 2:0]      log_valids;
+  logic                             [ 2:0]      log_readies;
   logic                             [ 3:0][7:0] occasions;
   gsk_pkg::gsk_region_cfg_t         [ 3:0]      region_cfg;
   gsk_host_pkg::gsk_ecc_inject_t                ecc_inject;
