@@ -300,6 +300,23 @@ are the root LLRs of the decoder. The order of the saturating additions
 matters: the sequence +31, +31, +31, -31 on one position ends at 32, not at
 62.
 
+We keep the staging array in code order (y), as N_MAX/16 rows of 16 LLRs in
+flops, because the gather already delivers y in aligned rows of 16
+positions (with a lane mask for the first and last rows). Each cycle one row
+is read, its 16 lanes pass through 16 saturating lane adders and the row is
+written back, all in the same cycle. A row that returns in the next cycle
+(repetition at N = 32) therefore reads the new sums, and no two writes ever
+meet in one row, so nothing is serialized and the gather's 16 LLRs a cycle
+are taken without a stall. Punctured positions stay at the 0 of the clear at
+task start, and the gather sends the shortened positions as rows of +63.
+
+The copy applies the sub-block deinterleaving. Channel row k holds d_(2Pk)
+to d_(2Pk + 2P - 1), and lane j of it reads y at the code position of
+d_(2Pk + j). For each N that position is a constant, so every lane chooses
+among one stage entry per code size and row (17 entries in the large build,
+31 in the small one), and the copy still writes one row of 2P LLRs a cycle.
+Lanes at or beyond N in the single row of a code shorter than 2P read 0.
+
 Planner
 -------
 

@@ -1,4 +1,4 @@
-// Staging array that deinterleaves and combines recovered LLRs and copies them to a core.
+// Staging rows that combine recovered LLRs in code order and copy them deinterleaved to a core.
 module gsk_rr_stage #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge
 ) (
@@ -30,9 +30,11 @@ module gsk_rr_stage #(
   localparam int unsigned NMax = cfg_n_max(Cfg);
   localparam int unsigned NMaxLog2 = Cfg.NMaxLog2;
   localparam int unsigned Lanes = LlrPerBeat;
-  localparam int unsigned CodeRows = 64;  // rows of 16 code positions at N = 1,024
+  localparam int unsigned CodeRows = NMax / Lanes;
+  localparam int unsigned CodeRowW = $clog2(CodeRows);
   localparam int unsigned NLog2Min = 5;
   localparam int unsigned Sizes = NMaxLog2 - NLog2Min + 1;
+  localparam int unsigned SizeIndexW = $clog2(Sizes);
   localparam int unsigned RowLlrs = cfg_chan_row_llrs(Cfg);
   localparam int unsigned ChanRows = cfg_chan_rows(Cfg);
   localparam int unsigned ChanRowW = $clog2(ChanRows);
@@ -40,7 +42,8 @@ module gsk_rr_stage #(
   localparam int unsigned SumW = RecLlrW + 1;
   localparam gsk_subblock_t SubblockInverse = subblock_inverse();
 
-  // Code position of staging entry d for N = 2^n: the inverse of J(n) of TS 38.212 section 5.4.1.1
+  // Code position that feeds recovered LLR d for N = 2^n: the inverse of J(n) of TS 38.212
+  // section 5.4.1.1
   function automatic int unsigned code_position(int unsigned entry, int unsigned n_log2);
     int unsigned block_log2;
     block_log2 = n_log2 - NLog2Min;
@@ -48,18 +51,16 @@ module gsk_rr_stage #(
         (entry & ((1 << block_log2) - 1));
   endfunction
 
-  // INPUT ROW
-  logic row_valid_q;
-  logic [CodeRows-1:0] row_hot_q;
-  logic [Lanes-1:0] row_mask_q;
-  logic [Lanes-1:0][RecLlrW-1:0] row_llr_q;
-  logic [Sizes-1:0] size_hot;
+  // Channel rows that a code of 2^n LLRs fills
+  function automatic int unsigned rows_of_size(int unsigned n_log2);
+    return (n_log2 > RowLlrsLog2) ? (1 << (n_log2 - RowLlrsLog2)) : 1;
+  endfunction
 
-  always_comb begin
-    for (int unsigned size = 0; size < Sizes; size++) begin
-      size_hot[size] = n_log2_i == NLog2W'(size + NLog2Min);
-    end
-  end
+  // INPUT ROW
+  logic                             row_valid_q;
+  logic [CodeRowW-1:0]              row_q;
+  logic [   Lanes-1:0]              row_mask_q;
+  logic [   Lanes-1:0][RecLlrW-1:0] row_llr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) row_valid_q <= 1'b0;
@@ -67,61 +68,63 @@ module gsk_rr_stage #(
   end
 
   always_ff @(posedge clk_i) begin
-    row_hot_q  <= CodeRows'(1) << chunk_row_i;
+    row_q      <= CodeRowW'(chunk_row_i);
     row_mask_q <= chunk_mask_i;
     row_llr_q  <= chunk_llr_i;
   end
 
-  // STAGING ENTRIES
-  // Every entry adds the lane that maps to it, with saturation at +-63.
-  logic [NMax-1:0][RecLlrW-1:0] stage_q;
+  // LANE ADDERS
+  // Rows hold recovered LLRs in code order, so a gathered row of 16 lands on one staging row
+  // lane by lane and writes never collide. The read-add-write of a row takes one cycle, so a
+  // row that comes back in the next cycle reads the new sum.
+  logic [CodeRows-1:0][  Lanes-1:0][RecLlrW-1:0] stage_q;
+  logic [   Lanes-1:0][RecLlrW-1:0]              current;
+  logic [   Lanes-1:0][RecLlrW-1:0]              sum;
 
-  for (genvar entry = 0; entry < NMax; entry++) begin : g_entry
-    logic [Sizes-1:0] hit;
-    logic [Sizes-1:0][RecLlrW-1:0] source;
-    logic signed [RecLlrW-1:0] addend;
-    logic signed [SumW-1:0] sum;
-    logic signed [RecLlrW-1:0] saturated;
+  assign current = stage_q[row_q];
 
-    for (genvar size = 0; size < Sizes; size++) begin : g_size
-      if (entry < (1 << (size + NLog2Min))) begin : g_used
-        localparam int unsigned Position = code_position(entry, size + NLog2Min);
-        assign hit[size] = size_hot[size] && row_hot_q[Position/Lanes] &&
-            row_mask_q[Position%Lanes];
-        assign source[size] = row_llr_q[Position%Lanes];
-      end else begin : g_unused
-        assign hit[size] = 1'b0;
-        assign source[size] = '0;
-      end
-    end
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_adder
+    logic signed [SumW-1:0] wide;
+
+    assign wide = SumW'($signed(current[lane])) + SumW'($signed(row_llr_q[lane]));
 
     always_comb begin
-      addend = '0;
-      for (int unsigned size = 0; size < Sizes; size++) begin
-        if (hit[size]) addend = source[size];
-      end
-      sum = SumW'($signed(stage_q[entry])) + SumW'(addend);
-      if (sum > SumW'(RecLlrMax)) saturated = RecLlrW'(RecLlrMax);
-      else if (sum < -SumW'(RecLlrMax)) saturated = -RecLlrW'(RecLlrMax);
-      else saturated = RecLlrW'(sum);
+      if (wide > SumW'(RecLlrMax)) sum[lane] = RecLlrW'(RecLlrMax);
+      else if (wide < -SumW'(RecLlrMax)) sum[lane] = -RecLlrW'(RecLlrMax);
+      else sum[lane] = RecLlrW'(wide);
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (clear_i) stage_q[entry] <= '0;
-      else if (row_valid_q && |hit) stage_q[entry] <= saturated;
+  // STAGING ROWS
+  for (genvar row = 0; row < CodeRows; row++) begin : g_row
+    logic hit;
+
+    assign hit = row_valid_q && (row_q == CodeRowW'(row));
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      always_ff @(posedge clk_i) begin
+        if (clear_i) stage_q[row][lane] <= '0;
+        else if (hit && row_mask_q[lane]) stage_q[row][lane] <= sum[lane];
+      end
     end
   end
 
   assign idle_o = !row_valid_q && !chunk_valid_i;
 
   // COPY TO THE CORE
-  logic copy_busy_q;
-  logic [ChanRowW-1:0] copy_row_q;
-  logic [ChanRowW-1:0] copy_last;
-  logic out_valid_q;
-  logic out_last_q;
-  logic [ChanRowW-1:0] out_row_q;
-  logic [RowLlrs-1:0][RecLlrW-1:0] out_data_q;
+  logic                               copy_busy_q;
+  logic [  ChanRowW-1:0]              copy_row_q;
+  logic [  ChanRowW-1:0]              copy_last;
+  logic                               out_valid_q;
+  logic                               out_last_q;
+  logic [  ChanRowW-1:0]              out_row_q;
+  logic [   RowLlrs-1:0][RecLlrW-1:0] out_data_q;
+  logic [   RowLlrs-1:0][RecLlrW-1:0] deinterleaved;
+  logic [      NMax-1:0][RecLlrW-1:0] stage_flat;
+  logic [SizeIndexW-1:0]              size_index;
+
+  assign stage_flat = stage_q;
+  assign size_index = SizeIndexW'(n_log2_i - NLog2W'(NLog2Min));
 
   // Codes shorter than a row still take one row
   assign copy_last = (n_log2_i > NLog2W'(RowLlrsLog2)) ?
@@ -146,9 +149,36 @@ module gsk_rr_stage #(
     end
   end
 
+  // Deinterleaving
+  // Every output lane picks from a fixed set of code positions, one per code size and row.
+  for (genvar lane = 0; lane < RowLlrs; lane++) begin : g_out
+    logic [Sizes-1:0][RecLlrW-1:0] by_size;
+
+    for (genvar size = 0; size < Sizes; size++) begin : g_size
+      localparam int unsigned NLog2 = size + NLog2Min;
+      localparam int unsigned Rows = rows_of_size(NLog2);
+
+      if (lane >= (1 << NLog2)) begin : g_unused
+        assign by_size[size] = '0;
+      end else if (Rows == 1) begin : g_one
+        assign by_size[size] = stage_flat[code_position(lane, NLog2)];
+      end else begin : g_rows
+        logic [Rows-1:0][RecLlrW-1:0] source;
+
+        for (genvar row = 0; row < Rows; row++) begin : g_source
+          assign source[row] = stage_flat[code_position(row*RowLlrs+lane, NLog2)];
+        end
+
+        assign by_size[size] = source[copy_row_q[$clog2(Rows)-1:0]];
+      end
+    end
+
+    assign deinterleaved[lane] = by_size[size_index];
+  end
+
   always_ff @(posedge clk_i) begin
     out_row_q  <= copy_row_q;
-    out_data_q <= stage_q[copy_row_q*RowLlrs+:RowLlrs];
+    out_data_q <= deinterleaved;
   end
 
   assign chan_wr_valid_o = out_valid_q ? core_i : '0;
@@ -161,9 +191,12 @@ module gsk_rr_stage #(
   copy_after_scatter :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_i |-> idle_o && !copy_busy_q);
   size_in_build :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chunk_valid_i |-> $onehot(
-      size_hot
-  ) && 32'(chunk_row_i) < (1 << n_log2_i) / Lanes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chunk_valid_i || copy_busy_q |-> n_log2_i >= NLog2W'(NLog2Min) &&
+      n_log2_i <= NLog2W'(NMaxLog2));
+  row_in_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chunk_valid_i |-> 32'(chunk_row_i) < (1 << n_log2_i) / Lanes);
 `endif
 
 endmodule
