@@ -1352,7 +1352,7 @@ OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
    * - 0x42
      - ECC_UNCORRECTABLE
      - ingest
-     - buffer word address
+     - buffer word address, for rate-recovery and scrub reads alike
    * - 0x43
      - PARITY
      - recovery

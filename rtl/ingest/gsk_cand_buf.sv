@@ -6,7 +6,8 @@ module gsk_cand_buf #(
     parameter int unsigned ScrubIntervalW = 16,
     parameter int unsigned CountW = 16,
     parameter int unsigned BeatCountW = 8,
-    localparam int unsigned Slots = gsk_pkg::cfg_cce_slots(Cfg)
+    localparam int unsigned Slots = gsk_pkg::cfg_cce_slots(Cfg),
+    localparam int unsigned AddrW = gsk_pkg::cfg_buf_addr_w(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,6 +41,7 @@ module gsk_cand_buf #(
     // events and counters
     output logic corrected_o,
     output logic uncorrectable_o,
+    output logic [AddrW-1:0] uncorrectable_addr_o,
     output logic scrub_wrap_o,
     output logic malformed_o,
     output logic [gsk_pkg::RegionW-1:0] malformed_region_o,
@@ -56,8 +58,6 @@ module gsk_cand_buf #(
 );
 
   import gsk_pkg::*;
-
-  localparam int unsigned AddrW = cfg_buf_addr_w(Cfg);
 
   logic                fill_done;
   logic                wr_valid;
@@ -109,29 +109,30 @@ module gsk_cand_buf #(
       .buf_rsp_t     (buf_rsp_t),
       .ScrubIntervalW(ScrubIntervalW)
   ) u_mem (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .wr_valid_i         (wr_valid),
-      .wr_ready_o         (wr_ready),
-      .wr_addr_i          (wr_addr),
-      .wr_data_i          (wr_data),
-      .wr_commit_i        (wr_commit),
-      .commit_done_o      (commit_done),
-      .buf_req_valid_i    (buf_req_valid_i),
-      .buf_req_ready_o    (buf_req_ready_o),
-      .buf_req_i          (buf_req_i),
-      .buf_rsp_valid_o    (buf_rsp_valid_o),
-      .buf_rsp_o          (buf_rsp_o),
-      .scrub_enable_i     (scrub_enable_i),
-      .scrub_interval_i   (scrub_interval_i),
-      .ecc_inject_single_i(ecc_inject_single_i),
-      .ecc_inject_double_i(ecc_inject_double_i),
-      .ecc_inject_bit_i   (ecc_inject_bit_i),
-      .ecc_inject_done_o  (ecc_inject_done_o),
-      .fill_done_o        (fill_done),
-      .corrected_o        (corrected_o),
-      .uncorrectable_o    (uncorrectable_o),
-      .scrub_wrap_o       (scrub_wrap_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .wr_valid_i          (wr_valid),
+      .wr_ready_o          (wr_ready),
+      .wr_addr_i           (wr_addr),
+      .wr_data_i           (wr_data),
+      .wr_commit_i         (wr_commit),
+      .commit_done_o       (commit_done),
+      .buf_req_valid_i     (buf_req_valid_i),
+      .buf_req_ready_o     (buf_req_ready_o),
+      .buf_req_i           (buf_req_i),
+      .buf_rsp_valid_o     (buf_rsp_valid_o),
+      .buf_rsp_o           (buf_rsp_o),
+      .scrub_enable_i      (scrub_enable_i),
+      .scrub_interval_i    (scrub_interval_i),
+      .ecc_inject_single_i (ecc_inject_single_i),
+      .ecc_inject_double_i (ecc_inject_double_i),
+      .ecc_inject_bit_i    (ecc_inject_bit_i),
+      .ecc_inject_done_o   (ecc_inject_done_o),
+      .fill_done_o         (fill_done),
+      .corrected_o         (corrected_o),
+      .uncorrectable_o     (uncorrectable_o),
+      .uncorrectable_addr_o(uncorrectable_addr_o),
+      .scrub_wrap_o        (scrub_wrap_o)
   );
 
   assign ready_o = fill_done;

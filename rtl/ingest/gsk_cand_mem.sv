@@ -34,6 +34,7 @@ module gsk_cand_mem #(
     output logic                             fill_done_o,
     output logic                             corrected_o,
     output logic                             uncorrectable_o,
+    output logic     [            AddrW-1:0] uncorrectable_addr_o,
     output logic                             scrub_wrap_o
 );
 
@@ -261,6 +262,8 @@ module gsk_cand_mem #(
   logic                read_valid_q2;
   logic                read_scrub_q2;
   logic [BufWordW-1:0] read_word_q2;
+  logic [   AddrW-1:0] read_addr_q1;
+  logic [   AddrW-1:0] read_addr_q2;
   logic [BufDataW-1:0] decoded_data;
   logic                decoded_corrected;
   logic                decoded_uncorrectable;
@@ -280,6 +283,8 @@ module gsk_cand_mem #(
   end
 
   always_ff @(posedge clk_i) begin
+    read_addr_q1 <= ram_addr;
+    read_addr_q2 <= read_addr_q1;
     if (read_valid_q1) read_word_q2 <= ram_rdata;
   end
 
@@ -299,6 +304,7 @@ module gsk_cand_mem #(
   logic [BufDataW-1:0] rsp_data_q;
   logic                corrected_q;
   logic                uncorrectable_q;
+  logic [   AddrW-1:0] uncorrectable_addr_q;
   logic                scrub_result;
 
   assign scrub_result  = read_valid_q2 && read_scrub_q2;
@@ -325,8 +331,9 @@ module gsk_cand_mem #(
   end
 
   always_ff @(posedge clk_i) begin
-    rsp_data_q          <= decoded_data;
-    rsp_uncorrectable_q <= decoded_uncorrectable;
+    rsp_data_q           <= decoded_data;
+    rsp_uncorrectable_q  <= decoded_uncorrectable;
+    uncorrectable_addr_q <= read_addr_q2;
     if (scrub_result) fix_data_q <= decoded_data;
     if (scrub_issue) scrub_addr_q <= scrub_addr;
   end
@@ -337,9 +344,10 @@ module gsk_cand_mem #(
     buf_rsp_o.uncorrectable = rsp_uncorrectable_q;
   end
 
-  assign buf_rsp_valid_o = rsp_valid_q;
-  assign corrected_o     = corrected_q;
-  assign uncorrectable_o = uncorrectable_q;
+  assign buf_rsp_valid_o      = rsp_valid_q;
+  assign corrected_o          = corrected_q;
+  assign uncorrectable_o      = uncorrectable_q;
+  assign uncorrectable_addr_o = uncorrectable_addr_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -221,6 +221,7 @@ module gsk_top
   logic parity_inject_done;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  logic [cfg_buf_addr_w(Cfg)-1:0] ecc_uncorrectable_addr;
   logic malformed;
   logic stale;
   gsk_host_pkg::gsk_log_event_t [NumUnitSources-1:0] log_event;
@@ -378,6 +379,7 @@ module gsk_top
       .ready_o              (buffer_ready),
       .corrected_o          (ecc_corrected),
       .uncorrectable_o      (ecc_uncorrectable),
+      .uncorrectable_addr_o (ecc_uncorrectable_addr),
       .scrub_wrap_o         (),
       .malformed_o          (malformed_event),
       .malformed_region_o   (),
@@ -398,20 +400,74 @@ module gsk_top
   assign malformed = malformed_event;
   assign stale = stale_event;
 
-  // Ingest events for the error log. The log drops what it cannot take, so these
-  // pulses carry no handshake.
+  // INGEST LOG EVENTS
+  // A CCE event and an uncorrectable read can meet in one cycle, and a host event takes the
+  // log first, so each kind waits in its own queue. CCE events go first.
+  gsk_host_pkg::gsk_log_event_t cce_event;
+  gsk_host_pkg::gsk_log_event_t ecc_event;
+  gsk_host_pkg::gsk_log_event_t cce_event_head;
+  gsk_host_pkg::gsk_log_event_t ecc_event_head;
+  logic                         cce_event_push;
+  logic                         ecc_event_push;
+  logic                         cce_event_room;
+  logic                         ecc_event_room;
+  logic                         cce_event_valid;
+  logic                         ecc_event_valid;
+
   always_comb begin
-    log_event[LogIngest]           = '0;
-    log_event[LogIngest].seq_valid = 1'b0;
+    cce_event = '0;
+    ecc_event = '0;
     if (malformed_event) begin
-      log_event[LogIngest].code = gsk_host_pkg::LogMalformedCce;
-      log_event[LogIngest].info = 32'({ingest_beats, ingest_user});
+      cce_event.code = gsk_host_pkg::LogMalformedCce;
+      cce_event.info = 32'({ingest_beats, ingest_user});
     end else begin
-      log_event[LogIngest].code = gsk_host_pkg::LogStaleCce;
-      log_event[LogIngest].info = 32'(ingest_user);
+      cce_event.code = gsk_host_pkg::LogStaleCce;
+      cce_event.info = 32'(ingest_user);
     end
+    ecc_event.code = gsk_host_pkg::LogEccUncorrectable;
+    ecc_event.info = 32'(ecc_uncorrectable_addr);
   end
-  assign log_valid[LogIngest] = (malformed_event || stale_event) && !clamp;
+
+  assign cce_event_push = (malformed_event || stale_event) && !clamp;
+  assign ecc_event_push = ecc_uncorrectable && !clamp;
+
+  // The queue fill counts are not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsk_fifo #(
+      .data_t(gsk_host_pkg::gsk_log_event_t),
+      .Depth (2)
+  ) u_cce_events (
+      .clk_i      (clk_i),
+      .rst_ni     (engine_rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (cce_event_push),
+      .in_ready_o (cce_event_room),
+      .in_data_i  (cce_event),
+      .out_valid_o(cce_event_valid),
+      .out_ready_i(log_ready[LogIngest]),
+      .out_data_o (cce_event_head),
+      .count_o    ()
+  );
+
+  gsk_fifo #(
+      .data_t(gsk_host_pkg::gsk_log_event_t),
+      .Depth (4)
+  ) u_ecc_events (
+      .clk_i      (clk_i),
+      .rst_ni     (engine_rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (ecc_event_push),
+      .in_ready_o (ecc_event_room),
+      .in_data_i  (ecc_event),
+      .out_valid_o(ecc_event_valid),
+      .out_ready_i(log_ready[LogIngest] && !cce_event_valid),
+      .out_data_o (ecc_event_head),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign log_valid[LogIngest] = (cce_event_valid || ecc_event_valid) && !clamp;
+  assign log_event[LogIngest] = cce_event_valid ? cce_event_head : ecc_event_head;
 
   // SCHEDULER
   logic                                         job_valid       [   NumRings];
@@ -657,6 +713,12 @@ module gsk_top
 
   one_ring_on_job_bus_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(host_job_valid));
+
+  cce_events_fit_a :
+  assert property (@(posedge clk_i) disable iff (!engine_rst_n) cce_event_push |-> cce_event_room);
+
+  ecc_events_fit_a :
+  assert property (@(posedge clk_i) disable iff (!engine_rst_n) ecc_event_push |-> ecc_event_room);
 
   clamp_holds_engine_ports_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,7 +3,8 @@ module tb_gsk_cand_buf
   import gsk_pkg::*;
 #(
     localparam gsk_cfg_t Cfg = GskCfgBuild,
-    localparam int unsigned Slots = cfg_cce_slots(Cfg)
+    localparam int unsigned Slots = cfg_cce_slots(Cfg),
+    localparam int unsigned AddrW = cfg_buf_addr_w(Cfg)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -34,6 +35,7 @@ module tb_gsk_cand_buf
     output logic                            ready_o,
     output logic                            corrected_o,
     output logic                            uncorrectable_o,
+    output logic [     AddrW-1:0]           uncorrectable_addr_o,
     output logic                            scrub_wrap_o,
     output logic                            malformed_o,
     output logic [   RegionW-1:0]           malformed_region_o,
@@ -99,6 +101,7 @@ module tb_gsk_cand_buf
       .ready_o              (ready_o),
       .corrected_o          (corrected_o),
       .uncorrectable_o      (uncorrectable_o),
+      .uncorrectable_addr_o (uncorrectable_addr_o),
       .scrub_wrap_o         (scrub_wrap_o),
       .malformed_o          (malformed_o),
       .malformed_region_o   (malformed_region_o),
