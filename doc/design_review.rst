@@ -49,7 +49,9 @@ test names under ``dv/``.
        forced-release register.
      - scheduler ``release_two_jobs``, ``occasion_hold``,
        ``forced_release_withdraws``; ingest ``release_and_hold_off``; top
-       ``test_top_back_to_back_occasions``
+       ``test_top_back_to_back_occasions``, ``test_top_fault_release_race``
+       (a job accepted but not yet scheduled when the flagged job resolves,
+       an expected failure until the fix lands)
    * - DR4
      - Candidate LLRs are in the wrong order for multi-symbol and interleaved
        CORESETs, because TS 38.211 maps a candidate frequency first across
@@ -184,4 +186,5 @@ test names under ``dv/``.
        signal before the reset asserts, and the clamp is removed only after
        the release.
      - host ``engine_soft_reset`` (edge timing of clamp and reset); top
-       ``test_top_engine_reset``
+       ``test_top_engine_reset``, ``test_top_fault_engine_reset_busy`` (every
+       core decoding, a job accepted during the sequence)

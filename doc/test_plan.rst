@@ -294,14 +294,80 @@ test only.
        the cores from the first to the last busy cycle, at least 85% on the
        large build (reported on the small build)
      -
+   * - ``test_top_fault_ecc_double_mid_decode``
+     - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
+       decodes: that candidate's record reads LLR_ERROR, the job counts one
+       candidate error, every other record of both rings is exact,
+       CNT_ECC_UNCORRECTABLE and an ECC_UNCORRECTABLE log entry in CCE 4's
+       slot, then good traffic
+     -
+   * - ``test_top_fault_ecc_inject_bit``
+     - with scrubbing off, ECC_INJECT with BIT 37 (data) and BIT 100 (check
+       bit), each corrected and counted with the decode exact, then DOUBLE
+       with BIT 50 (LLR_ERROR and a log entry). BIT reads back, and SINGLE
+       or DOUBLE reads 1 until the next buffer word is written
+     -
+   * - ``test_top_fault_parity_retry``
+     - PARITY_INJECT on core 0 under two candidates: one PARITY log entry
+       and both records exact from the retry. Then a flip on the task and
+       on its retry (every core in the large build, re-armed after the first
+       error in the small build): PARITY_ERROR record, two log entries from
+       distinct cores (large) or core 0 twice (small), ARM clear after each
+       step, then good traffic
+     -
+   * - ``test_top_fault_watchdog``
+     - WATCHDOG_LIMIT 3,000 with a 32-task job between two short jobs on
+       both rings: the long job ends with WATCHDOG, every job gets one record
+       in ring order (OK and exact, or WATCHDOG), one log entry per WATCHDOG
+       record, written candidate records exact or TIMEOUT and counted in the
+       job record, the occasion released, then good traffic with the
+       watchdog still on
+     -
+   * - ``test_top_fault_engine_reset_busy``
+     - ENGINE_RESET while every core decodes: every job accepted before it
+       reads ENGINE_RESET in order, ``s_axis_llr_tready`` low throughout the
+       sequence, a job posted during the sequence runs normally once the LLRs
+       are sent again, then good traffic
+     - R4
+   * - ``test_top_fault_release_race``
+     - two active jobs on the normal ring hold a third job of the flagged
+       job's occasion in the host while the flagged job resolves. The third
+       job must be decoded (not STALE_OCCASION) and the region released
+       after it
+     - DR3
+
+Fault and recovery tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``test_top_fault_*`` tests inject faults only through the registers that
+the interface specification gives (ECC_INJECT, PARITY_INJECT, WATCHDOG_LIMIT,
+ENGINE_RESET) and through the order of descriptors and doorbells. Each test
+starts from its own random state (the Verilator seed is the CRC-32 of the test
+name), runs with backpressure on every channel and ends with good traffic on
+both rings that must complete normally and bit-exact.
+
+A corrected single-bit error gives exact data whatever bit was flipped, so the
+position that ECC_INJECT.BIT selects cannot be seen at the ports. The top
+level checks the register, the counters, the log and the decode only.
+
+Four fault tests fail on the current RTL on both builds. They stay in the
+suite as expected failures until their fixes land:
+
+- ``test_top_fault_ecc_double_mid_decode``: the uncorrectable ECC error is
+  not logged (the record and the counter are right);
+- ``test_top_fault_ecc_inject_bit``: SINGLE and DOUBLE clear at once instead
+  of when the next word is written, and the double flip is not logged;
+- ``test_top_fault_release_race``: the job accepted but not yet scheduled
+  gets STALE_OCCASION;
+- ``test_top_fault_watchdog``: a rate-recovery assertion fires in reset from
+  this test's random initial state, before any traffic. With seed 1 the test
+  passes on both builds.
 
 Cases outside these testbenches
 -------------------------------
 
-- A double-bit ECC error mid-decode and the retry after a parity error are not
-  exercised here yet. The bench can inject both through ECC_INJECT and
-  PARITY_INJECT, and they belong in the top-level list once the recovery path
-  is in the top.
+- The engine reset with an open codeword packet belongs with the encoder's
+  top-level tests and is not part of this list.
 - An encode job whose payload read is outstanding when an engine reset or an
   abort hits it must not feed its data to the next encode job (R3). The DMA
   part is checked by ``orphaned_reads`` in the DMA unit test. The end-to-end

@@ -1,4 +1,5 @@
 import sys
+import zlib
 from pathlib import Path
 
 import pytest
@@ -34,3 +35,35 @@ TESTS = [
 def test_top(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_tests.py", testcase)
+
+
+FAULT_TESTS = [
+    "test_top_fault_ecc_double_mid_decode",
+    "test_top_fault_ecc_inject_bit",
+    "test_top_fault_parity_retry",
+    "test_top_fault_watchdog",
+    "test_top_fault_engine_reset_busy",
+    "test_top_fault_release_race",
+]
+
+# Known issues, listed in the README until their fixes land.
+FAULT_KNOWN_FAILING = {
+    "test_top_fault_ecc_double_mid_decode": "an uncorrectable ECC error is not logged",
+    "test_top_fault_ecc_inject_bit": "ECC_INJECT.BIT is ignored and the register clears at "
+                                     "once, and the uncorrectable error is not logged",
+    "test_top_fault_watchdog": "a rate-recovery assertion fires in reset from this test's "
+                               "random initial state",
+    "test_top_fault_release_race": "a job accepted but not yet handed to the scheduler is not "
+                                   "counted towards the release",
+}
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(reason=FAULT_KNOWN_FAILING[name], strict=False))
+    if name in FAULT_KNOWN_FAILING else name for name in FAULT_TESTS
+])
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_fault(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_fault_tests.py", testcase,
+               seed=zlib.crc32(testcase.encode()) & 0x7FFFFFFF)
