@@ -107,10 +107,10 @@ module gsk_top
   localparam int unsigned NumRings = gsk_host_pkg::NumRings;
   localparam int unsigned NumSlots = cfg_cce_slots(Cfg);
   localparam int unsigned NumUnitSources = gsk_host_pkg::NumLogSources - 1;
-  localparam int unsigned LogIngest = gsk_host_pkg::SourceIngest - 1;
-  localparam int unsigned LogScheduler = gsk_host_pkg::SourceScheduler - 1;
-  localparam int unsigned LogRecovery = gsk_host_pkg::SourceRecovery - 1;
-  localparam int unsigned LogEncoder = gsk_host_pkg::SourceEncoder - 1;
+  // Unit log inputs of the host, in the order of gsk_host_pkg::LogSourceIds
+  localparam int unsigned LogIngest = 0;
+  localparam int unsigned LogRecovery = 1;
+  localparam int unsigned LogEncoder = 2;
   localparam int unsigned ScrubIntervalW = 24;
   localparam int unsigned EventBeatsW = 8;  // beat count field of a MALFORMED_CCE log entry
   localparam int unsigned Rows = cfg_chan_rows(Cfg);
@@ -204,6 +204,9 @@ module gsk_top
   logic job_done_valid;
   logic job_done_ready;
   logic [NumRings-1:0] ring_abort;
+  logic held_valid;
+  logic [RegionW-1:0] held_region;
+  logic [OccW-1:0] held_occasion;
   gsk_region_cfg_t [NumRegions-1:0] region_cfg;
   logic [NumRegions-1:0] force_release;
   logic [NumRegions-1:0][OccW-1:0] occasion_packed;
@@ -212,10 +215,8 @@ module gsk_top
   logic [ScrubIntervalW-1:0] scrub_interval;
   logic watchdog_enable;
   logic [31:0] watchdog_limit;
-  // The buffer flips fixed bits, so ECC_INJECT.BIT has no input there yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   gsk_host_pkg::gsk_ecc_inject_t ecc_inject;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic ecc_inject_done;
   gsk_host_pkg::gsk_parity_inject_t parity_inject;
   logic parity_inject_done;
   logic ecc_corrected;
@@ -254,6 +255,9 @@ module gsk_top
       .job_done_valid_i    (job_done_valid && !clamp),
       .job_done_ready_o    (job_done_ready),
       .ring_abort_o        (ring_abort),
+      .held_valid_o        (held_valid),
+      .held_region_o       (held_region),
+      .held_occasion_o     (held_occasion),
       .engine_clamp_o      (clamp),
       .engine_rst_no       (engine_rst_n),
       .region_cfg_o        (region_cfg),
@@ -265,7 +269,7 @@ module gsk_top
       .watchdog_enable_o   (watchdog_enable),
       .watchdog_limit_o    (watchdog_limit),
       .ecc_inject_o        (ecc_inject),
-      .ecc_inject_done_i   (ecc_inject.flip_one || ecc_inject.flip_two),
+      .ecc_inject_done_i   (ecc_inject_done),
       .parity_inject_o     (parity_inject),
       .parity_inject_done_i(parity_inject_done),
       .ecc_corrected_i     (ecc_corrected && !clamp),
@@ -369,6 +373,8 @@ module gsk_top
       .scrub_interval_i     (scrub_interval),
       .ecc_inject_single_i  (ecc_inject.flip_one && !clamp),
       .ecc_inject_double_i  (ecc_inject.flip_two && !clamp),
+      .ecc_inject_bit_i     (ecc_inject.bit_index),
+      .ecc_inject_done_o    (ecc_inject_done),
       .ready_o              (buffer_ready),
       .corrected_o          (ecc_corrected),
       .uncorrectable_o      (ecc_uncorrectable),
@@ -472,6 +478,9 @@ module gsk_top
       .occasion_i       (occasion),
       .slot_valid_i     (slot_valid),
       .release_o        (release_req),
+      .held_valid_i     (held_valid),
+      .held_region_i    (held_region),
+      .held_occasion_i  (held_occasion),
       .task_valid_o     (task_valid),
       .task_ready_i     (task_ready),
       .task_o           (task_list),
@@ -501,9 +510,7 @@ module gsk_top
 
   assign job_done.status = job_done_status;
 
-  // The scheduler logs nothing itself, and the encoder is absent.
-  assign log_event[LogScheduler] = '0;
-  assign log_valid[LogScheduler] = 1'b0;
+  // The encoder is absent.
   assign log_event[LogEncoder] = '0;
   assign log_valid[LogEncoder] = 1'b0;
 
