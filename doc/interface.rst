@@ -1600,6 +1600,9 @@ Where requests meet
        first
    * - two error-log events in one cycle
      - both are logged, in a fixed order by source (lower SOURCE first)
+   * - the end of a malformed or stale CCE and an uncorrectable buffer read
+       in one cycle
+     - both are logged, the CCE event first
    * - a region register write and the validation of a job naming the region
      - the job may see the old or the new value, so software changes a region
        only while no job names it
