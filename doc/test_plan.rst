@@ -303,9 +303,10 @@ test only.
      -
    * - ``test_top_fault_ecc_inject_bit``
      - with scrubbing off, ECC_INJECT with BIT 37 (data) and BIT 100 (check
-       bit), each corrected and counted with the decode exact, then DOUBLE
-       with BIT 50 (LLR_ERROR and a log entry). BIT reads back, and SINGLE
-       or DOUBLE reads 1 until the next buffer word is written
+       bit), each corrected and counted with the decode exact, BIT 110
+       (nothing corrected), then DOUBLE with BIT 50 (LLR_ERROR and a log
+       entry). BIT reads back, and SINGLE or DOUBLE reads 1 until the next
+       stream word is written
      -
    * - ``test_top_fault_parity_retry``
      - PARITY_INJECT on core 0 under two candidates: one PARITY log entry
@@ -327,7 +328,9 @@ test only.
      - ENGINE_RESET while every core decodes: every job accepted before it
        reads ENGINE_RESET in order, ``s_axis_llr_tready`` low throughout the
        sequence, a job posted during the sequence runs normally once the LLRs
-       are sent again, then good traffic
+       are sent again, an ECC_INJECT request written during the sequence
+       still pending after the zero fill and taken by the first stream word,
+       then good traffic
      - R4
    * - ``test_top_fault_release_race``
      - two active jobs on the normal ring hold a third job of the flagged
@@ -348,7 +351,12 @@ both rings that must complete normally and bit-exact.
 
 A corrected single-bit error gives exact data whatever bit was flipped, so the
 position that ECC_INJECT.BIT selects cannot be seen at the ports. The top
-level checks the register, the counters, the log and the decode only.
+level checks the register, the counters, the log and the decode for a data
+bit, a check bit, BIT 110 (no bit, nothing corrected) and a double flip. The
+ingest unit test ``ecc_inject_bit_sweep`` takes every BIT from 0 to 127 with
+SINGLE and with DOUBLE on the first word of a CCE: up to BIT 103 the word
+reads corrected (single) or uncorrectable (double) with the other six words
+clean, above it nothing is flipped, and every request gives one done pulse.
 
 Four fault tests fail on the current RTL on both builds. They stay in the
 suite as expected failures until their fixes land:

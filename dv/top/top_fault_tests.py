@@ -210,7 +210,7 @@ class test_top_fault_ecc_inject_bit(FaultTest):
         setup = setups[0]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         cases = [("data bit 37", "SINGLE", 37), ("check bit 100", "SINGLE", 100),
-                 ("bits 50 and 51", "DOUBLE", 50)]
+                 ("BIT 110, no bit", "SINGLE", 110), ("bits 50 and 51", "DOUBLE", 50)]
         for occasion, (label, kind, bit) in enumerate(cases):
             await bench.regs.write_fields("ECC_INJECT", BIT=bit)
             await bench.regs.write_fields("ECC_INJECT", BIT=bit, **{kind: 1})
@@ -238,8 +238,10 @@ class test_top_fault_ecc_inject_bit(FaultTest):
             entries = await self.drain_log()
             if kind == "SINGLE":
                 check_job(bench, spec, record, self.failures)
-                if corrected < 1 or uncorrectable or entries:
-                    self.failures.append((label, "corrected at least once, nothing logged",
+                flipped = bit <= 103
+                if (corrected >= 1) != flipped or uncorrectable or entries:
+                    want = "corrected at least once" if flipped else "no correction"
+                    self.failures.append((label, f"{want}, nothing logged",
                                           (corrected, uncorrectable, entries)))
             else:
                 self.check_mixed_job(spec, record, {0: code("LLR_ERROR")})
@@ -447,6 +449,7 @@ class test_top_fault_engine_reset_busy(FaultTest):
         late = self.spec(setup, 0, cands[1:3])
         late.predict(llrs)
         await PostJobsSequence("post", bench, [(1, late)]).start()
+        await bench.regs.write_fields("ECC_INJECT", SINGLE=1, BIT=5)
         for _ in range(200):
             if not await bench.regs.read_field("STATUS", "ENGINE_RESET_BUSY"):
                 break
@@ -467,7 +470,14 @@ class test_top_fault_engine_reset_busy(FaultTest):
                                           want, seen))
         await self.region_occasion(0, 0, "after the engine reset")
         await bench.wait_buffer_init()
+
+        # A request made during the sequence waits for the first stream word after it.
+        pending = await bench.regs.read_field("ECC_INJECT", "SINGLE")
         await bench.stream(0, 0, llrs)
+        taken = await bench.regs.read_field("ECC_INJECT", "SINGLE")
+        if (pending, taken) != (1, 0):
+            self.failures.append(("ECC_INJECT.SINGLE written during the engine reset",
+                                  "1 after the zero fill, 0 after the stream", (pending, taken)))
         await CheckJobsSequence("check", bench, [(1, late)], self.failures, LIMIT).start()
         await self.region_occasion(0, 1, "after the job posted during the reset")
         await self.good_traffic(setups, 0, 1)

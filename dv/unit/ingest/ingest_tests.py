@@ -752,3 +752,63 @@ async def scrub_races_stream_writes(dut):
             await check_slot(env, cce, llrs)
         await env.pulse(dut.release_i, 0)
     assert int(dut.uncorrectable_count_o.value) == 0
+
+
+
+async def count_rises(dut, signal, out):
+    """Appends the cycle of every rise of a one-bit output."""
+    previous = 0
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        cycle += 1
+        value = int(signal.value)
+        if value and not previous:
+            out.append(cycle)
+        previous = value
+
+
+@cocotb.test()
+async def ecc_inject_bit_sweep(dut):
+    """Every BIT from 0 to 127, single and double, on the first word of a CCE."""
+    env = Env(dut, 14, pause=0.2)
+    regions = default_regions()
+    await env.start(regions)
+    base, count = regions[0]
+    done = []
+    cocotb.start_soon(count_rises(dut, dut.ecc_inject_done_o, done))
+    cases = [(kind, bit) for kind in ("single", "double") for bit in range(128)]
+    occasion = 0
+    for start in range(0, len(cases), count):
+        for cce, (kind, bit) in enumerate(cases[start:start + count]):
+            label = f"{kind} BIT {bit}"
+            llrs = random_llrs(env.rng)
+            dut.ecc_inject_bit_i.value = bit
+            await env.pulse(getattr(dut, f"ecc_inject_{kind}_i"))
+            corrected = int(dut.corrected_count_o.value)
+            uncorrectable = int(dut.uncorrectable_count_o.value)
+            requests = len(done)
+            await env.source.send(make_frame(llrs, 0, cce, occasion))
+            await env.drain(extra=5)
+            assert len(done) == requests + 1, f"{label}: {len(done) - requests} done pulses"
+
+            # Bits 104 and up name no bit of the word, so nothing is flipped.
+            flipped = bit <= 103
+            got = await env.read_slot(base + cce)
+            want = expected_words(llrs)
+            flagged = [unc for _, unc in got]
+            if kind == "double" and flipped:
+                assert flagged == [1] + [0] * 6, f"{label}: uncorrectable flags {flagged}"
+                assert [d for d, _ in got[1:]] == want[1:], f"{label}: clean words changed"
+            else:
+                assert flagged == [0] * 7, f"{label}: uncorrectable flags {flagged}"
+                assert [d for d, _ in got] == want, f"{label}: data not restored"
+            corrected = int(dut.corrected_count_o.value) - corrected
+            uncorrectable = int(dut.uncorrectable_count_o.value) - uncorrectable
+            single = int(kind == "single" and flipped)
+            double = int(kind == "double" and flipped)
+            assert (corrected, uncorrectable) == (single, double), \
+                f"{label}: corrected {corrected}, uncorrectable {uncorrectable}"
+        await env.pulse(dut.release_i, 0)
+        occasion += 1
