@@ -189,7 +189,7 @@ The K + n_PC most reliable indices that are not pre-frozen form the
 information set. For uplink payloads of 12 to 19 bits, n_PC = 3 parity-check
 bits take the n_PC - n_PC_wm least reliable of these indices, and n_PC_wm = 1
 (when E - K + 3 > 192) takes the most reliable index of minimum row weight
-among the K + n_PC_wm most reliable ones. The parity-check values come from
+(fewest ones in its binary index) among the K most reliable ones. The parity-check values come from
 the cyclic 5-bit register of section 5.3.1.2.
 
 For the target code (A = 40, K = 64, aggregation level 4, E = 432, N = 512,
@@ -239,6 +239,104 @@ bits, computes x = u G_N with G_N the n-fold Kronecker power of [[1, 0], [1,
 The uplink mode then applies coded-bit interleaving when the descriptor asks
 for it. Downlink loopback runs the DCI chain above with n_max = 9 and without
 coded-bit interleaving.
+
+Unit testbench ports
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/enc/tb_gsk_enc.sv`` wraps ``gsk_enc`` and a DMA engine for one
+build (``GSK_BUILD_SMALL`` selects the small one). The payload is read
+through the DMA engine's AXI4 manager, so a memory model on ``m_axi`` serves
+it, and the host client of the engine stays idle. The wrapper derives K,
+n_PC, n and the rate-matching mode from the descriptor fields with the same
+rules as the host, and shows them on its outputs. A test must drive only
+jobs that pass the host's validation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - block reset, active low, for the DMA engine and the output stage
+   * - ``engine_rst_ni``
+     - in
+     - 1
+     - engine reset, active low, for the rest of the encoder
+   * - ``isolate_i``
+     - in
+     - 1
+     - engine soft reset in progress, high from before ``engine_rst_ni``
+       falls until after it rises
+   * - ``job_valid_i``, ``job_ready_o``
+     - in, out
+     - 1
+     - job handshake
+   * - ``job_ring_i``, ``job_seq_i``, ``job_tag_i``
+     - in
+     - 1, 16, 16
+     - ring, sequence number and JOB_TAG of the job
+   * - ``job_loopback_i``, ``job_bit_interleave_i``
+     - in
+     - 1, 1
+     - MODE and BIT_INTERLEAVE of the descriptor
+   * - ``job_a_i``, ``job_e_i``, ``job_rnti_i``
+     - in
+     - 10, 14, 16
+     - A, E and RNTI of the descriptor
+   * - ``job_payload_addr_i``
+     - in
+     - 40
+     - PAYLOAD_ADDR, 16-byte aligned
+   * - ``ring_abort_i``
+     - in
+     - 2
+     - ring abort in progress, one level per ring
+   * - ``job_k_o``, ``job_n_pc_o``, ``job_n_log2_o``, ``job_mode_o``
+     - out
+     - 11, 2, 4, 2
+     - K, n_PC, n and the mode (0 repetition, 1 puncturing, 2 shortening) as
+       derived for the job on ``job_*_i``
+   * - ``done_valid_o``, ``done_ready_i``
+     - out, in
+     - 1
+     - completion handshake, one per job, in job order
+   * - ``done_ring_o``, ``done_seq_o``
+     - out
+     - 1, 16
+     - ring and sequence number of the completed job
+   * - ``done_status_o``
+     - out
+     - 8
+     - OK, PAYLOAD_READ_ERROR or JOB_ABORTED from the status table
+   * - ``done_cycles_o``
+     - out
+     - 16
+     - CYCLES of the job record
+   * - ``log_valid_o``, ``log_ready_i``
+     - out, in
+     - 1
+     - error-log event handshake
+   * - ``log_code_o``, ``log_seq_valid_o``, ``log_ring_o``, ``log_seq_o``,
+       ``log_info_o``
+     - out
+     - 8, 1, 1, 16, 32
+     - error-log event (source 4)
+   * - ``m_axis_cw_*``
+     - out, in
+     -
+     - codeword stream as at the top level
+   * - ``m_axi_*``
+     - out, in
+     -
+     - AXI4 manager as at the top level, writes never issued
 
 Candidate gather
 ----------------
