@@ -240,6 +240,81 @@ The uplink mode then applies coded-bit interleaving when the descriptor asks
 for it. Downlink loopback runs the DCI chain above with n_max = 9 and without
 coded-bit interleaving.
 
+Encoder pipeline
+~~~~~~~~~~~~~~~~
+
+``gsk_enc`` holds up to three encode jobs at once, one in each stage below,
+and hands a job on only when the next stage is free. Every stage keeps the
+job's ring, sequence number and tag with it, so packets and completions
+leave in dispatch order.
+
+- The front end (``gsk_enc_front``) reads the payload into a 1,024-bit
+  register, runs the CRC 16 bits a cycle, compacts the DCI input interleaver
+  16 table entries a cycle into c', places 32 u positions a cycle and then
+  runs one butterfly stage of N/2 XORs a cycle in place. The reliability walk
+  (``gsk_enc_walk``) runs beside the payload read and takes 16 sequence
+  entries a cycle from the reliable end, so the encoder never waits for the
+  decoder's planner.
+- The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
+  cycle and writes the E output bits into one half of the output buffer.
+  Without coded-bit interleaving it writes one 64-bit word a cycle. With it,
+  each cycle takes up to 16 rows of one column of the triangle, reads their
+  bits out of y and packs them into 64-bit words.
+- The streamer (``gsk_enc_stream``) reads its packet's half of the buffer
+  one word a cycle into the output stage, waits for the last beat to leave,
+  frees the half and sends the completion.
+- The output stage (``gsk_enc_out``) is a four-beat queue and the output
+  register. It runs on the block reset and closes an open packet.
+
+The output buffer is ``gsk_ram_1r1w`` of 256 words of 64 bits, two halves of
+8,192 bits, so the rate matcher fills one half while the other streams. The
+payload, u, the information and parity-check masks and y are flop registers
+of 1,024 bits (512 in the small build).
+
+.. list-table:: Cycles of one job, by construction
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - payload read
+     - DMA latency plus ceil(A/128) beats
+   * - CRC
+     - ceil(A/16)
+   * - input interleaving (loopback)
+     - 11
+   * - reliability walk (beside the read)
+     - at most 64 plus 6
+   * - placement and butterflies
+     - N/32 + n
+   * - rate matching without coded-bit interleaving
+     - 2 + ceil(E/64)
+   * - rate matching with coded-bit interleaving
+     - 5 + the sum over the T columns of ceil(rows/16), about E/16 + T
+   * - streaming
+     - 3 + ceil(E/64) at full ``tready``
+
+Each cycle of the triangle computes, for lane t, the row-major index i T -
+i(i - 1)/2 + j of row i0 + t as the column's index at i0 plus t(T - i0) -
+t(t - 1)/2, so only the step to the next group of 16 rows closes a loop.
+
+Aborts and resets
+~~~~~~~~~~~~~~~~~
+
+Each stage compares its job's ring with the ring-abort levels. A front end
+that is reading the payload raises the DMA client's ``orphan`` for one cycle,
+so the read is drained inside the DMA engine, and every aborted stage passes
+its job on as JOB_ABORTED without further work. The streamer stops its reads
+and asks the output stage to close. The output stage then drops its queued
+beats, lets the valid beat go and, if the packet is open, adds the closing
+beat with the job's tag. A job whose completion reaches the tracker after
+the abort keeps the tracker's ABORTED status.
+
+During the engine soft reset the isolation input holds the client's
+``orphan`` high and makes the output stage close an open packet in the same
+way and ignore the streamer. Everything but the output stage is in the
+engine reset, and the job port takes no job until one cycle after that reset
+ends.
+
 Unit testbench ports
 ~~~~~~~~~~~~~~~~~~~~
 

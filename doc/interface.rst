@@ -1045,6 +1045,60 @@ must not exceed the build's N_MAX. An uplink payload that needs code-block
 segmentation (A >= 360 with E >= 1,088, TS 38.212 section 6.3.1.2.1) is
 rejected.
 
+An encode descriptor that fails a check gets the lowest failing code of the
+list below, and no payload is read. INFO names the descriptor word of the
+field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - rejected when
+     - INFO
+   * - BAD_PAYLOAD_SIZE
+     - A is outside the range of its MODE in the table above
+     - 1
+   * - BAD_E
+     - E is 0 or above 8,192
+     - 1
+   * - BAD_ENC_CONFIG
+     - MODE is loopback and BIT_INTERLEAVE is set
+     - 2
+   * - BAD_SEGMENTATION
+     - MODE is uplink, A >= 360 and E >= 1,088
+     - 1
+   * - BAD_ALIGNMENT
+     - PAYLOAD_ADDR is not a multiple of 16
+     - 8
+   * - BAD_ADDRESS
+     - PAYLOAD_ADDR + ceil(A/8) is above 2^40
+     - 8
+   * - BAD_N
+     - the derived N is above the build's N_MAX
+     - 1
+   * - BAD_K_E
+     - K + n_PC is above E
+     - 1
+
+A job that passes is run by the encoder. Encode jobs are run and streamed
+in the order the block dispatches them, whatever their ring, and each gets
+one job record in its own ring's order. The encoder reads the payload as one
+request of ceil(A/128) beats from PAYLOAD_ADDR and ignores the bits from a_A
+on. Its outcome is one of the following:
+
+- OK. The codeword is sent as one packet on the codeword stream, and the job
+  record follows the acceptance of its last beat.
+- PAYLOAD_READ_ERROR. A beat of the payload read got SLVERR or DECERR. No
+  beat is sent, and the encoder logs PAYLOAD_READ_ERROR (source 4) with the
+  job's ring and sequence number and PAYLOAD_ADDR[31:0] as INFO.
+- JOB_ABORTED or ENGINE_RESET. The ring was aborted, or the engine soft reset
+  came, before the job record was started. A packet whose first beat was not
+  yet valid is never sent. An open packet is closed as described under the
+  codeword stream.
+
+A payload read still in flight when its job is aborted or the engine is
+reset is drained by the DMA engine, and its beats never reach a later job.
+
 Job record
 ~~~~~~~~~~
 
@@ -1080,11 +1134,17 @@ Job record
      - CAND_ERRORS, candidate records whose status is not OK
    * - 3
      - [31:0]
-     - INFO, detail of a rejection (see below), otherwise 0
+     - INFO, detail of a rejection or the cycles of an encode job (see below),
+       otherwise 0
 
 Words 4 to 15 are written as 0. For a validation error INFO holds the word
 index of the failing descriptor field in [7:0] and, for a candidate-table
-error, the candidate index in [15:8].
+error, the candidate index in [15:8]. For an encode job that ends with OK or
+PAYLOAD_READ_ERROR, INFO[15:0] holds CYCLES and INFO[31:16] is 0. CYCLES
+counts the clock cycles from the encoder taking the job to the first cycle
+of its completion towards the job tracker, and saturates at 65,535. An
+encode job record has CAND_RECORDS, DETECTED, CAND_ERRORS and FAILED_WRITES
+at 0.
 
 Candidate record
 ~~~~~~~~~~~~~~~~
@@ -1413,12 +1473,18 @@ has tkeep 0xFF. The last beat has tlast and keeps ceil((E mod 64)/8) bytes
 (all 8 when E is a multiple of 64). Bits beyond E in a kept byte are 0.
 ``tuser[15:0]`` holds the job tag on every beat and ``tuser[16]`` is 0.
 
-Packets leave in the order the encode jobs are dispatched. The port waits
-for ``tready`` with no timeout. When an encode job is aborted, or the engine
-soft reset hits it, with a packet open, the beat that is already valid is
-sent unchanged and the packet is then closed by one extra beat with tdata 0,
-tkeep 0x01, tlast 1 and ``tuser[16]`` = 1. A packet whose last beat has the
-abort flag must be dropped.
+Packets leave in the order the encode jobs are dispatched. Within a packet
+the beats are back to back: once the first beat is valid, ``tvalid`` stays
+high until the last beat is accepted. Between packets ``tvalid`` may be low
+for any number of cycles. The port waits for ``tready`` with no timeout.
+
+A packet is open from the cycle its first beat is valid until its last beat
+is valid. When an encode job is aborted, or the engine soft reset hits it,
+with its packet open, the beat that is already valid is sent unchanged and
+the packet is then closed by one extra beat with tdata 0, tkeep 0x01, tlast 1
+and ``tuser[16]`` = 1, carrying the job tag. A packet whose last beat has the
+abort flag must be dropped. Once the last beat of a packet is valid, the
+packet completes normally whatever happens to its job.
 
 Resets
 ------
@@ -1543,6 +1609,13 @@ Where requests meet
      - reads of a reset or aborted client are marked orphaned in the DMA
        engine, their remaining beats are accepted and discarded, and the ID
        is freed only after the last beat, so a later job never sees them
+   * - ring abort and an encode job of the other ring
+     - the job runs on, and its packet is sent whole
+   * - ring abort and an encode job of that ring waiting in the encoder
+     - the job ends without a packet when its first beat was not yet valid,
+       and the jobs behind it run on
+   * - the scheduler and the encoder completing jobs in the same cycle
+     - both complete. The two jobs' records keep their own rings' order
    * - engine soft reset and in-flight DMA writes
      - writes run to their B response and are counted as usual
    * - ENGINE_RESET.START and a ring abort

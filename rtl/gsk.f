@@ -3,6 +3,7 @@ rtl/pkg/gsk_tables_pkg.sv
 rtl/host/gsk_host_pkg.sv
 rtl/core/gsk_core_pkg.sv
 rtl/sched/gsk_sched_pkg.sv
+rtl/enc/gsk_enc_pkg.sv
 rtl/common/gsk_fifo.sv
 rtl/common/gsk_skid.sv
 rtl/common/gsk_ram_1rw.sv
@@ -56,4 +57,11 @@ rtl/core/gsk_node_unit.sv
 rtl/core/gsk_psum.sv
 rtl/core/gsk_sequencer.sv
 rtl/core/gsk_core.sv
+rtl/enc/gsk_enc_crc.sv
+rtl/enc/gsk_enc_walk.sv
+rtl/enc/gsk_enc_front.sv
+rtl/enc/gsk_enc_rm.sv
+rtl/enc/gsk_enc_out.sv
+rtl/enc/gsk_enc_stream.sv
+rtl/enc/gsk_enc.sv
 rtl/top/gsk_top.sv

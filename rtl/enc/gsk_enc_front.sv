@@ -315,13 +315,16 @@ module gsk_enc_front #(
   logic [StageW-1:0] stage_q;
   logic [NMax-1:0] x_next;
 
-  always_comb begin
-    for (int unsigned i = 0; i < NMax; i++) begin
-      x_next[i] = u_q[i];
-      for (int unsigned s = 0; s < $clog2(NMax); s++) begin
-        if (((i >> s) & 1) == 0 && stage_q == StageW'(s)) x_next[i] = u_q[i] ^ u_q[i|(1<<s)];
+  for (genvar i = 0; i < NMax; i++) begin : g_butterfly
+    logic [$clog2(NMax)-1:0] partner;
+    for (genvar s = 0; s < $clog2(NMax); s++) begin : g_stage
+      if (((i >> s) & 1) == 0) begin : g_pair
+        assign partner[s] = u_q[i|(1<<s)] && (stage_q == StageW'(s));
+      end else begin : g_none
+        assign partner[s] = 1'b0;
       end
     end
+    assign x_next[i] = u_q[i] ^ (|partner);
   end
 
   // SEQUENCE

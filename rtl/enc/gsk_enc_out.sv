@@ -63,6 +63,8 @@ module gsk_enc_out #(
   logic load;
   cw_t  close_beat;
 
+  // The closing beat follows the valid beat in the next cycle, so the packet has no gap.
+
   assign load        = !out_valid_q || cw_ready_i;
   assign queue_ready = load && !close_pending_q && !flush;
 
@@ -85,7 +87,7 @@ module gsk_enc_out #(
     end else begin
       if (flush && open_q) close_pending_q <= 1'b1;
       if (load) begin
-        if (close_pending_q) begin
+        if (close_pending_q || (flush && open_q)) begin
           out_valid_q     <= 1'b1;
           out_beat_q      <= close_beat;
           open_q          <= 1'b0;
@@ -128,7 +130,7 @@ module gsk_enc_out #(
       push_i && !isolate_i && !flush |-> queue_count < CountW'(Depth));
 
   no_push_while_closing_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !close_pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !isolate_i |-> !close_pending_q);
 `endif
 
 endmodule

@@ -80,7 +80,8 @@ module gsk_enc_stream #(
   logic                 aborting;
   logic                 last_read;
 
-  assign pkt_ready_o = (state_q == StIdle) && !done_valid_o;
+  // A packet starts only once the output stage has sent or closed the one before.
+  assign pkt_ready_o = (state_q == StIdle) && !done_valid_o && idle_i;
   assign words       = WordCountW'((32'(e_q) + WordW - 1) / WordW);
   assign aborting    = ring_abort_i[ring_q] && has_packet_q
       && ((state_q == StRead) || (state_q == StWait));

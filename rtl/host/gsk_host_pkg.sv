@@ -124,6 +124,7 @@ package gsk_host_pkg;
     logic                     ring;
     logic [gsk_pkg::SeqW-1:0] seq;
     logic [StatusW-1:0]       status;
+    logic [15:0]              info;    // cycle count of an encode job
   } gsk_job_done_t;
 
   // ENCODE JOB

@@ -387,6 +387,9 @@ module gsk_host_tracker #(
             if (hit_done) begin
               done_q[ring][entry] <= 1'b1;
               if (!forced_q[ring][entry]) status_q[ring][entry] <= job_done_i.status;
+              if (!forced_q[ring][entry] && (opcode_q[ring][entry] == OpEncode)) begin
+                info_q[ring][entry] <= job_done_i.info;
+              end
             end
             if (hit_resolve && !forced_q[ring][entry]) begin
               done_q[ring][entry]   <= 1'b1;

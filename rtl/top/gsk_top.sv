@@ -1,4 +1,4 @@
-// Gresik-SCL top level: host interface, DMA, LLR ingest, scheduler, front end and decoder cores.
+// Gresik-SCL top level: host interface, DMA, LLR ingest, scheduler, front end, decoder cores, encoder.
 module gsk_top
   import gsk_pkg::*;
 #(
@@ -95,10 +95,7 @@ module gsk_top
     output logic                 m_axis_cw_tlast,
     output logic [  CwUserW-1:0] m_axis_cw_tuser,
     output logic                 m_axis_cw_tvalid,
-    // The encoder is not in this release, so the stream never sends a beat.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 m_axis_cw_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [1:0] irq_o
 );
@@ -197,12 +194,15 @@ module gsk_top
   logic [NumRings-1:0] host_job_ready;
   gsk_host_pkg::gsk_enc_job_t enc_job;
   logic enc_job_valid;
+  logic enc_job_ready;
   cand_rec_t cand_rec;
   logic cand_rec_valid;
   logic cand_rec_ready;
   gsk_host_pkg::gsk_job_done_t job_done;
   logic job_done_valid;
   logic job_done_ready;
+  gsk_host_pkg::gsk_job_done_t host_done;
+  logic host_done_valid;
   logic [NumRings-1:0] ring_abort;
   gsk_region_cfg_t [NumRegions-1:0] region_cfg;
   logic [NumRegions-1:0] force_release;
@@ -246,12 +246,12 @@ module gsk_top
       .dec_job_ready_i     (host_job_ready),
       .enc_job_o           (enc_job),
       .enc_job_valid_o     (enc_job_valid),
-      .enc_job_ready_i     (1'b0),
+      .enc_job_ready_i     (enc_job_ready && !clamp),
       .cand_rec_i          (cand_rec),
       .cand_rec_valid_i    (cand_rec_valid && !clamp),
       .cand_rec_ready_o    (cand_rec_ready),
-      .job_done_i          (job_done),
-      .job_done_valid_i    (job_done_valid && !clamp),
+      .job_done_i          (host_done),
+      .job_done_valid_i    (host_done_valid && !clamp),
       .job_done_ready_o    (job_done_ready),
       .ring_abort_o        (ring_abort),
       .engine_clamp_o      (clamp),
@@ -278,24 +278,62 @@ module gsk_top
       .irq_o               (irq_o)
   );
 
-  // ENCODER PLACEHOLDERS
-  // The encoder is not in this release: its DMA client, job port and codeword stream
-  // stay idle, and encode jobs wait at the host.
-  /* verilator lint_off UNUSEDSIGNAL */
-  gsk_host_pkg::gsk_enc_job_t unused_enc_job;
-  logic                       unused_enc_job_valid;
-  dma_rsp_t                   unused_enc_dma_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_enc_job = enc_job;
-  assign unused_enc_job_valid = enc_job_valid;
-  assign unused_enc_dma_rsp = dma_rsp[DmaClientEncoder];
-  assign dma_req[DmaClientEncoder] = '0;
+  // ENCODER
+  // The encoder sits in the engine reset, its output stage in the block reset.
+  gsk_enc_pkg::gsk_enc_done_t   enc_done;
+  logic                         enc_done_valid;
+  logic                         enc_done_ready;
+  gsk_host_pkg::gsk_log_event_t enc_log;
+  logic                         enc_log_valid;
+  gsk_enc_pkg::gsk_cw_beat_t    cw_beat;
 
-  assign m_axis_cw_tdata = '0;
-  assign m_axis_cw_tkeep = '0;
-  assign m_axis_cw_tlast = 1'b0;
-  assign m_axis_cw_tuser = '0;
-  assign m_axis_cw_tvalid = 1'b0;
+  gsk_enc #(
+      .Cfg      (Cfg),
+      .dma_req_t(dma_req_t),
+      .dma_rsp_t(dma_rsp_t)
+  ) u_enc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .engine_rst_ni(engine_rst_n),
+      .isolate_i    (clamp),
+      .job_i        (enc_job),
+      .job_valid_i  (enc_job_valid && !clamp),
+      .job_ready_o  (enc_job_ready),
+      .ring_abort_i (ring_abort),
+      .dma_req_o    (dma_req[DmaClientEncoder]),
+      .dma_rsp_i    (dma_rsp[DmaClientEncoder]),
+      .done_o       (enc_done),
+      .done_valid_o (enc_done_valid),
+      .done_ready_i (enc_done_ready),
+      .log_o        (enc_log),
+      .log_valid_o  (enc_log_valid),
+      .log_ready_i  (log_ready[LogEncoder] && !clamp),
+      .cw_o         (cw_beat),
+      .cw_valid_o   (m_axis_cw_tvalid),
+      .cw_ready_i   (m_axis_cw_tready)
+  );
+
+  assign m_axis_cw_tdata = cw_beat.data;
+  assign m_axis_cw_tkeep = cw_beat.keep;
+  assign m_axis_cw_tlast = cw_beat.last;
+  assign m_axis_cw_tuser = {cw_beat.aborted, cw_beat.tag};
+  assign log_event[LogEncoder] = enc_log;
+  assign log_valid[LogEncoder] = enc_log_valid && !clamp;
+
+  // JOB COMPLETIONS
+  // The scheduler and the encoder share the tracker's completion port, the scheduler first.
+  always_comb begin
+    host_done       = job_done;
+    host_done_valid = job_done_valid || enc_done_valid;
+    if (!job_done_valid) begin
+      host_done.ring   = enc_done.ring;
+      host_done.seq    = enc_done.seq;
+      host_done.status = enc_done.status;
+      host_done.info   = enc_done.cycles;
+    end
+  end
+
+  assign enc_done_ready = job_done_ready && !clamp && !job_done_valid;
 
   // DMA ENGINE
   gsk_dma #(
@@ -500,12 +538,11 @@ module gsk_top
   );
 
   assign job_done.status = job_done_status;
+  assign job_done.info = '0;
 
-  // The scheduler logs nothing itself, and the encoder is absent.
+  // The scheduler logs nothing itself.
   assign log_event[LogScheduler] = '0;
   assign log_valid[LogScheduler] = 1'b0;
-  assign log_event[LogEncoder] = '0;
-  assign log_valid[LogEncoder] = 1'b0;
 
   // ERROR AND RECOVERY CONTROLLER
   logic [MaxCores-1:0] parity_inject_core;
