@@ -92,6 +92,18 @@ module tb_gsk_enc #(
 
   import gsk_pkg::*;
 
+  // RESETS
+  // Hold the units in reset until rst_ni has been driven low once, because the inputs start
+  // from random values and the assertions would otherwise sample them before any reset.
+  logic reset_seen = 1'b0;
+  logic block_rst_n;
+  logic unit_engine_rst_n;
+
+  always @(negedge rst_ni) reset_seen <= 1'b1;
+
+  assign block_rst_n       = rst_ni && reset_seen;
+  assign unit_engine_rst_n = engine_rst_ni && reset_seen;
+
   localparam int unsigned ACrc6Max = 19;
   localparam int unsigned Crc6Len = 6;
   localparam int unsigned Crc11Len = 11;
@@ -152,8 +164,8 @@ module tb_gsk_enc #(
       .Cfg(Cfg)
   ) u_enc (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .engine_rst_ni(engine_rst_ni),
+      .rst_ni       (block_rst_n),
+      .engine_rst_ni(unit_engine_rst_n),
       .isolate_i    (isolate_i),
       .job_i        (job),
       .job_valid_i  (job_valid_i),
@@ -199,7 +211,7 @@ module tb_gsk_enc #(
       .Cfg(Cfg)
   ) u_dma (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (block_rst_n),
       .dma_req_i(dma_req),
       .dma_rsp_o(dma_rsp),
       .axi_req_o(axi_req),
