@@ -189,7 +189,7 @@ The K + n_PC most reliable indices that are not pre-frozen form the
 information set. For uplink payloads of 12 to 19 bits, n_PC = 3 parity-check
 bits take the n_PC - n_PC_wm least reliable of these indices, and n_PC_wm = 1
 (when E - K + 3 > 192) takes the most reliable index of minimum row weight
-among the K + n_PC_wm most reliable ones. The parity-check values come from
+(fewest ones in its binary index) among the K most reliable ones. The parity-check values come from
 the cyclic 5-bit register of section 5.3.1.2.
 
 For the target code (A = 40, K = 64, aggregation level 4, E = 432, N = 512,
@@ -239,6 +239,179 @@ bits, computes x = u G_N with G_N the n-fold Kronecker power of [[1, 0], [1,
 The uplink mode then applies coded-bit interleaving when the descriptor asks
 for it. Downlink loopback runs the DCI chain above with n_max = 9 and without
 coded-bit interleaving.
+
+Encoder pipeline
+~~~~~~~~~~~~~~~~
+
+``gsk_enc`` holds up to three encode jobs at once, one in each stage below,
+and hands a job on only when the next stage is free. Every stage keeps the
+job's ring, sequence number and tag with it, so packets and completions
+leave in dispatch order.
+
+- The front end (``gsk_enc_front``) reads the payload into a 1,024-bit
+  register, runs the CRC 16 bits a cycle, compacts the DCI input interleaver
+  16 table entries a cycle into c', places 32 u positions a cycle and then
+  runs one butterfly stage of N/2 XORs a cycle in place. The reliability walk
+  (``gsk_enc_walk``) runs beside the payload read and takes 16 sequence
+  entries a cycle from the reliable end, so the encoder never waits for the
+  decoder's planner.
+- The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
+  cycle and writes the E output bits into one half of the output buffer.
+  Without coded-bit interleaving it writes one 64-bit word a cycle. With it,
+  each cycle takes up to 16 rows of one column of the triangle, reads their
+  bits out of y and packs them into 64-bit words.
+- The streamer (``gsk_enc_stream``) reads its packet's half of the buffer
+  one word a cycle into the output stage, waits for the last beat to leave,
+  frees the half and sends the completion.
+- The output stage (``gsk_enc_out``) is a four-beat queue and the output
+  register. It runs on the block reset and closes an open packet.
+
+The output buffer is ``gsk_ram_1r1w`` of 256 words of 64 bits, two halves of
+8,192 bits, so the rate matcher fills one half while the other streams. The
+payload, u, the information and parity-check masks and y are flop registers
+of 1,024 bits (512 in the small build).
+
+.. list-table:: Cycles of one job, by construction
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - payload read
+     - DMA latency plus ceil(A/128) beats
+   * - CRC
+     - ceil(A/16)
+   * - input interleaving (loopback)
+     - 11
+   * - reliability walk (beside the read)
+     - at most 64 plus 6
+   * - placement and butterflies
+     - N/32 + n
+   * - rate matching without coded-bit interleaving
+     - 2 + ceil(E/64)
+   * - rate matching with coded-bit interleaving
+     - 5 + the sum over the T columns of ceil(rows/16), about E/16 + T
+   * - streaming
+     - 3 + ceil(E/64) at full ``tready``
+
+Each cycle of the triangle computes, for lane t, the row-major index i T -
+i(i - 1)/2 + j of row i0 + t as the column's index at i0 plus t(T - i0) -
+t(t - 1)/2, so only the step to the next group of 16 rows closes a loop.
+
+Aborts and resets
+~~~~~~~~~~~~~~~~~
+
+Each stage compares its job's ring with the ring-abort levels. A front end
+that is reading the payload raises the DMA client's ``orphan`` for one cycle,
+so the read is drained inside the DMA engine, and every aborted stage passes
+its job on as JOB_ABORTED without further work. The streamer stops its reads
+and asks the output stage to close. The output stage then drops its queued
+beats, lets the valid beat go and, if the packet is open, adds the closing
+beat with the job's tag. A job whose completion reaches the tracker after
+the abort keeps the tracker's ABORTED status.
+
+During the engine soft reset the isolation input holds the client's
+``orphan`` high and makes the output stage close an open packet in the same
+way and ignore the streamer. Everything but the output stage is in the
+engine reset, and the job port takes no job until one cycle after that reset
+ends.
+
+Unit testbench ports
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/enc/tb_gsk_enc.sv`` wraps ``gsk_enc`` and a DMA engine for one
+build (``GSK_BUILD_SMALL`` selects the small one). The payload is read
+through the DMA engine's AXI4 manager, so a memory model on ``m_axi`` serves
+it, and the host client of the engine stays idle. The wrapper derives K,
+n_PC, n and the rate-matching mode from the descriptor fields with the same
+rules as the host, and shows them on its outputs. A test must drive only
+jobs that pass the host's validation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - block reset, active low, for the DMA engine and the output stage
+   * - ``engine_rst_ni``
+     - in
+     - 1
+     - engine reset, active low, for the rest of the encoder
+   * - ``isolate_i``
+     - in
+     - 1
+     - engine soft reset in progress, high from before ``engine_rst_ni``
+       falls until after it rises
+   * - ``job_valid_i``, ``job_ready_o``
+     - in, out
+     - 1
+     - job handshake
+   * - ``job_ring_i``, ``job_seq_i``, ``job_tag_i``
+     - in
+     - 1, 16, 16
+     - ring, sequence number and JOB_TAG of the job
+   * - ``job_loopback_i``, ``job_bit_interleave_i``
+     - in
+     - 1, 1
+     - MODE and BIT_INTERLEAVE of the descriptor
+   * - ``job_a_i``, ``job_e_i``, ``job_rnti_i``
+     - in
+     - 10, 14, 16
+     - A, E and RNTI of the descriptor
+   * - ``job_payload_addr_i``
+     - in
+     - 40
+     - PAYLOAD_ADDR, 16-byte aligned
+   * - ``ring_abort_i``
+     - in
+     - 2
+     - ring abort in progress, one level per ring
+   * - ``job_k_o``, ``job_n_pc_o``, ``job_n_log2_o``, ``job_mode_o``
+     - out
+     - 11, 2, 4, 2
+     - K, n_PC, n and the mode (0 repetition, 1 puncturing, 2 shortening) as
+       derived for the job on ``job_*_i``
+   * - ``done_valid_o``, ``done_ready_i``
+     - out, in
+     - 1
+     - completion handshake, one per job, in job order
+   * - ``done_ring_o``, ``done_seq_o``
+     - out
+     - 1, 16
+     - ring and sequence number of the completed job
+   * - ``done_status_o``
+     - out
+     - 8
+     - OK, PAYLOAD_READ_ERROR or JOB_ABORTED from the status table
+   * - ``done_cycles_o``
+     - out
+     - 16
+     - CYCLES of the job record
+   * - ``log_valid_o``, ``log_ready_i``
+     - out, in
+     - 1
+     - error-log event handshake
+   * - ``log_code_o``, ``log_seq_valid_o``, ``log_ring_o``, ``log_seq_o``,
+       ``log_info_o``
+     - out
+     - 8, 1, 1, 16, 32
+     - error-log event (source 4)
+   * - ``m_axis_cw_*``
+     - out, in
+     -
+     - codeword stream as at the top level
+   * - ``m_axi_*``
+     - out, in
+     -
+     - AXI4 manager as at the top level, writes never issued
 
 Candidate gather
 ----------------
