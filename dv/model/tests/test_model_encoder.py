@@ -1,0 +1,111 @@
+import numpy as np
+import pytest
+
+from gsk_model import coding, encoder
+from gsk_model.encoder import LOOPBACK, UPLINK, EncodeJob
+
+# (mode, A, E) over CRC6 and CRC11, every rate-matching mode, N=32 and N=1,024
+CASES = [
+    (UPLINK, 12, 21), (UPLINK, 12, 32), (UPLINK, 19, 64), (UPLINK, 15, 100), (UPLINK, 15, 212),
+    (UPLINK, 17, 600), (UPLINK, 20, 31), (UPLINK, 20, 40), (UPLINK, 40, 60), (UPLINK, 60, 200),
+    (UPLINK, 100, 1000), (UPLINK, 200, 1500), (UPLINK, 359, 8192), (UPLINK, 1012, 1087),
+    (UPLINK, 500, 700), (LOOPBACK, 12, 108), (LOOPBACK, 40, 432), (LOOPBACK, 40, 864),
+    (LOOPBACK, 140, 1728), (LOOPBACK, 64, 216),
+]
+
+
+@pytest.mark.parametrize("mode,a,e", CASES)
+def test_encoder_against_py3gpp(mode, a, e):
+    rng = np.random.default_rng(a * 8192 + e)
+    for _ in range(2):
+        payload = rng.integers(0, 2, a)
+        rnti = int(rng.integers(0, 1 << 16))
+        for interleave in ((False, True) if mode == UPLINK else (False,)):
+            ours = encoder.encode(mode, payload, e, rnti, interleave)
+            theirs = encoder.py3gpp_encode(mode, payload, e, rnti, interleave)
+            assert len(ours) == e
+            assert list(ours) == list(theirs)
+
+
+def test_modes_and_lengths_are_reached():
+    seen = set()
+    for mode, a, e in CASES:
+        code = encoder.encode_code(mode, a, e)
+        seen.add(code.mode)
+        seen.add(code.n)
+    assert {coding.REPEAT, coding.PUNCTURE, coding.SHORTEN, 32, 1024} <= seen
+
+
+def _ts_parity_positions(a, e):
+    """TS 38.212 section 5.3.1.2 read literally: Q_I most reliable first."""
+    k = a + 6
+    n = 1 << coding.select_n_log2(k, e, 10)
+    prefrozen = coding.prefrozen_set(n, k, e)
+    q_i = [int(q) for q in reversed(coding.reliability_order(n)) if int(q) not in prefrozen]
+    q_i = q_i[:k + 3]
+    n_pc_wm = 1 if e - k + 3 > 192 else 0
+    pc = q_i[len(q_i) - (3 - n_pc_wm):]
+    if n_pc_wm:
+        tilde = q_i[:len(q_i) - 3]
+        weight = min(bin(q).count("1") for q in tilde)
+        pc.append(next(q for q in tilde if bin(q).count("1") == weight))
+    return sorted(pc)
+
+
+@pytest.mark.parametrize("a,e", [(12, 21), (15, 100), (15, 211), (15, 212), (19, 195),
+                                 (19, 600), (12, 1000), (17, 8192)])
+def test_parity_check_positions(a, e):
+    code = encoder.uplink_code(a, e)
+    assert list(code.pc_positions) == _ts_parity_positions(a, e)
+    assert len(code.info_positions) == a + 6
+    assert not set(code.pc_positions) & set(code.info_positions)
+
+
+def test_weight_bit_differs_from_the_k_plus_one_rule():
+    # At A=15, E=211 the lightest index among the K+1 most reliable is the third least
+    # reliable of Q_I, which TS 38.212 leaves out of the weight search.
+    assert encoder.parity_counts(UPLINK, 15, 211) == (3, 1)
+    ts = encoder.uplink_code(15, 211)
+    wider = coding.build_code(21, 211, 10, 3, 1)
+    assert ts.pc_positions != wider.pc_positions
+
+
+def test_descriptor_checks():
+    def code(**fields):
+        fields.setdefault("payload_addr", 0x1000)
+        found = EncodeJob(**fields).check(10)
+        return found[0] if found else None
+
+    assert code(a=40, e=432) is None
+    assert code(a=40, e=432, opcode=3, mode=LOOPBACK, bit_interleave=1) == "BAD_OPCODE"
+    assert code(a=11, e=432) == "BAD_PAYLOAD_SIZE"
+    assert code(a=1013, e=432) == "BAD_PAYLOAD_SIZE"
+    assert code(a=141, e=432, mode=LOOPBACK) == "BAD_PAYLOAD_SIZE"
+    assert code(a=40, e=0) == "BAD_E"
+    assert code(a=40, e=8193) == "BAD_E"
+    assert code(a=40, e=432, mode=LOOPBACK, bit_interleave=1) == "BAD_ENC_CONFIG"
+    assert code(a=360, e=1088) == "BAD_SEGMENTATION"
+    assert code(a=359, e=1088) is None
+    assert code(a=360, e=1087) is None
+    assert code(a=40, e=432, payload_addr=0x1008) == "BAD_ALIGNMENT"
+    assert code(a=40, e=432, payload_addr=1 << 40) == "BAD_ADDRESS"
+    assert code(a=12, e=20) == "BAD_K_E"
+    assert code(a=12, e=21) is None
+    assert code(a=20, e=30) == "BAD_K_E"
+    assert code(a=40, e=63, mode=LOOPBACK) == "BAD_K_E"
+    assert EncodeJob(200, 2000, payload_addr=0x1000).check(9) == ("BAD_N", None)
+    assert EncodeJob(200, 2000, payload_addr=0x1000).check(10) is None
+    assert EncodeJob(11, 0, payload_addr=0x1008).check(10) == ("BAD_PAYLOAD_SIZE", 1)
+
+
+def test_packet_checker():
+    bits = np.random.default_rng(5).integers(0, 2, 150)
+    beats = encoder.codeword_beats(bits, 0x77)
+    assert [b[1] for b in beats] == [0xFF, 0xFF, 0x07]
+    assert encoder.check_packet(beats, bits, 0x77) is None
+    assert encoder.check_packet(beats[:2], bits, 0x77) is not None
+    aborted = beats[:1] + [encoder.abort_beat(0x77)]
+    assert encoder.check_packet(aborted, bits, 0x77, may_abort=True) is None
+    assert encoder.check_packet(aborted, bits, 0x77) is not None
+    flipped = [(beats[0][0] ^ 1,) + beats[0][1:], encoder.abort_beat(0x77)]
+    assert encoder.check_packet(flipped, bits, 0x77, may_abort=True) is not None
