@@ -34,3 +34,20 @@ TESTS = [
 def test_top(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_tests.py", testcase)
+
+ENCODE_TESTS = [
+    "test_top_encode_mixed",
+    "test_top_encode_loopback",
+    "test_top_encode_engine_reset",
+    "test_top_encode_abort_slow_read",
+    "test_top_encode_payload_error",
+    "test_top_encode_rejections",
+    "test_top_encode_first_cycle",
+]
+
+
+@pytest.mark.parametrize("testcase", ENCODE_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_encode(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_encode_tests.py", testcase)

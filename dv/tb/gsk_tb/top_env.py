@@ -28,6 +28,7 @@ class FaultyRam(AxiRam):
         super().__init__(*args, **kwargs)
         self.write_faults = []  # [start, end, remaining]
         self.read_faults = []
+        self.slow_ranges = []  # [start, end, cycles]
         plain_write = self.write_if._write
         plain_read = self.read_if._read
 
@@ -36,6 +37,9 @@ class FaultyRam(AxiRam):
             await plain_write(address, data)
 
         async def read(address, length):
+            for start, end, cycles in self.slow_ranges:
+                if start <= address < end:
+                    await cocotb.triggers.Timer(cycles * CLOCK_PERIOD_NS, "ns")
             self._trip(self.read_faults, address)
             return await plain_read(address, length)
 
@@ -55,6 +59,10 @@ class FaultyRam(AxiRam):
 
     def fail_reads(self, start, length, times=1):
         self.read_faults.append([start, start + length, times])
+
+    def slow_reads(self, start, length, cycles):
+        """Each beat read from the range is held for `cycles`, and the reads behind it wait."""
+        self.slow_ranges.append([start, start + length, cycles])
 
 
 def pause_pattern(seed, busy=0.3):
