@@ -1,0 +1,34 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "tb"))
+
+from gsk_tb import runner  # noqa: E402
+
+TESTS = [
+    "payload_sizes",
+    "rate_matching_modes",
+    "parity_check_bits",
+    "coded_bit_interleaving",
+    "loopback_rnti",
+    "packet_framing",
+    "heavy_backpressure",
+    "cycle_count",
+    "back_to_back",
+    "abort_slow_payload_read",
+    "payload_read_error",
+    "engine_reset_mid_packet",
+]
+
+
+def sources():
+    return runner.unit_sources("dma", "enc") + [HERE / "tb_gsk_enc.sv"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_enc(build, testcase):
+    runner.run("enc", build, "tb_gsk_enc", sources(), HERE / "enc_tests.py", testcase)
