@@ -4,9 +4,10 @@ Gresik-SCL test plan
 We verify the block at two levels that share one Python library (``dv/tb``):
 a core-level testbench of ``gsk_core`` and a top-level testbench of
 ``gsk_top``. Both run in cocotb with pyuvm on Verilator, with assertions on and
-every flop and memory starting from random values. Every expected value comes
-from the bit-exact model in ``dv/model`` or from py3gpp. The design is never
-used as its own reference.
+every flop and memory starting from random values. The encoder also has a
+unit testbench of its own, in plain cocotb on the same library. Every expected
+value comes from the bit-exact model in ``dv/model`` or from py3gpp. The design
+is never used as its own reference.
 
 The testbench library contains:
 
@@ -193,6 +194,82 @@ the model's termination index (about 0.95 of the leaves on average at this
 threshold and noise level), so the shortfall comes from the threshold and
 noise setting, not from the core.
 
+Encoder unit testbench
+----------------------
+
+``tb_gsk_enc`` wraps the encoder with the DMA engine, so the payload is read
+over AXI4 from a cocotbext-axi memory with backpressure on the read channels.
+The bench drives one job at a time on the job port, with the descriptor
+fields only, and takes completions, error-log events and codeword beats with
+random ready. Every job it drives passes the host's checks. Each job's E bits
+come from the encoder model, which is checked against a chain built from
+py3gpp (CRC, DCI input interleaving, butterfly, sub-block interleaving and
+repetition) for every job before it is driven. The wrapper's derived K, n_PC,
+n and mode are compared with the model at each job handshake.
+
+The scoreboard requires exactly one completion per job in job order with the
+expected ring, sequence number and status, exactly one packet per good job in
+job order, equal to the model's beats (data, tkeep, tlast and tuser on every
+beat), no packet for a job that failed its payload read, and at most one
+packet, a prefix of the stream closed by the abort beat, for an aborted job.
+A beat, completion or log event that changes while it waits for ready is a
+failure. Tests run on both builds, from a random initial state.
+
+.. list-table:: Encoder unit tests
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``payload_sizes``
+     - A = 12 to 21 and up to 1,012 (501 on the small build, the largest K
+       that fits N = 512), E drawn per A, the largest A run is checked
+     -
+   * - ``rate_matching_modes``
+     - repetition, puncturing and shortening at N = 32 to N_MAX, two jobs per
+       pair, uplink and loopback, the pairs run are checked
+     -
+   * - ``parity_check_bits``
+     - A = 12 to 19 with n_PC_wm = 0 and 1, and (A, E) pairs where a weight
+       search over K + 1 indices would pick another bit than TS 38.212
+     -
+   * - ``coded_bit_interleaving``
+     - the same (A, E) with interleaving on and off, E a triangular number
+       (21, 28, 36, 210, 8,128) and not
+     -
+   * - ``loopback_rnti``
+     - DCI chain at aggregation levels 1 to 16, A = 12 to 140, RNTI 0,
+       0xFFFF and random
+     -
+   * - ``packet_framing``
+     - E mod 64 in 0, 1, 7, 8, 9, 56, 57 and 63, last-beat tkeep 0x01 to 0xFF
+     -
+   * - ``heavy_backpressure``
+     - 80% stall on tready, completion and log ready and the AXI4 read
+       channels
+     -
+   * - ``cycle_count``
+     - CYCLES of each completion at no backpressure, at least 1 and at most
+       the cycles from the job handshake to the completion
+     -
+   * - ``back_to_back``
+     - 16 jobs offered without gaps (60 with ``GSK_LONG``), some job must be
+       taken before the previous packet has left
+     -
+   * - ``abort_slow_payload_read``
+     - ring abort while the payload read waits 2,000 cycles a beat, status
+       JOB_ABORTED, no packet, then jobs on both rings read their own payloads
+     - R3
+   * - ``payload_read_error``
+     - SLVERR on the payload, status PAYLOAD_READ_ERROR, one log event with
+       the address, no packet, then a good job
+     -
+   * - ``engine_reset_mid_packet``
+     - isolation and engine reset with the edge timing of the interface
+       specification while a beat waits on tready low, the packet is closed by
+       the abort beat, no completion, then two good jobs
+     - DR9
+
 Top-level testbench
 -------------------
 
@@ -294,6 +371,38 @@ test only.
        the cores from the first to the last busy cycle, at least 85% on the
        large build (reported on the small build)
      -
+   * - ``test_top_encode_mixed``
+     - encode jobs on both rings among a decode job, records in ring order,
+       packets in dispatch order within each ring, N = 32 included
+     -
+   * - ``test_top_encode_loopback``
+     - a DCI encoded by the block is mapped to LLRs of magnitude 100 (31
+       after ingest), laid into an AL4 candidate of an interleaved 2-symbol
+       region by the stream rules, streamed back in and decoded to the same
+       payload
+     -
+   * - ``test_top_encode_engine_reset``
+     - ENGINE_RESET while a beat waits on tready low, the record reads
+       ENGINE_RESET, the packet is a prefix closed by the abort beat, then a
+       new encode job
+     - DR9
+   * - ``test_top_encode_abort_slow_read``
+     - ring abort while the payload read is held 3,000 cycles, JOB_ABORTED and
+       no packet, then after re-enable a new job whose packet is its own
+     - R3
+   * - ``test_top_encode_payload_error``
+     - SLVERR on a payload read, PAYLOAD_READ_ERROR with its log entry, no
+       packet, the next job of the ring completes
+     -
+   * - ``test_top_encode_rejections``
+     - every rejection code of the encode descriptor (BAD_N on the small
+       build only) and combined faults, lowest code first, from the model's
+       checks
+     -
+   * - ``test_top_encode_first_cycle``
+     - ring set-up held from the release of ``rst_ni``, no transfer and no
+       codeword beat in reset, then an encode job at once
+     -
 
 Cases outside these testbenches
 -------------------------------
@@ -302,12 +411,8 @@ Cases outside these testbenches
   exercised here yet. The bench can inject both through ECC_INJECT and
   PARITY_INJECT, and they belong in the top-level list once the recovery path
   is in the top.
-- An encode job whose payload read is outstanding when an engine reset or an
-  abort hits it must not feed its data to the next encode job (R3). The DMA
-  part is checked by ``orphaned_reads`` in the DMA unit test. The end-to-end
-  case joins the top-level list with the encoder.
-- The encoder's codeword stream, including an abort mid-packet (DR9), is not
-  checked by these testbenches. The bench has a codeword sink with
-  backpressure ready for it.
+- The DMA part of R3 (orphaned reads drained by ID) is checked by
+  ``orphaned_reads`` in the DMA unit test, and the encoder end by the abort
+  tests above.
 - The copy-on-write case of DR6 and the rate-recovery case of DR13 are unit
   cases of the path manager and of rate recovery, outside this plan.
