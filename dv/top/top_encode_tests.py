@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from gsk_tb import model
 from gsk_tb.top_env import (CheckJobsSequence, EncodeSpec, check_job, encode_descriptor,
-                            occasion_llrs)
+                            job_record, occasion_llrs)
 from top_tests import LIMIT, RNTI, TopTest
 
 from gsk_model import encoder
@@ -85,7 +85,7 @@ class EncodeTest(TopTest):
 
     async def run_phase(self):
         self.monitor = CodewordMonitor(cocotb.top)
-        self.ready = HoldReady(self.rng.integers(1 << 30))
+        self.ready = HoldReady(int(self.rng.integers(1 << 30)))
         self.bench.cw.set_pause_generator(self.ready)
         await super().run_phase()
 
@@ -118,6 +118,29 @@ class EncodeTest(TopTest):
 
     def post_encode(self, ring, spec):
         self.bench.post(ring, spec, encode_descriptor(self.bench.map, spec))
+
+    async def records(self, ring, specs, limit=LIMIT):
+        """Job records of the ring for specs; on a time-out the jobs left without one fail."""
+        bench = self.bench
+        state = bench.rings[ring]
+        records = []
+        waited = 0
+        while len(records) < len(specs) and waited < limit:
+            await RisingEdge(cocotb.top.clk_i)
+            waited += 1
+            if not (int(cocotb.top.irq_o.value) >> ring) & 1:
+                continue
+            prod = await bench.regs.read("CPL_PROD", ring=ring)
+            while state.cpl_cons != prod % state.size and len(records) < len(specs):
+                address = state.cpl_base + 64 * (state.cpl_cons % state.size)
+                records.append(job_record(bench.map, bench.ram.read(address, 64)))
+                state.cpl_cons = (state.cpl_cons + 1) % state.size
+            await bench.regs.write("CPL_CONS", state.cpl_cons, ring=ring)
+        for spec in specs[len(records):]:
+            self.failures.append((f"ring {ring} seq {spec.seq} A={spec.a} E={spec.e} mode "
+                                  f"{spec.mode} tag {spec.tag:#x}", "a job record",
+                                  f"none within {limit} cycles"))
+        return records
 
     async def wait_packet(self, tag, limit=ENCODE_LIMIT):
         for _ in range(limit):
@@ -219,8 +242,8 @@ class test_top_encode_loopback(EncodeTest):
         self.post_encode(1, spec)
         await bench.doorbell(1)
         packet = await self.wait_packet(spec.tag)
-        record = (await bench.collect(1, 1, LIMIT))[0]
-        self.check_encode_record(spec, record)
+        for record in await self.records(1, [spec]):
+            self.check_encode_record(spec, record)
         self.check_packets([spec])
         if packet is None:
             self.failures.append(("loopback encode", "a codeword packet", "none"))
@@ -274,9 +297,9 @@ class test_top_encode_engine_reset(EncodeTest):
         else:
             self.failures.append(("ENGINE_RESET.START", "busy clears", "still busy"))
         self.ready.hold = False
-        record = (await bench.collect(1, 1, LIMIT))[0]
         long_job.expect_status = code("ENGINE_RESET")
-        check_job(bench, long_job, record, self.failures)
+        for record in await self.records(1, [long_job]):
+            check_job(bench, long_job, record, self.failures)
         packet = await self.wait_packet(long_job.tag, 2000)
         if packet is None:
             self.failures.append(("packet cut by the engine reset", "closed with tlast",
@@ -293,7 +316,8 @@ class test_top_encode_engine_reset(EncodeTest):
         fresh = self.encode_spec(19, 300, bit_interleave=1)
         self.post_encode(1, fresh)
         await bench.doorbell(1)
-        self.check_encode_record(fresh, (await bench.collect(1, 1, LIMIT))[0])
+        for record in await self.records(1, [fresh]):
+            self.check_encode_record(fresh, record)
         await self.wait_packet(fresh.tag)
         self.check_packets([fresh])
         self.figures["beats_before_reset"] = len(packet) - 1 if packet else None
@@ -322,9 +346,9 @@ class test_top_encode_abort_slow_read(EncodeTest):
             self.failures.append(("held encode job", "payload read issued", "never"))
         await ClockCycles(dut.clk_i, 20)
         await bench.regs.write_fields("RING_CTRL", ring=1, ABORT=1)
-        record = (await bench.collect(1, 1, LIMIT))[0]
         held.expect_status = code("JOB_ABORTED")
-        check_job(bench, held, record, self.failures)
+        for record in await self.records(1, [held]):
+            check_job(bench, held, record, self.failures)
         for _ in range(200):
             if not await bench.regs.read("RING_CTRL", ring=1) & 0x3:
                 break
@@ -332,7 +356,8 @@ class test_top_encode_abort_slow_read(EncodeTest):
         fresh = self.encode_spec(40, 200)
         self.post_encode(1, fresh)
         await bench.doorbell(1)
-        self.check_encode_record(fresh, (await bench.collect(1, 1, LIMIT))[0])
+        for record in await self.records(1, [fresh]):
+            self.check_encode_record(fresh, record)
         await self.wait_packet(fresh.tag)
         watcher.cancel()
         if self.monitor.packets_of(held.tag):
@@ -366,9 +391,8 @@ class test_top_encode_payload_error(EncodeTest):
         self.post_encode(1, bad)
         self.post_encode(1, good)
         await bench.doorbell(1)
-        records = await bench.collect(1, 2, LIMIT)
-        check_job(bench, bad, records[0], self.failures)
-        self.check_encode_record(good, records[1])
+        for spec, record in zip((bad, good), await self.records(1, [bad, good])):
+            self.check_encode_record(spec, record)
         await self.wait_packet(good.tag)
         bad.bits = None
         self.check_packets([bad, good])
@@ -400,12 +424,12 @@ class test_top_encode_rejections(EncodeTest):
             dict(a=40, e=200, payload_addr=1 << 40),
             dict(a=12, e=20), dict(a=19, e=27), dict(a=20, e=30),
             dict(a=40, e=63, mode=encoder.LOOPBACK),
-            dict(a=200, e=2000), dict(a=64, e=600),
             dict(a=11, e=0, payload_addr=aligned + 4),
             dict(a=40, e=0, mode=encoder.LOOPBACK, bit_interleave=1),
             dict(a=360, e=1088, payload_addr=aligned + 8),
             dict(a=12, e=20, payload_addr=aligned + 8),
             dict(a=40, e=432, opcode=0x03),
+            dict(a=200, e=2000), dict(a=64, e=600),
             dict(a=12, e=21), dict(a=20, e=31), dict(a=40, e=64, mode=encoder.LOOPBACK),
         ]
         specs = []
@@ -425,7 +449,7 @@ class test_top_encode_rejections(EncodeTest):
             for spec in batch:
                 self.post_encode(1, spec)
             await bench.doorbell(1)
-            for spec, record in zip(batch, await bench.collect(1, len(batch), LIMIT)):
+            for spec, record in zip(batch, await self.records(1, batch)):
                 self.check_encode_record(spec, record)
         good = [s for s in specs if not s.expect_status]
         for spec in good:
@@ -462,7 +486,8 @@ class test_top_encode_first_cycle(EncodeTest):
         spec = self.encode_spec(30, 100, bit_interleave=1)
         self.post_encode(0, spec)
         await bench.doorbell(0)
-        self.check_encode_record(spec, (await bench.collect(0, 1, LIMIT))[0])
+        for record in await self.records(0, [spec]):
+            self.check_encode_record(spec, record)
         await self.wait_packet(spec.tag)
         self.check_packets([spec])
 
