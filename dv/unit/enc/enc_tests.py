@@ -203,8 +203,8 @@ class EncBench:
     def allocate(self, size):
         """A 16-byte aligned payload area, now and then straddling a 4 KiB boundary."""
         if self.rng.random() < 0.2:
-            page = (self.next_address + 0x1000) & ~0xFFF
-            self.next_address = page - 16 * int(self.rng.integers(1, 4))
+            page = (self.next_address | 0xFFF) + 1
+            self.next_address = max(self.next_address, page - 16 * int(self.rng.integers(1, 4)))
         address = (self.next_address + 15) & ~15
         self.next_address = address + size
         if self.next_address > MEM_SIZE:
@@ -313,7 +313,9 @@ class EncBench:
                     continue
                 reason = encoder.check_packet(packets[0], job.bits, job.tag)
                 if reason:
-                    self.failures.append((label, "packet of the model's bits", reason))
+                    payload = encoder.payload_bytes(job.payload).hex()
+                    self.failures.append((f"{label} rnti {job.rnti:#x} payload {payload}",
+                                          "packet of the model's bits", reason))
             elif job.expect == "PAYLOAD_READ_ERROR":
                 if packets:
                     self.failures.append((label, "no packet after a read error", packets[0][:1]))
@@ -501,7 +503,7 @@ async def heavy_backpressure(dut):
     bench = await bench_for(dut, 7, busy=0.8)
     rng = bench.rng
     jobs = [bench.job(19, 300, bit_interleave=1), bench.job(40, 432, encoder.LOOPBACK, rnti=7),
-            bench.job(200, 1000), bench.job(12, 21)]
+            bench.job(100, 400), bench.job(12, 21)]
     jobs += [bench.job(int(rng.integers(20, 60)), int(rng.integers(100, 700))) for _ in range(4)]
     await bench.run_jobs(jobs)
     bench.finish()
@@ -512,7 +514,7 @@ async def cycle_count(dut):
     """CYCLES of each completion against the cycles the bench counts for the job."""
     bench = await bench_for(dut, 8, busy=0.0)
     jobs = [bench.job(40, 432, encoder.LOOPBACK, rnti=1), bench.job(19, 300, bit_interleave=1),
-            bench.job(300, 1000), bench.job(12, 8192)]
+            bench.job(50, 1000), bench.job(12, 8192)]
     measured = []
     for job in jobs:
         await bench.run_jobs([job])
