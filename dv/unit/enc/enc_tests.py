@@ -368,10 +368,8 @@ async def payload_sizes(dut):
     """A from 12 to the largest payload without segmentation that the build's N allows."""
     bench = await bench_for(dut, 1)
     rng = bench.rng
-    sizes = list(range(12, 22)) + [31, 40, 63, 64, 100, 140, 141, 200, 255, 300, 359, 360,
-                                   400, 480, 500, 501, 502, 600, 700, 900, 1000, 1011, 1012]
-    if LONG:
-        sizes += list(range(22, 1013, 7))
+    sizes = list(range(12, 142)) + list(range(142, 1013, 11 if not LONG else 1))
+    sizes += [255, 256, 359, 360, 500, 501, 502, 1011, 1012]
     jobs = []
     largest = 0
     for a in sizes:
@@ -474,6 +472,25 @@ async def loopback_rnti(dut):
                 rnti = rntis.pop() if rntis else int(rng.integers(0, 1 << 16))
                 jobs.append(bench.job(a, e, encoder.LOOPBACK, rnti=rnti))
     await bench.run_jobs(jobs)
+    bench.finish()
+
+
+@cocotb.test()
+async def random_jobs(dut):
+    """Random mode, A, E, interleaving and RNTI at a fixed seed."""
+    bench = await bench_for(dut, 13)
+    rng = bench.rng
+    jobs = []
+    while len(jobs) < (1000 if LONG else 150):
+        mode = encoder.LOOPBACK if rng.random() < 0.3 else encoder.UPLINK
+        a = int(rng.integers(12, 141 if mode == encoder.LOOPBACK else 1013))
+        e = pick_e(bench, a, rng, mode)
+        if e is None:
+            continue
+        interleave = int(mode == encoder.UPLINK and rng.random() < 0.5)
+        jobs.append(bench.job(a, e, mode, interleave, int(rng.integers(0, 1 << 16))))
+    await bench.run_jobs(jobs)
+    bench.figures["modes"] = sorted({job.code.mode for job in jobs})
     bench.finish()
 
 

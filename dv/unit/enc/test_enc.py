@@ -15,6 +15,7 @@ TESTS = [
     "parity_check_bits",
     "coded_bit_interleaving",
     "loopback_rnti",
+    "random_jobs",
     "packet_framing",
     "heavy_backpressure",
     "cycle_count",
