@@ -222,8 +222,9 @@ failure. Tests run on both builds, from a random initial state.
      - stimulus and checks
      - design review
    * - ``payload_sizes``
-     - A = 12 to 21 and up to 1,012 (501 on the small build, the largest K
-       that fits N = 512), E drawn per A, the largest A run is checked
+     - every A from 12 to 141, then every 11th up to 1,012 (every A with
+       ``GSK_LONG``), E drawn per A. The largest A run is checked: 1,012, or
+       501 on the small build, the largest K that fits N = 512
      -
    * - ``rate_matching_modes``
      - repetition, puncturing and shortening at N = 32 to N_MAX, two jobs per
@@ -240,6 +241,10 @@ failure. Tests run on both builds, from a random initial state.
    * - ``loopback_rnti``
      - DCI chain at aggregation levels 1 to 16, A = 12 to 140, RNTI 0,
        0xFFFF and random
+     -
+   * - ``random_jobs``
+     - 150 jobs of random mode, A, E, interleaving and RNTI (1,000 with
+       ``GSK_LONG``)
      -
    * - ``packet_framing``
      - E mod 64 in 0, 1, 7, 8, 9, 56, 57 and 63, last-beat tkeep 0x01 to 0xFF
