@@ -146,7 +146,7 @@ class EncodeJob:
     tag: int = 0
 
     def failures(self, n_max_log2):
-        """Every check that fails, as (name, descriptor word or None when several fields meet)."""
+        """Every check that fails, as (name, descriptor word that INFO names)."""
         out = []
         if self.opcode != OPCODE_ENCODE:
             out.append(("BAD_OPCODE", 0))
@@ -164,15 +164,15 @@ class EncodeJob:
             out.append(("BAD_SEGMENTATION", 1))
         if self.payload_addr % PAYLOAD_ALIGN:
             out.append(("BAD_ALIGNMENT", 8))
-        if self.payload_addr >= ADDRESS_LIMIT:
-            out.append(("BAD_ADDRESS", None))
+        if self.payload_addr + (self.a + 7) // 8 > ADDRESS_LIMIT:
+            out.append(("BAD_ADDRESS", 8))
         if a_ok and e_ok:
             k = self.a + crc_length(self.mode, self.a)
             n_log2 = coding.select_n_log2(k, self.e, N_MAX_LOG2[self.mode])
             if n_log2 > n_max_log2:
-                out.append(("BAD_N", None))
+                out.append(("BAD_N", 1))
             if k + parity_counts(self.mode, self.a, self.e)[0] > self.e:
-                out.append(("BAD_K_E", None))
+                out.append(("BAD_K_E", 1))
         return out
 
     def check(self, n_max_log2):

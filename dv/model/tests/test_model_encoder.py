@@ -89,11 +89,13 @@ def test_descriptor_checks():
     assert code(a=360, e=1087) is None
     assert code(a=40, e=432, payload_addr=0x1008) == "BAD_ALIGNMENT"
     assert code(a=40, e=432, payload_addr=1 << 40) == "BAD_ADDRESS"
+    assert code(a=200, e=432, payload_addr=(1 << 40) - 16) == "BAD_ADDRESS"
+    assert code(a=128, e=432, payload_addr=(1 << 40) - 16) is None
     assert code(a=12, e=20) == "BAD_K_E"
     assert code(a=12, e=21) is None
     assert code(a=20, e=30) == "BAD_K_E"
     assert code(a=40, e=63, mode=LOOPBACK) == "BAD_K_E"
-    assert EncodeJob(200, 2000, payload_addr=0x1000).check(9) == ("BAD_N", None)
+    assert EncodeJob(200, 2000, payload_addr=0x1000).check(9) == ("BAD_N", 1)
     assert EncodeJob(200, 2000, payload_addr=0x1000).check(10) is None
     assert EncodeJob(11, 0, payload_addr=0x1008).check(10) == ("BAD_PAYLOAD_SIZE", 1)
 

@@ -19,6 +19,7 @@ from gsk_model import coding, encoder
 MEM_SIZE = 1 << 20
 MODE_CODE = {coding.REPEAT: 0, coding.PUNCTURE: 1, coding.SHORTEN: 2}
 LONG = os.environ.get("GSK_LONG", "0") == "1"
+CYCLES_MAX = 0xFFFF
 
 
 @dataclass
@@ -37,6 +38,16 @@ class Job:
     code: object
     accepted: int = None  # cycle of the job handshake
     expect: str = "OK"  # OK, PAYLOAD_READ_ERROR, JOB_ABORTED or ENGINE_RESET
+
+
+def with_garbage(payload, size, rng):
+    """Payload bytes padded to whole beats with random bits past a_A, which must be ignored."""
+    data = bytearray(rng.integers(0, 256, size, dtype=np.uint8).tobytes())
+    packed = encoder.payload_bytes(payload)
+    data[:len(packed)] = packed
+    if len(payload) % 8:
+        data[len(packed) - 1] |= int(rng.integers(0, 256)) & (0xFF << (len(payload) % 8)) & 0xFF
+    return bytes(data)
 
 
 def pause(rng, busy):
@@ -64,10 +75,10 @@ class EncBench:
         self.seq = [0, 0]
         self.tag = 0x200
         self.cycle = 0
-        self.done = []  # (cycle, ring, seq, status, cycles)
+        self.done = []  # (cycle, ring, seq, status, cycles, first valid cycle)
         self.logs = []  # (cycle, code, seq_valid, ring, seq, info)
         self.beats = []  # (cycle, tdata, tkeep, tlast, tuser)
-        self.reads = []  # (cycle, araddr)
+        self.reads = []  # (cycle, araddr, beats)
         self.failures = []
         self.figures = {"build": self.build.name}
         self.next_address = 0x1000
@@ -78,8 +89,10 @@ class EncBench:
         self._waiting = {}
         self._accept = False
         self.job_valid = self.done_ready = self.log_ready = self.tready = 0
-        self.watch_reads = False
         self._driven = None
+        self._first_valid = {}
+        self.first_valid = None
+        self.packet_open = False
 
     # RESET AND CLOCK
     async def start(self):
@@ -118,13 +131,16 @@ class EncBench:
         """Value taken at the next edge, or None; a waiting value must not change."""
         if not valid:
             self._waiting.pop(name, None)
+            self._first_valid.pop(name, None)
             return None
+        self._first_valid.setdefault(name, self.cycle)
         value = read()
         held = self._waiting.get(name)
         if held is not None and held != value:
             self.failures.append((f"{name} waiting for ready", held, value))
         if ready:
             self._waiting.pop(name, None)
+            self.first_valid = self._first_valid.pop(name)
             return value
         self._waiting[name] = value
         return None
@@ -133,7 +149,9 @@ class EncBench:
         dut = self.dut
         if not int(dut.rst_ni.value):
             self._waiting.clear()
+            self._first_valid.clear()
             self._accept = False
+            self.packet_open = False
             return
         self._accept = bool(self.job_valid and int(dut.job_ready_o.value))
         if self._accept:
@@ -143,7 +161,7 @@ class EncBench:
             lambda: (int(dut.done_ring_o.value), int(dut.done_seq_o.value),
                      int(dut.done_status_o.value), int(dut.done_cycles_o.value)))
         if done is not None:
-            self.done.append((self.cycle,) + done)
+            self.done.append((self.cycle,) + done + (self.first_valid,))
         log = self._handshake(
             "log", int(dut.log_valid_o.value), self.log_ready,
             lambda: (int(dut.log_code_o.value), int(dut.log_seq_valid_o.value),
@@ -157,8 +175,14 @@ class EncBench:
                      bool(int(dut.m_axis_cw_tlast.value)), int(dut.m_axis_cw_tuser.value)))
         if beat is not None:
             self.beats.append((self.cycle,) + beat)
-        if self.watch_reads and int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-            self.reads.append((self.cycle, int(dut.m_axi_araddr.value)))
+        valid = "m_axis_cw" in self._first_valid or beat is not None
+        if self.packet_open and not valid:
+            self.failures.append(("m_axis_cw inside a packet", "tvalid high until the last beat",
+                                  f"low at cycle {self.cycle}"))
+        self.packet_open = (self.packet_open or valid) and not (beat is not None and beat[2])
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            self.reads.append((self.cycle, int(dut.m_axi_araddr.value),
+                               int(dut.m_axi_arlen.value) + 1))
 
     def _drive(self):
         dut = self.dut
@@ -215,12 +239,13 @@ class EncBench:
         """A legal job with its payload in memory; a test never drives an illegal one."""
         ring = int(self.rng.integers(0, 2)) if ring is None else ring
         payload = self.rng.integers(0, 2, a)
-        address = self.allocate(max(16, (a + 7) // 8))
+        size = 16 * ((a + 127) // 128)
+        address = self.allocate(size)
         check = encoder.EncodeJob(a, e, mode, bit_interleave, rnti, address).check(
             self.build.n_max_log2)
         if check is not None:
             raise ValueError(f"test drives an illegal job A={a} E={e} mode {mode}: {check}")
-        self.ram.write(address, encoder.payload_bytes(payload))
+        self.ram.write(address, with_garbage(payload, size, self.rng))
         self.tag = (self.tag + 1) & 0xFFFF
         job = Job(ring, self.seq[ring], self.tag, a, e, mode, bit_interleave, rnti, address,
                   payload, encoder.encode(mode, payload, e, rnti, bool(bit_interleave)),
@@ -293,6 +318,22 @@ class EncBench:
                                       want, seen))
         if len(done) != len(expected_done):
             self.failures.append(("completion count", len(expected_done), len(done)))
+        for job, record in zip(expected_done, done):
+            if job.expect in ("OK", "PAYLOAD_READ_ERROR"):
+                want = min(CYCLES_MAX, record[5] - job.accepted)
+                if record[4] != want:
+                    self.failures.append((f"CYCLES of A={job.a} E={job.e} tag {job.tag:#x}",
+                                          f"{want} (handshake to first valid completion)",
+                                          record[4]))
+            if job.expect != "OK":
+                continue
+            beats = (job.a + 127) // 128
+            span = range(job.address, job.address + 16 * beats)
+            reads = [read for read in self.reads if read[1] in span]
+            if not reads or reads[0][1] != job.address or sum(r[2] for r in reads) != beats:
+                self.failures.append((f"payload read of A={job.a} at {job.address:#x}",
+                                      f"{beats} beats from the address",
+                                      [(hex(r[1]), r[2]) for r in reads]))
         closed, current = self.packets()
         if current:
             self.failures.append(("open packet at the end", "none", f"{len(current)} beats"))
@@ -528,22 +569,26 @@ async def heavy_backpressure(dut):
 
 @cocotb.test()
 async def cycle_count(dut):
-    """CYCLES of each completion against the cycles the bench counts for the job."""
+    """CYCLES of every completion, exact, and saturated by a packet held for 66,000 cycles."""
     bench = await bench_for(dut, 8, busy=0.0)
     jobs = [bench.job(40, 432, encoder.LOOPBACK, rnti=1), bench.job(19, 300, bit_interleave=1),
             bench.job(50, 1000), bench.job(12, 8192)]
-    measured = []
     for job in jobs:
         await bench.run_jobs([job])
-        record = bench.done[-1]
-        last_beat = [b[0] for b in bench.beats if b[4] & 0xFFFF == job.tag][-1]
-        measured.append(dict(a=job.a, e=job.e, cycles=record[4], accepted=job.accepted,
-                             done=record[0], last_beat=last_beat))
-        span = record[0] - job.accepted
-        if not 0 < record[4] <= span:
-            bench.failures.append((f"CYCLES of A={job.a} E={job.e}",
-                                   f"1 to {span} (job handshake to completion)", record[4]))
-    bench.figures["cycles"] = measured
+    held = bench.job(30, 400)
+    bench.submit([held])
+    for _ in range(bench.budget([held])):
+        await RisingEdge(dut.clk_i)
+        if any(b[4] & 0xFFFF == held.tag for b in bench.beats):
+            break
+    bench.hold_tready = True
+    await ClockCycles(dut.clk_i, 66_000)
+    bench.hold_tready = False
+    await bench.wait_done(len(jobs) + 1, 2000)
+    await bench.drain_stream(2000)
+    bench.figures["cycles"] = [record[4] for record in bench.done]
+    if bench.done and bench.done[-1][4] != CYCLES_MAX:
+        bench.failures.append(("CYCLES of a job held 66,000 cycles", CYCLES_MAX, bench.done[-1][4]))
     bench.finish()
 
 
@@ -582,11 +627,10 @@ async def abort_slow_payload_read(dut):
     held = bench.job(40, 200, ring=1)
     held.expect = "JOB_ABORTED"
     bench.ram.slow_reads(held.address, 16, 2000)
-    bench.watch_reads = True
     bench.submit([held])
     for _ in range(bench.budget([held])):
         await RisingEdge(dut.clk_i)
-        if any(address == held.address for _, address in bench.reads):
+        if any(read[1] == held.address for read in bench.reads):
             break
     else:
         bench.failures.append(("held job", "payload read issued", "never"))
