@@ -18,6 +18,16 @@ STRONG_LLR = 100
 ENCODE_LIMIT = 100_000
 
 
+def with_garbage(payload, size, rng):
+    """Payload bytes padded to whole beats with random bits past a_A, which must be ignored."""
+    data = bytearray(rng.integers(0, 256, size, dtype=np.uint8).tobytes())
+    packed = encoder.payload_bytes(payload)
+    data[:len(packed)] = packed
+    if len(payload) % 8:
+        data[len(packed) - 1] |= int(rng.integers(0, 256)) & (0xFF << (len(payload) % 8)) & 0xFF
+    return bytes(data)
+
+
 # CODEWORD PORT MONITOR
 class CodewordMonitor:
     """Every beat taken on m_axis_cw, and any beat that changed while it waited for tready."""
@@ -26,6 +36,8 @@ class CodewordMonitor:
         self.dut = dut
         self.beats = []  # (cycle, tdata, tkeep, tlast, tuser)
         self.unstable = []
+        self.broken = []  # cycles with tvalid low inside a packet
+        self.open = False
         self.cycle = 0
         cocotb.start_soon(self._run())
 
@@ -36,15 +48,23 @@ class CodewordMonitor:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
             await ReadOnly()
-            if not int(dut.rst_ni.value) or not int(dut.m_axis_cw_tvalid.value):
+            if not int(dut.rst_ni.value):
+                waiting = None
+                self.open = False
+                continue
+            if not int(dut.m_axis_cw_tvalid.value):
+                if self.open:
+                    self.broken.append(self.cycle)
                 waiting = None
                 continue
+            self.open = True
             beat = (int(dut.m_axis_cw_tdata.value), int(dut.m_axis_cw_tkeep.value),
                     bool(int(dut.m_axis_cw_tlast.value)), int(dut.m_axis_cw_tuser.value))
             if waiting is not None and beat != waiting:
                 self.unstable.append((self.cycle, waiting, beat))
             if int(dut.m_axis_cw_tready.value):
                 self.beats.append((self.cycle,) + beat)
+                self.open = not beat[2]
                 waiting = None
             else:
                 waiting = beat
@@ -93,6 +113,9 @@ class EncodeTest(TopTest):
         if self.monitor.unstable:
             self.failures.append(("m_axis_cw beat waiting for tready", "held unchanged",
                                   self.monitor.unstable[:3]))
+        if self.monitor.broken:
+            self.failures.append(("m_axis_cw inside a packet", "tvalid high to the last beat",
+                                  f"low at cycles {self.monitor.broken[:4]}"))
         super().check_phase()
 
     def encode_spec(self, a, e, mode=encoder.UPLINK, bit_interleave=0, rnti=0, **fields):
@@ -101,8 +124,9 @@ class EncodeTest(TopTest):
         payload = self.payload(a)
         address = fields.pop("payload_addr", None)
         if address is None:
-            address = bench.allocate(max(16, (a + 7) // 8), 16)
-            bench.ram.write(address, encoder.payload_bytes(payload))
+            size = 16 * ((a + 127) // 128)
+            address = bench.allocate(size, 16)
+            bench.ram.write(address, with_garbage(payload, size, self.rng))
         spec = EncodeSpec(a, e, mode=mode, bit_interleave=bit_interleave, rnti=rnti,
                           tag=self.next_tag(), payload_addr=address, **fields)
         job = encoder.EncodeJob(a, e, mode, bit_interleave, rnti, address, spec.opcode, spec.tag)
@@ -113,11 +137,12 @@ class EncodeTest(TopTest):
             name, word = spec.rejection
             spec.expect_status = bench.map.code(name)
             spec.expect_info = word or 0
-            spec.info_mask = 0xFF if word is not None else 0
+            spec.info_mask = 0xFFFFFFFF
         return spec
 
     def post_encode(self, ring, spec):
         self.bench.post(ring, spec, encode_descriptor(self.bench.map, spec))
+        spec.rung = self.monitor.cycle
 
     async def records(self, ring, specs, limit=LIMIT):
         """Job records of the ring for specs; on a time-out the jobs left without one fail."""
@@ -151,16 +176,27 @@ class EncodeTest(TopTest):
         return None
 
     def check_encode_record(self, spec, record, fields=True):
+        """Record fields, CYCLES in INFO, and for OK a packet complete before the record."""
         label = f"encode A={spec.a} E={spec.e} mode {spec.mode} tag {spec.tag:#x}"
+        code = self.bench.map.code
         if fields:
             check_job(self.bench, spec, record, self.failures)
-        if record["opcode"] != encoder.OPCODE_ENCODE:
-            self.failures.append((label, "job record OPCODE 0x02", hex(record["opcode"])))
-        if spec.expect_status == 0:
-            counts = (record["failed_writes"], record["cand_records"], record["detected"],
-                      record["cand_errors"], record["info"])
-            if any(counts):
-                self.failures.append((label, "record counts and INFO 0", counts))
+        if record["opcode"] != spec.opcode:
+            self.failures.append((label, f"job record OPCODE {spec.opcode:#x}",
+                                  hex(record["opcode"])))
+        counts = (record["failed_writes"], record["cand_records"], record["detected"],
+                  record["cand_errors"])
+        if any(counts):
+            self.failures.append((label, "record counts 0", counts))
+        if spec.expect_status in (0, code("PAYLOAD_READ_ERROR")):
+            cycles = record["info"] & 0xFFFF
+            least = (spec.e + 63) // 64 if spec.expect_status == 0 else 1
+            most = self.monitor.cycle - getattr(spec, "rung", 0)
+            if record["info"] >> 16 or not least <= cycles <= most:
+                self.failures.append((label, f"INFO = CYCLES from {least} to {most}",
+                                      hex(record["info"])))
+        if spec.expect_status == 0 and not self.monitor.packets_of(spec.tag):
+            self.failures.append((label, "job record after the last beat", "record first"))
 
     def check_packets(self, specs):
         """Each job that runs sends exactly its packet, and a rejected job sends nothing."""
@@ -422,6 +458,7 @@ class test_top_encode_rejections(EncodeTest):
             dict(a=360, e=1088), dict(a=1012, e=8192),
             dict(a=40, e=200, payload_addr=aligned + 8),
             dict(a=40, e=200, payload_addr=1 << 40),
+            dict(a=200, e=432, payload_addr=(1 << 40) - 16),
             dict(a=12, e=20), dict(a=19, e=27), dict(a=20, e=30),
             dict(a=40, e=63, mode=encoder.LOOPBACK),
             dict(a=11, e=0, payload_addr=aligned + 4),
