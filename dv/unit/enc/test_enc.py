@@ -7,7 +7,6 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "tb"))
 
 from gsk_tb import runner  # noqa: E402
-from gsk_tb.pkg import REPO  # noqa: E402
 
 TESTS = [
     "payload_sizes",
@@ -27,9 +26,7 @@ TESTS = [
 
 
 def sources():
-    shared = [REPO / "rtl" / "front" / name
-              for name in ("gsk_prefix_count.sv", "gsk_lowest_one.sv")]
-    return runner.unit_sources("dma", "enc") + shared + [HERE / "tb_gsk_enc.sv"]
+    return runner.unit_sources("dma", "enc") + [HERE / "tb_gsk_enc.sv"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
