@@ -934,6 +934,14 @@ Decode descriptor
      - [15:0], [31:16]
      - RNTI2, RNTI3
      - any
+   * - 7
+     - [7:0]
+     - CRC_GATE
+     - any, unsigned
+   * - 7
+     - [31:16]
+     - THRESHOLD_RAMP
+     - any, unsigned, in sixteenths of a metric unit per leaf
    * - 8, 9
      - [31:0], [31:0]
      - TABLE_ADDR

@@ -542,7 +542,9 @@ module gsk_host_fetch #(
       4'd8: dec_job_o.list_log2 = 2'd3;
       default: dec_job_o.list_log2 = 2'd0;
     endcase
-    dec_job_o.threshold   = word[3][23:0];
+    dec_job_o.threshold = word[3][23:0];
+    dec_job_o.threshold_ramp = word[7][31:16];
+    dec_job_o.crc_gate = word[7][7:0];
     dec_job_o.result_addr = result_addr;
   end
 

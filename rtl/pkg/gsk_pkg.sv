@@ -316,6 +316,8 @@ package gsk_pkg;
   localparam int unsigned SeqW = 16;
   localparam int unsigned JobTagW = 16;
   localparam int unsigned ThresholdW = 24;
+  localparam int unsigned CrcGateW = 8;
+  localparam int unsigned RampW = 16;  // sixteenths of a metric unit per leaf
 
   typedef struct packed {
     logic                          ring;              // 0 urgent, 1 normal
@@ -333,6 +335,8 @@ package gsk_pkg;
     logic [NumRnti-1:0][RntiW-1:0] rnti;
     logic [ListW-1:0]              list_log2;
     logic [ThresholdW-1:0]         threshold;
+    logic [RampW-1:0]              threshold_ramp;
+    logic [CrcGateW-1:0]           crc_gate;
     logic [AxiAddrW-1:0]           result_addr;
   } gsk_dec_job_t;
 
@@ -382,6 +386,8 @@ package gsk_pkg;
     logic [NumRnti-1:0]            rnti_valid;
     logic [NumRnti-1:0][RntiW-1:0] rnti;
     logic [ThresholdW-1:0]         threshold;
+    logic [RampW-1:0]              threshold_ramp;
+    logic [CrcGateW-1:0]           crc_gate;
   } gsk_task_t;
 
   typedef enum logic [1:0] {

@@ -503,17 +503,19 @@ module gsk_sched_dispatch
       logic [EntW-1:0] e;
       e = EntW'(TasksPerCore * c) + EntW'(send_pos[c]);
       if (!out_valid_q[c] && send_found[c]) begin
-        out_task_q[c]            <= '0;
-        out_task_q[c].tag        <= {ent_gen_q[e], EntryIdxW'(e)};
-        out_task_q[c].chan_slot  <= ent_chan_q[e];
-        out_task_q[c].plan_slot  <= ent_plan_q[e];
-        out_task_q[c].n_log2     <= ent_task_q[e].chan_key.n_log2;
-        out_task_q[c].k          <= ent_task_q[e].k;
-        out_task_q[c].a          <= ent_task_q[e].a;
-        out_task_q[c].list_log2  <= job_param_i[ent_task_q[e].job].list_log2;
-        out_task_q[c].rnti_valid <= job_param_i[ent_task_q[e].job].rnti_valid;
-        out_task_q[c].rnti       <= job_param_i[ent_task_q[e].job].rnti;
-        out_task_q[c].threshold  <= job_param_i[ent_task_q[e].job].threshold;
+        out_task_q[c]                <= '0;
+        out_task_q[c].tag            <= {ent_gen_q[e], EntryIdxW'(e)};
+        out_task_q[c].chan_slot      <= ent_chan_q[e];
+        out_task_q[c].plan_slot      <= ent_plan_q[e];
+        out_task_q[c].n_log2         <= ent_task_q[e].chan_key.n_log2;
+        out_task_q[c].k              <= ent_task_q[e].k;
+        out_task_q[c].a              <= ent_task_q[e].a;
+        out_task_q[c].list_log2      <= job_param_i[ent_task_q[e].job].list_log2;
+        out_task_q[c].rnti_valid     <= job_param_i[ent_task_q[e].job].rnti_valid;
+        out_task_q[c].rnti           <= job_param_i[ent_task_q[e].job].rnti;
+        out_task_q[c].threshold      <= job_param_i[ent_task_q[e].job].threshold;
+        out_task_q[c].threshold_ramp <= job_param_i[ent_task_q[e].job].threshold_ramp;
+        out_task_q[c].crc_gate       <= job_param_i[ent_task_q[e].job].crc_gate;
       end
       cancel_tag_q[c] <= {
         ent_gen_q[TasksPerCore*c+cancel_pos[c]], EntryIdxW'(TasksPerCore * c + cancel_pos[c])

@@ -73,6 +73,8 @@ package gsk_sched_pkg;
     logic [NumRnti-1:0]            rnti_valid;
     logic [NumRnti-1:0][RntiW-1:0] rnti;
     logic [ThresholdW-1:0]         threshold;
+    logic [RampW-1:0]              threshold_ramp;
+    logic [CrcGateW-1:0]           crc_gate;
   } gsk_job_param_t;
 
   // CANDIDATE TABLE
