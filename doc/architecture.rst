@@ -494,6 +494,24 @@ interleaving.
      - from the core, not part of the model
      -
 
+Threshold limit in the path manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The path manager keeps the limit of the last accepted pass as a running value
+in sixteenths. It starts at 16 THRESHOLD - THRESHOLD_RAMP N, the limit of the
+leaf before leaf 0. A pass of the node list covers 2^k leaves (a node, or one
+leaf inside a rate-1 or SPC node), so its limit is the running value plus
+THRESHOLD_RAMP shifted left by k. The NMaxLog2 + 1 shifted sums are registered
+ahead of the pass. In the cycle that accepts the pass, the offset is
+subtracted from every sum in parallel and the pass picks one by its step, so
+the fork and plain stages compare against one registered headroom as they did
+before the ramp, and no pass takes an extra cycle.
+
+A pass that does not advance by a power of two is held with ``pass_ready``
+low until a three-stage pipeline has multiplied out the limit of its leaf.
+Only the path-manager testbench issues such passes. With THRESHOLD_RAMP = 0
+the limit is constant and no pass is held.
+
 Path storage
 ------------
 

@@ -5,7 +5,8 @@ module gsk_path_ctrl #(
     localparam int unsigned PathW = gsk_pkg::cfg_path_w(Cfg),
     localparam int unsigned NIndexW = gsk_pkg::NIndexW,
     localparam int unsigned PenaltyW = gsk_pkg::PenaltyW,
-    localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen
+    localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen,
+    localparam int unsigned NLog2W = gsk_pkg::NLog2W
 ) (
     input  logic                                                       clk_i,
     // Assertions sample the reset in disable iff, which Verilator counts as a synchronous use.
@@ -53,12 +54,16 @@ module gsk_path_ctrl #(
   logic                             in_flight_q;
   logic [       PathW:0]            list_size_q;
   logic [ThresholdW-1:0]            threshold_q;
+  logic [     RampW-1:0]            ramp_q;
+  logic [  CrcGateW-1:0]            gate_q;
+  logic [    NLog2W-1:0]            n_log2_q;
   logic [   NumRnti-1:0][RntiW-1:0] rnti_q;
   logic [   OffsetW-1:0]            offset_q;
   logic [   NIndexW-1:0]            et_index_q;
+  logic                             limit_ready;
   logic                             pass_accept;
 
-  assign pass_ready_o = running_q && !in_flight_q;
+  assign pass_ready_o = running_q && !in_flight_q && limit_ready;
   assign pass_accept  = pass_valid_i && pass_ready_o;
 
   // PER-PATH STATE
@@ -92,33 +97,137 @@ module gsk_path_ctrl #(
     end
   end
 
-  // THRESHOLD HEADROOM
-  // Registered one cycle behind the offset. A pass is accepted no earlier than the cycle after
-  // the previous response, so the first stage always sees the updated value.
-  logic    headroom_all_q;  // every fork metric is within the threshold
-  logic    headroom_none_q;  // the offset alone exceeds the threshold
-  metric_t headroom_q;
+  // THRESHOLD LIMIT
+  // The limit of a pass ending at leaf j is 16 THRESHOLD - THRESHOLD_RAMP (N - 1 - j), in
+  // sixteenths. Passes of the node list advance by a power of two, so the limit is kept as a
+  // running value and the next pass picks one of the precomputed steps. Any other leaf waits
+  // for the multiplier pipeline below, which holds the pass for up to three cycles.
+  localparam int unsigned LimitW = ThresholdW + 6;  // signed, covers leaves up to 2 N_MAX
+  localparam int unsigned HeadW = LimitW - 3;  // floor of the limit less the offset
+  localparam int unsigned NumSteps = Cfg.NMaxLog2 + 1;
+  localparam int unsigned LeafW = NIndexW + 2;  // signed leaf distances
+
+  typedef logic signed [LimitW-1:0] limit_t;
+  typedef logic signed [HeadW-1:0] head_t;
+
+  limit_t                limit_q;  // limit at the leaf before next_leaf_q
+  logic   [   LeafW-1:0] next_leaf_q;
+  limit_t [NumSteps-1:0] step_limit_q;
+  limit_t                start_limit;
+  logic   [   LeafW-1:0] step;
+  logic                  step_fits;
+
+  assign start_limit = (LimitW'(start_task_i.threshold) << 4) -
+      (LimitW'(start_task_i.threshold_ramp) << start_task_i.n_log2);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < NumSteps; k++) begin
+      step_limit_q[k] <= limit_q + (LimitW'(ramp_q) << k);
+    end
+  end
+
+  // The steps trail the running value by a cycle.
+  logic limit_moved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) limit_moved_q <= 1'b0;
+    else limit_moved_q <= start_i || pass_accept;
+  end
+
+  assign step      = LeafW'(pass_leaf_i) + 1'b1 - next_leaf_q;
+  assign step_fits = !limit_moved_q && $onehot(step) && step < LeafW'(1 << NumSteps);
+
+  // GENERAL LIMIT PIPELINE
+  logic        [       2:0]              pre_valid_q;
+  logic        [       2:0][NIndexW-1:0] pre_leaf_q;
+  logic signed [ LeafW-1:0]              pre_span_q;  // N - 1 - j
+  logic signed [LimitW-1:0]              pre_product_q;
+  limit_t                                pre_limit_q;
+  logic                                  pre_hit;
+  logic                                  flat;  // no ramp, every step keeps the limit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      headroom_all_q  <= 1'b0;
-      headroom_none_q <= 1'b0;
-      headroom_q      <= '0;
+      pre_valid_q <= '0;
+    end else if (start_i || cancel_i) begin
+      pre_valid_q <= '0;
     end else begin
-      headroom_all_q  <= 1'b0;
-      headroom_none_q <= 1'b0;
-      headroom_q      <= '0;
-      if (threshold_q == '1) begin
-        headroom_all_q <= 1'b1;
-      end else if (offset_q > threshold_q) begin
-        headroom_none_q <= 1'b1;
-      end else if (threshold_q - offset_q >= ThresholdW'(MetricMax)) begin
-        headroom_all_q <= 1'b1;
-      end else begin
-        headroom_q <= MetricW'(threshold_q - offset_q);
-      end
+      pre_valid_q <= {pre_valid_q[1:0], running_q};
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    pre_leaf_q    <= {pre_leaf_q[1:0], pass_leaf_i};
+    pre_span_q    <= (LeafW'(1) << n_log2_q) - LeafW'(1) - LeafW'(pass_leaf_i);
+    pre_product_q <= LimitW'($signed({1'b0, ramp_q})) * LimitW'(pre_span_q);
+    pre_limit_q   <= (LimitW'(threshold_q) << 4) - pre_product_q;
+  end
+
+  assign pre_hit     = pre_valid_q[2] && pre_leaf_q[2] == pass_leaf_i;
+  assign flat        = ramp_q == '0;
+  assign limit_ready = step_fits || pre_hit || flat;
+
+  // HEADROOM OF THE ACCEPTED PASS
+  // Floor of the limit minus the offset, one subtractor per source ahead of the select.
+  head_t  [NumSteps-1:0] step_head;
+  head_t                 pre_head;
+  head_t                 flat_head;
+  head_t                 pick_head;
+  logic                  pick_top;
+  limit_t                pick_limit;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSteps; k++) begin
+      step_head[k] = HeadW'(step_limit_q[k] >>> 4) - HeadW'({1'b0, offset_q});
+    end
+    pre_head   = HeadW'(pre_limit_q >>> 4) - HeadW'({1'b0, offset_q});
+    flat_head  = HeadW'(limit_q >>> 4) - HeadW'({1'b0, offset_q});
+    pick_head  = pre_head;
+    pick_limit = pre_limit_q;
+    if (step_fits) begin
+      pick_head  = '0;
+      pick_limit = '0;
+      for (int unsigned k = 0; k < NumSteps; k++) begin
+        if (step[k]) begin
+          pick_head |= step_head[k];
+          pick_limit |= step_limit_q[k];
+        end
+      end
+    end else if (flat && !pre_hit) begin
+      pick_head  = flat_head;
+      pick_limit = limit_q;
+    end
+    pick_top = (pick_limit >>> 4) >= limit_t'(MetricNone);
+  end
+
+  head_t head_q;
+  logic  head_top_q;  // the limit reaches the saturated absolute metric
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q     <= '0;
+      next_leaf_q <= '0;
+      head_q      <= '0;
+      head_top_q  <= 1'b0;
+    end else if (start_i) begin
+      limit_q     <= start_limit;
+      next_leaf_q <= '0;
+    end else if (pass_accept) begin
+      limit_q     <= pick_limit;
+      next_leaf_q <= LeafW'(pass_leaf_i) + 1'b1;
+      head_q      <= pick_head;
+      head_top_q  <= pick_top;
+    end
+  end
+
+  // The absolute metric saturates at 24 bits, so it passes any limit at or above that value.
+  logic    headroom_all;
+  logic    headroom_none;
+  metric_t headroom_low;
+
+  assign headroom_all  = head_top_q || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
+  assign headroom_none = head_q[HeadW-1];
+  assign headroom_low  = head_q[MetricW-1:0];
 
   function automatic logic within_threshold(logic [SumW-1:0] sum, logic all, logic none,
                                             metric_t headroom);
@@ -144,7 +253,7 @@ module gsk_path_ctrl #(
         if (hd_q[p] != 1'(b)) sum += SumW'(flip_q[p]);
         fork_metric_d[2*p+b] = saturate(sum);
         fork_eligible_d[2*p+b] = active_q[p] &&
-            within_threshold(sum, headroom_all_q, headroom_none_q, headroom_q);
+            within_threshold(sum, headroom_all, headroom_none, headroom_low);
       end
     end
   end
@@ -197,12 +306,14 @@ module gsk_path_ctrl #(
       .split_count_o(assign_split_count)
   );
 
-  // PLAIN STAGE 1: PENALTY, THRESHOLD AND CRC CHECK
+  // PLAIN STAGE 1: PENALTY, CRC GATE AND THRESHOLD
+  // Both penalties are compared at once, and the CRC outcome picks one of them late.
   logic                                plain_valid_q;
   logic    [NumPaths-1:0]              plain_decision;
   metric_t [NumPaths-1:0]              plain_metric_d;
   logic    [NumPaths-1:0]              plain_survive_d;
-  logic    [NumPaths-1:0]              crc_pass;
+  logic    [NumPaths-1:0]              crc_keep;
+  logic    [NumPaths-1:0]              crc_flip;
   logic    [NumPaths-1:0][NumRnti-1:0] crc_mask;
 
   for (genvar l = 0; l < NumPaths; l++) begin : g_crc_check
@@ -212,19 +323,31 @@ module gsk_path_ctrl #(
         .rnti_i     (rnti_q),
         .crc_index_i(info_q.index),
         .decision_i (hd_q[l]),
-        .pass_o     (crc_pass[l]),
+        .magnitude_i(flip_q[l]),
+        .gate_i     (gate_q),
+        .keep_o     (crc_keep[l]),
+        .flip_o     (crc_flip[l]),
         .mask_o     (crc_mask[l])
     );
   end
 
   always_comb begin
     for (int unsigned l = 0; l < NumPaths; l++) begin
-      logic [SumW-1:0] sum;
-      sum = SumW'(metric_q[l]) + SumW'(base_q[l]);
-      plain_decision[l] = (kind_q == PassCrc) && hd_q[l];
-      plain_metric_d[l] = saturate(sum);
-      plain_survive_d[l] = active_q[l] && within_threshold(
-          sum, headroom_all_q, headroom_none_q, headroom_q) && (kind_q != PassCrc || crc_pass[l]);
+      logic [SumW-1:0] sum_hd;
+      logic [SumW-1:0] sum_other;
+      logic            within_hd;
+      logic            within_other;
+      logic            is_crc;
+      sum_hd = SumW'(metric_q[l]) + SumW'(base_q[l]);
+      sum_other = SumW'(metric_q[l]) + SumW'(base_q[l]) + SumW'(flip_q[l]);
+      within_hd = within_threshold(sum_hd, headroom_all, headroom_none, headroom_low);
+      within_other = within_threshold(sum_other, headroom_all, headroom_none, headroom_low);
+      is_crc = kind_q == PassCrc;
+      plain_decision[l] = is_crc && (hd_q[l] ^ crc_flip[l]);
+      plain_metric_d[l] = saturate((is_crc && crc_flip[l]) ? sum_other : sum_hd);
+      if (!is_crc) plain_survive_d[l] = active_q[l] && within_hd;
+      else if (crc_flip[l]) plain_survive_d[l] = active_q[l] && within_other;
+      else plain_survive_d[l] = active_q[l] && crc_keep[l] && within_hd;
     end
   end
 
@@ -355,6 +478,9 @@ module gsk_path_ctrl #(
       running_q   <= 1'b0;
       list_size_q <= '0;
       threshold_q <= '0;
+      ramp_q      <= '0;
+      gate_q      <= '0;
+      n_log2_q    <= '0;
       rnti_q      <= '0;
       offset_q    <= '0;
       et_index_q  <= '0;
@@ -371,6 +497,9 @@ module gsk_path_ctrl #(
       running_q   <= 1'b1;
       list_size_q <= list_size;
       threshold_q <= start_task_i.threshold;
+      ramp_q      <= start_task_i.threshold_ramp;
+      gate_q      <= start_task_i.crc_gate;
+      n_log2_q    <= start_task_i.n_log2;
       rnti_q      <= start_task_i.rnti;
       offset_q    <= '0;
       et_index_q  <= NIndexW'(1) << start_task_i.n_log2;
@@ -511,6 +640,47 @@ module gsk_path_ctrl #(
       (PathW + 1)'(active_count) <= list_size_q);
   result_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |=> !result_valid_o);
+
+  // Rule checks written from the limit formula, not from the running value.
+  longint limit_formula;
+  logic   over_limit;
+  logic   crc_mask_bad;
+  logic   crc_flip_bad;
+
+  always_comb begin
+    limit_formula = 16 * longint'(threshold_q) -
+        longint'(ramp_q) * ((longint'(1) << n_log2_q) - 1 - longint'(pass_leaf_i));
+    over_limit = 1'b0;
+    crc_mask_bad = 1'b0;
+    crc_flip_bad = 1'b0;
+    for (int unsigned l = 0; l < NumPaths; l++) begin
+      if (apply_active[l] && !head_top_q &&
+          16 * (longint'(offset_q) + longint'(apply_metric[l])) > longint'(limit_q))
+        over_limit = 1'b1;
+      if (apply_active[l] && ((apply_mask[l] & ~mask_q[l]) != '0 || apply_mask[l] == '0))
+        crc_mask_bad = 1'b1;
+      if (apply_active[l] && apply_bit[l] != hd_q[l] && flip_q[l] >= PenaltyW'(gate_q))
+        crc_flip_bad = 1'b1;
+    end
+  end
+
+  limit_formula_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |->
+      longint'(pick_limit) == limit_formula);
+  survivor_limit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid |-> !over_limit);
+  crc_mask_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
+      kind_q == PassCrc && info_q.index >= AW'(DciCrcLen - RntiW) |-> !crc_mask_bad);
+  crc_gate_closed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plain_start_q && kind_q == PassCrc &&
+      gate_q == '0 |-> crc_flip == '0);
+  crc_flip_cost_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
+      kind_q == PassCrc |-> !crc_flip_bad);
+  limit_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && step_fits |->
+      pick_limit >= limit_q);
 `endif
 `endif
 

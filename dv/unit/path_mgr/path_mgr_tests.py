@@ -52,10 +52,10 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in ("start_i", "cancel_i", "pass_valid_i", "final_i", "alloc_valid_i"):
             getattr(dut, name).value = 0
-        for name in ("n_log2_i", "list_log2_i", "threshold_i", "rnti_valid_i", "rnti_i",
-                     "crc_init_i", "pass_kind_i", "pass_is_crc_i", "pass_index_i", "pass_row_i",
-                     "pass_leaf_i", "pass_hd_i", "pass_base_i", "pass_flip_i", "lookup_stage_i",
-                     "alloc_stage_i", "alloc_mask_i"):
+        for name in ("n_log2_i", "list_log2_i", "threshold_i", "threshold_ramp_i", "crc_gate_i",
+                     "rnti_valid_i", "rnti_i", "crc_init_i", "pass_kind_i", "pass_is_crc_i",
+                     "pass_index_i", "pass_row_i", "pass_leaf_i", "pass_hd_i", "pass_base_i",
+                     "pass_flip_i", "lookup_stage_i", "alloc_stage_i", "alloc_mask_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await Timer(25, unit="ns")
