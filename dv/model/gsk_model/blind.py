@@ -30,6 +30,8 @@ class DecodeJob:
     list_size: int = 8
     threshold: int = THRESHOLD_OFF
     n_max_log2: int = 9
+    crc_gate: int = 0
+    threshold_ramp: int = 0  # sixteenths of a metric unit per leaf
 
     def valid_mask(self):
         if self.rnti_valid is None:
@@ -83,7 +85,8 @@ def decode_task(job, candidate, size_index, channel_llrs):
     """One task: rate recovery and CA-SCL decoding of a candidate for one payload size."""
     plan = planner.dci_plan(job.sizes[size_index], candidate.e, job.n_max_log2)
     recovered = coding.rate_recover(channel_llrs, plan.code)
-    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), job.threshold)
+    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), job.threshold,
+                  crc_gate=job.crc_gate, threshold_ramp=job.threshold_ramp)
 
 
 def decode_candidate(job, candidate, cce_llrs):

@@ -11,6 +11,8 @@ OFFSET_MAX = 0xFFFFFF
 METRIC_NONE = OFFSET_MAX
 MAX_PATHS = 8
 THRESHOLD_OFF = OFFSET_MAX
+GATE_MAX = 0xFF
+RAMP_MAX = 0xFFFF
 
 
 def f_op(a, b):
@@ -62,12 +64,16 @@ class ListDecoder:
     """CA-SCL decoder state for one task. Use decode() rather than this class."""
 
     def __init__(self, plan, list_size, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
-                 track_banks=False):
+                 track_banks=False, crc_gate=0, threshold_ramp=0):
         if list_size not in (1, 2, 4, 8):
             raise ValueError("list size must be 1, 2, 4 or 8")
+        if not 0 <= crc_gate <= GATE_MAX or not 0 <= threshold_ramp <= RAMP_MAX:
+            raise ValueError("CRC_GATE is 8 bits and THRESHOLD_RAMP 16 bits, both unsigned")
         self.plan = plan
         self.size = list_size
         self.threshold = int(threshold)
+        self.crc_gate = int(crc_gate)
+        self.ramp = int(threshold_ramp)
         self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
         if rnti_valid is None:
             rnti_valid = (1 << len(rnti)) - 1
@@ -101,6 +107,13 @@ class ListDecoder:
     def _absolute(self, metric):
         return np.minimum(self.offset + metric, OFFSET_MAX)
 
+    def limit(self, leaf):
+        """Threshold in sixteenths of a metric unit for a pass whose last leaf is given."""
+        return 16 * self.threshold - self.ramp * (self.plan.n - 1 - leaf)
+
+    def _within(self, metric, leaf):
+        return 16 * self._absolute(metric) <= self.limit(leaf)
+
     @property
     def alpha(self):
         return self.state[:, :2 * self.plan.n]
@@ -130,7 +143,7 @@ class ListDecoder:
         penalty = np.stack([base + np.where(hd == 0, 0, flip), base + np.where(hd == 1, 0, flip)],
                            axis=1)
         fork_metric = np.minimum(self.metric[:, None] + penalty, METRIC_MAX)
-        eligible = self.active[:, None] & (self._absolute(fork_metric) <= self.threshold)
+        eligible = self.active[:, None] & self._within(fork_metric, leaf)
         metric_list = fork_metric.tolist()
         eligible_list = eligible.tolist()
         forks = sorted((metric_list[p][b], p, b)
@@ -163,32 +176,51 @@ class ListDecoder:
             raise _Terminated(leaf)
         return parent, bit
 
-    def plain(self, penalty, leaf, crc_index=None, bits=None):
-        """One pass without a fork: penalty, threshold kill, CRC kill, normalization."""
+    def plain(self, penalty, leaf, crc_index=None, llr=None):
+        """One pass without a fork: penalty, CRC rule, threshold kill, normalization.
+
+        At a CRC bit llr is the decision LLR of every path, and the bits each path takes are
+        returned.
+        """
         self.plain_passes += 1
         self.metric = np.where(self.active, np.minimum(self.metric + penalty, METRIC_MAX), 0)
-        self.active &= self._absolute(self.metric) <= self.threshold
+        bits = None
         if crc_index is not None:
-            self._crc_check(crc_index, bits)
+            bits = self._crc_check(crc_index, llr)
+        self.active &= self._within(self.metric, leaf)
         if self.banks is not None:
             self.banks.clone(np.where(self.active, np.arange(self.size), -1))
             self.bank_log.append(("retire", leaf, self.banks.snapshot()))
         if not self._normalize():
             raise _Terminated(leaf)
+        return bits
 
-    def _crc_check(self, j, bits):
+    def _crc_check(self, j, llr):
+        """Gated CRC rule at CRC bit p_j. Returns the bit each path takes."""
+        hd = hard(llr)
+        magnitude = np.abs(llr)
         expected = (self.crc >> (23 - j)) & 1
         if j < 8:
-            self.active &= bits == expected
-            return
-        shift = 15 - (j - 8)
-        mask = np.zeros_like(self.mask)
-        for r in range(4):
-            keep = ((self.mask >> r) & 1).astype(bool)
-            keep &= bits == (expected ^ ((self.rnti[r] >> shift) & 1))
-            mask |= keep.astype(np.int64) << r
-        self.mask = mask
-        self.active &= mask != 0
+            agree = hd == expected
+            other_mask = self.mask
+        else:
+            shift = 15 - (j - 8)
+            hd_mask = np.zeros_like(self.mask)
+            other_mask = np.zeros_like(self.mask)
+            for r in range(4):
+                listed = (self.mask >> r) & 1
+                wants_one = expected ^ ((self.rnti[r] >> shift) & 1)
+                hd_mask |= (listed & (wants_one == hd)) << r
+                other_mask |= (listed & (wants_one != hd)) << r
+            agree = hd_mask != 0
+            self.mask = np.where(agree, hd_mask, self.mask)
+
+        # mismatch: take the other bit below the gate, kill at or above it
+        flip = ~agree & (other_mask != 0) & (magnitude < self.crc_gate)
+        self.active &= agree | flip
+        self.metric = np.where(self.active & flip,
+                               np.minimum(self.metric + magnitude, METRIC_MAX), self.metric)
+        return np.where(flip, 1 - hd, hd)
 
     def _decide(self, leaf, bits):
         self.decided[:, leaf] = bits
@@ -200,9 +232,10 @@ class ListDecoder:
         """Decision of one information or CRC leaf from its LLR. Returns the bits and the parent."""
         hd = hard(llr)
         if self.plan.leaf_kind[leaf] == pl.CRC:
-            self.plain(np.zeros(self.size, dtype=np.int64), leaf, self.plan.leaf_index[leaf], hd)
-            self._decide(leaf, hd)
-            return hd, None
+            bits = self.plain(np.zeros(self.size, dtype=np.int64), leaf,
+                              self.plan.leaf_index[leaf], llr)
+            self._decide(leaf, bits)
+            return bits, None
         parent, bit = self.fork(hd, np.zeros(self.size, dtype=np.int64), np.abs(llr), leaf)
         self._decide(leaf, bit)
         return bit, parent
@@ -228,8 +261,7 @@ class ListDecoder:
         base = np.where(disagree, np.abs(alpha), 0).sum(axis=1)
         leaf = node.last_leaf
         if node.rep_crc:
-            self.plain(base, leaf, self.plan.leaf_index[leaf], hd)
-            bits = hd
+            bits = self.plain(base, leaf, self.plan.leaf_index[leaf], llr)
         else:
             _, bits = self.fork(hd, base, np.abs(llr), leaf)
         self._decide(leaf, bits)
@@ -343,14 +375,17 @@ class ListDecoder:
 
 
 def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
-           track_banks=False):
+           track_banks=False, crc_gate=0, threshold_ramp=0):
     """Decode one task.
 
     plan: planner.Plan (dci_plan or plain_plan). llrs: N recovered LLRs (7-bit, d_0 first).
     rnti: up to four 16-bit RNTIs; rnti_valid: 4-bit mask of listed entries (all given by
-    default). threshold: 24-bit metric threshold (0xFFFFFF disables it in effect).
+    default). threshold: 24-bit metric threshold (0xFFFFFF disables it in effect without a
+    ramp). crc_gate: 8-bit CRC_GATE. threshold_ramp: 16-bit THRESHOLD_RAMP in sixteenths of
+    a metric unit per leaf.
     """
-    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, threshold, track_banks)
+    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, threshold, track_banks, crc_gate,
+                          threshold_ramp)
     result = decoder.run(llrs)
     if result.et_index == plan.n and decoder.visited != plan.nodes:
         raise AssertionError("walk order differs from the node list")

@@ -16,11 +16,12 @@ def _f(a, b):
     return magnitude if (a > 0) == (b > 0) else -magnitude
 
 
-def sc_decode(llrs, frozen):
+def sc_decode(llrs, frozen, decide=None):
     """Leaf-by-leaf fixed-point SC with min-sum f and saturating g, one element at a time.
 
     Returns the decided u vector and the leaf LLRs. Frozen leaves decide 0, others decide
-    1 exactly when their LLR is negative.
+    1 exactly when their LLR is negative, unless decide(leaf, llr, u) overrides an
+    information leaf. decide may raise StopIteration to end the decode at that leaf.
     """
     n = len(llrs)
     u = [0] * n
@@ -31,6 +32,8 @@ def sc_decode(llrs, frozen):
         if size == 1:
             leaf_llr[first] = alpha[0]
             u[first] = 0 if frozen[first] else int(alpha[0] < 0)
+            if decide is not None and not frozen[first]:
+                u[first] = decide(first, alpha[0], u)
             return [u[first]]
         half = size // 2
         left = node([_f(alpha[i], alpha[i + half]) for i in range(half)], first)
@@ -41,6 +44,47 @@ def sc_decode(llrs, frozen):
 
     node([int(v) for v in llrs], 0)
     return np.array(u, dtype=np.int64), np.array(leaf_llr, dtype=np.int64)
+
+
+def sc_gated(llrs, plan, rnti, crc_gate):
+    """SC (L = 1) with the gated CRC rule, leaf by leaf and bit by bit.
+
+    Returns (detected, u, stop leaf or N, RNTI mask at the end).
+    """
+    status = dict(state=plan.crc_init, mask=(1 << len(rnti)) - 1)
+    rnti = list(rnti) + [0] * (4 - len(rnti))
+    by_leaf = {bit.leaf: bit for bit in plan.info}
+
+    def decide(leaf, llr, u):
+        bit = by_leaf[leaf]
+        hd = int(llr < 0)
+        if not bit.is_crc:
+            if hd:
+                status["state"] ^= bit.row
+            return hd
+        wanted = (status["state"] >> (23 - bit.index)) & 1
+        if bit.index < 8:
+            agreeing = {0: 0, 1: 0}
+            agreeing[wanted] = 1
+        else:
+            shift = 15 - (bit.index - 8)
+            agreeing = {0: 0, 1: 0}
+            for r in range(4):
+                if (status["mask"] >> r) & 1:
+                    agreeing[wanted ^ ((rnti[r] >> shift) & 1)] |= 1 << r
+        if agreeing[hd]:
+            if bit.index >= 8:
+                status["mask"] = agreeing[hd]
+            return hd
+        if agreeing[1 - hd] and abs(llr) < crc_gate:
+            return 1 - hd
+        raise StopIteration(leaf)
+
+    try:
+        u, _ = sc_decode(llrs, plan.leaf_kind == pl.FROZEN, decide)
+    except StopIteration as stop:
+        return False, None, stop.args[0], 0
+    return True, u, plan.n, status["mask"]
 
 
 def crc_first_failure(plan, u, rnti, rnti_valid=None):

@@ -53,8 +53,10 @@ def channel_rows(llrs, row_llrs):
     return rows
 
 
-def expected(plan, llrs, list_size, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF):
-    return decoder.decode(plan, llrs, list_size, rnti, rnti_valid, threshold)
+def expected(plan, llrs, list_size, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
+             crc_gate=0, threshold_ramp=0):
+    return decoder.decode(plan, llrs, list_size, rnti, rnti_valid, threshold,
+                          crc_gate=crc_gate, threshold_ramp=threshold_ramp)
 
 
 def recover(channel_llrs, plan):
