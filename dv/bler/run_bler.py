@@ -1,12 +1,15 @@
 import argparse
+import pickle
 import sys
 import time
+from collections import namedtuple
 from multiprocessing import Pool
 from pathlib import Path
 
 import numpy as np
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from gsk_model import budget, coding, decoder, planner, reference, stimulus  # noqa: E402
 
@@ -15,53 +18,63 @@ LIST_SIZE = 8
 RNTI = 0x4B1D
 EXTRA_RNTIS = [0x0001, 0x1234, 0xFFFE]
 SCALE = 4.0  # 8-bit LLR units per unit of exact LLR
-# Descriptor metric threshold at SCALE, per aggregation level: just above the largest winning
-# metric of a correct decode near the BLER 1e-2 point. The noise-only run uses the AL4 value.
-THRESHOLDS = {4: 512, 8: 640}
 TARGET_BLER = 1e-2
 GRIDS = {4: [-4.5, -4.25, -4.0, -3.75], 8: [-7.5, -7.25, -7.0, -6.75, -6.5]}
-METHODS = ["fixed", "fixed, no threshold", "float CA-SCL", "float, fixed CRC rule"]
+NOISE_LEVEL = 4
+NOISE_ES_N0 = -4.25  # near the AL4 crossing, at the total power of signal plus noise
+CACHE = REPO / "build" / "bler"
+
+Setting = namedtuple("Setting", "threshold crc_gate threshold_ramp")
+
+# Recommended descriptor values per aggregation level at SCALE
+RECOMMENDED = {4: Setting(500, 4, 12), 8: Setting(620, 4, 14)}
+HARD_RULE = {4: Setting(512, 0, 0), 8: Setting(640, 0, 0)}
 
 
-def one_frame(job):
-    aggregation, es_n0, seed = job
+def _plan(aggregation):
+    return planner.dci_plan(PAYLOAD_BITS, 108 * aggregation)
+
+
+def _decode(plan, recovered, rnti, setting):
+    return decoder.decode(plan, recovered, LIST_SIZE, rnti, threshold=setting.threshold,
+                          crc_gate=setting.crc_gate, threshold_ramp=setting.threshold_ramp)
+
+
+def signal_frame(job):
+    """Errors of every setting on one frame, and of the floating-point CA-SCL when asked."""
+    aggregation, es_n0, seed, settings, with_float = job
     rng = np.random.default_rng(seed)
-    e = 108 * aggregation
-    plan = planner.dci_plan(PAYLOAD_BITS, e)
+    plan = _plan(aggregation)
     payload = rng.integers(0, 2, PAYLOAD_BITS)
-    llrs = stimulus.qpsk_awgn(coding.dci_encode(payload, RNTI, e), es_n0, rng)
-
-    # fixed point
-    channel = stimulus.ingest(stimulus.quantize(llrs, SCALE))
-    recovered = coding.rate_recover(channel, plan.code)
+    llrs = stimulus.qpsk_awgn(coding.dci_encode(payload, RNTI, plan.code.e), es_n0, rng)
+    recovered = coding.rate_recover(stimulus.ingest(stimulus.quantize(llrs, SCALE)), plan.code)
     errors = []
-    for threshold in (THRESHOLDS[aggregation], decoder.THRESHOLD_OFF):
-        result = decoder.decode(plan, recovered, LIST_SIZE, [RNTI], threshold=threshold)
+    for setting in settings:
+        result = _decode(plan, recovered, [RNTI], setting)
         errors.append(not (result.detected and np.array_equal(result.payload, payload)))
-
-    # floating point
+    if not with_float:
+        return errors, None
     exact = coding.rate_recover_float(llrs, plan.code)
-    for crc_fork in (True, False):
-        detected, decoded, _ = reference.float_scl(exact, plan, LIST_SIZE, [RNTI], crc_fork)
-        errors.append(not (detected and np.array_equal(decoded, payload)))
-    return errors
+    detected, decoded, _ = reference.float_scl(exact, plan, LIST_SIZE, [RNTI])
+    return errors, not (detected and np.array_equal(decoded, payload))
 
 
 def noise_frame(job):
-    es_n0, seed = job
+    """Per setting and RNTI count: et_index, detection and CRC counts; float detection if asked."""
+    seed, settings, with_float = job
     rng = np.random.default_rng(seed)
-    plan = planner.dci_plan(PAYLOAD_BITS, 432)
-    channel = stimulus.ingest(stimulus.quantize(stimulus.noise_llrs(432, es_n0, rng), SCALE))
-    recovered = coding.rate_recover(channel, plan.code)
+    plan = _plan(NOISE_LEVEL)
+    llrs = stimulus.noise_llrs(plan.code.e, NOISE_ES_N0, rng)
+    recovered = coding.rate_recover(stimulus.ingest(stimulus.quantize(llrs, SCALE)), plan.code)
     out = []
-    for threshold in (THRESHOLDS[4], decoder.THRESHOLD_OFF):
-        for rntis in ([RNTI], [RNTI] + EXTRA_RNTIS):
-            result = decoder.decode(plan, recovered, LIST_SIZE, rntis, threshold=threshold)
-            out += [result.et_index / plan.n,
-                    budget.cycle_fraction(plan, "large", result.et_index),
-                    budget.cycle_fraction(plan, "small", result.et_index),
-                    result.detected]
-    return out
+    for setting in settings:
+        for rnti in ([RNTI], [RNTI] + EXTRA_RNTIS):
+            result = _decode(plan, recovered, rnti, setting)
+            out.append((result.et_index, result.detected, result.crc_checks, result.crc_kills))
+    if not with_float:
+        return out, None
+    exact = coding.rate_recover_float(llrs, plan.code)
+    return out, reference.float_scl(exact, plan, LIST_SIZE, [RNTI] + EXTRA_RNTIS)[0]
 
 
 def crossing(grid, rates):
@@ -76,56 +89,105 @@ def crossing(grid, rates):
     return float("nan")
 
 
+def _cached(pool, name, jobs, run):
+    """Run jobs, taking the floating-point result of every frame from the cache when present."""
+    path = CACHE / f"{name}_A{PAYLOAD_BITS}_L{LIST_SIZE}_x{SCALE:g}.pkl"
+    cache = pickle.loads(path.read_bytes()) if path.exists() else {}
+    results = pool.map(run, [job + (index not in cache,) for index, job in enumerate(jobs)],
+                       chunksize=8)
+    for index, (_, exact) in enumerate(results):
+        if exact is not None:
+            cache[index] = exact
+    CACHE.mkdir(parents=True, exist_ok=True)
+    path.write_bytes(pickle.dumps(cache))
+    return [fixed for fixed, _ in results], [cache[index] for index in range(len(jobs))]
+
+
+def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print):
+    """BLER crossings and noise-only figures for candidate settings (each a level -> Setting)."""
+    figures = [dict(bler={}, crossing={}, gap={}) for _ in candidates]
+    reference_crossing = {}
+    with Pool(workers) as pool:
+        for level in levels:
+            grid = GRIDS[level]
+            fixed_rates = []
+            float_rates = []
+            for point, es_n0 in enumerate(grid):
+                jobs = [(level, es_n0, [level, point, frame], [c[level] for c in candidates])
+                        for frame in range(frames)]
+                fixed, exact = _cached(pool, f"float_al{level}_{es_n0:+.2f}", jobs, signal_frame)
+                fixed_rates.append(np.mean(fixed, axis=0))
+                float_rates.append(float(np.mean(exact)))
+                log(f"AL{level} {es_n0:+.2f} dB: float CA-SCL {float_rates[-1]:.4f}, fixed "
+                    + " ".join(f"{rate:.4f}" for rate in fixed_rates[-1]))
+            reference_crossing[level] = crossing(grid, float_rates)
+            for k, figure in enumerate(figures):
+                rates = [row[k] for row in fixed_rates]
+                figure["bler"][level] = rates
+                figure["crossing"][level] = crossing(grid, rates)
+                figure["gap"][level] = figure["crossing"][level] - reference_crossing[level]
+
+        if noise_frames:
+            jobs = [([99, frame], [c[NOISE_LEVEL] for c in candidates])
+                    for frame in range(noise_frames)]
+            noise, exact = _cached(pool, f"float_noise_{NOISE_ES_N0:+.2f}", jobs, noise_frame)
+            plan = _plan(NOISE_LEVEL)
+            first_crc = next(bit.leaf for bit in plan.info if bit.is_crc)
+            for k, figure in enumerate(figures):
+                # per-RNTI drop probability at a CRC bit is at least the one-RNTI kill probability
+                single = [frame[2 * k] for frame in noise]
+                checks = np.sum([row[2] for row in single], axis=0)
+                kills = np.sum([row[3] for row in single], axis=0)
+                kill = np.where(checks > 0, kills / np.maximum(checks, 1), 0.5)
+                for r, rntis in enumerate((1, 4)):
+                    rows = [frame[2 * k + r] for frame in noise]
+                    stops = [row[0] for row in rows]
+                    # none seen reads as 3 in the count, the 95 % upper limit
+                    reach = max(sum(stop >= first_crc for stop in stops), 3) / len(stops)
+                    figure[f"noise{rntis}"] = dict(
+                        leaves=np.mean(stops) / plan.n,
+                        large=np.mean([budget.cycle_fraction(plan, "large", s) for s in stops]),
+                        small=np.mean([budget.cycle_fraction(plan, "small", s) for s in stops]),
+                        detections=int(sum(row[1] for row in rows)), reach=reach,
+                        kill=kill, bound=reach * LIST_SIZE * rntis * np.prod(1 - kill))
+            float_detections = int(sum(exact))
+        else:
+            float_detections = None
+    return figures, reference_crossing, float_detections
+
+
+def report(figure, levels, float_detections, noise_frames, log=print):
+    for level in levels:
+        log(f"AL{level}: Es/N0 at BLER 1e-2 {figure['crossing'][level]:.2f} dB, gap to float "
+            f"CA-SCL {figure['gap'][level]:.2f} dB (target 0.30)")
+    if float_detections is None:
+        return
+    for rntis in (1, 4):
+        noise = figure[f"noise{rntis}"]
+        log(f"noise only, AL{NOISE_LEVEL}, {NOISE_ES_N0:+.2f} dB, {rntis} RNTI(s), "
+            f"{noise_frames} candidates: leaves {noise['leaves']:.3f}, budget cycles large "
+            f"{noise['large']:.3f} small {noise['small']:.3f} (target 0.60), false detections "
+            f"{noise['detections']}, reaching p_0 {noise['reach']:.3f}, mean CRC kill "
+            f"probability {np.mean(noise['kill']):.3f}, false-detection bound "
+            f"{noise['bound']:.2e}")
+    log(f"float CA-SCL, 4 RNTIs: false detections {float_detections} of {noise_frames}, bound "
+        f"{LIST_SIZE * 4 * 2.0 ** -24:.2e}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--frames", type=int, default=2000, help="frames per SNR point")
-    parser.add_argument("--noise-frames", type=int, default=1000)
-    parser.add_argument("--workers", type=int, default=8)
+    parser.add_argument("--noise-frames", type=int, default=2000)
+    parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--levels", default="4,8", help="aggregation levels to run")
     args = parser.parse_args()
     levels = [int(level) for level in args.levels.split(",")]
     start = time.time()
-    print(f"A={PAYLOAD_BITS} K=64 N=512 L={LIST_SIZE}, LLR scale {SCALE}, thresholds "
-          + ", ".join(f"AL{level} {THRESHOLDS[level]}" for level in levels))
-
-    crossings = {}
-    with Pool(args.workers) as pool:
-        for aggregation in levels:
-            grid = GRIDS[aggregation]
-            rates = []
-            for point, es_n0 in enumerate(grid):
-                jobs = [(aggregation, es_n0, [aggregation, point, frame])
-                        for frame in range(args.frames)]
-                errors = np.array(pool.map(one_frame, jobs, chunksize=16))
-                rates.append(errors.mean(axis=0))
-                cells = "  ".join(f"{name} {rate:.4f}" for name, rate in zip(METHODS, rates[-1]))
-                print(f"AL{aggregation} Es/N0 {es_n0:+.2f} dB  {cells}", flush=True)
-            rates = np.array(rates)
-            crossings[aggregation] = [crossing(grid, rates[:, m]) for m in range(len(METHODS))]
-            fixed, fixed_off, exact, matched = crossings[aggregation]
-            print(f"AL{aggregation} Es/N0 at BLER 1e-2: fixed {fixed:.2f} dB, fixed without "
-                  f"threshold {fixed_off:.2f} dB, float CA-SCL {exact:.2f} dB, float with the "
-                  f"fixed CRC rule {matched:.2f} dB")
-            print(f"AL{aggregation} gap to float CA-SCL {fixed - exact:.2f} dB (target 0.30), "
-                  f"to float with the same CRC rule {fixed - matched:.2f} dB", flush=True)
-
-        if 4 not in crossings or args.noise_frames == 0:
-            print(f"run time {time.time() - start:.0f} s")
-            return
-        es_n0 = crossings[4][0]
-        if np.isnan(es_n0):
-            print("AL4 never crosses BLER 1e-2 on its grid, noise-only run skipped")
-            return
-        jobs = [(es_n0, [99, frame]) for frame in range(args.noise_frames)]
-        noise = np.array(pool.map(noise_frame, jobs, chunksize=16)).mean(axis=0)
-    print(f"noise only, AL4, at {es_n0:.2f} dB (total power of signal plus noise), "
-          f"{args.noise_frames} candidates")
-    labels = [(f"threshold {THRESHOLDS[4]}", "1 RNTI"), (f"threshold {THRESHOLDS[4]}", "4 RNTIs"),
-              ("CRC only", "1 RNTI"), ("CRC only", "4 RNTIs")]
-    for k, (mode, rntis) in enumerate(labels):
-        leaves, large, small, detected = noise[4 * k:4 * k + 4]
-        print(f"  {mode}, {rntis}: leaves et_index/N {leaves:.3f}, budget cycles large "
-              f"{large:.3f} small {small:.3f}, false detections {detected:.4f}")
+    print(f"A={PAYLOAD_BITS} K=64 N=512 L={LIST_SIZE}, LLR scale {SCALE}, "
+          + ", ".join(f"AL{level} {RECOMMENDED[level]}" for level in levels), flush=True)
+    figures, _, float_detections = evaluate([RECOMMENDED], levels, args.frames,
+                                            args.noise_frames, args.workers)
+    report(figures[0], levels, float_detections, args.noise_frames)
     print(f"run time {time.time() - start:.0f} s")
 
 

@@ -45,6 +45,8 @@ class DecodeResult:
     et_index: int  # last leaf of the pass that left no survivor, N when the decode ran out
     fork_passes: int = 0
     plain_passes: int = 0
+    crc_checks: np.ndarray = field(default=None, repr=False)  # active paths at each CRC bit p_j
+    crc_kills: np.ndarray = field(default=None, repr=False)  # of those, killed by the CRC rule
     decided: np.ndarray = field(default=None, repr=False)  # u of every path index
     bank_log: list = field(default=None, repr=False)
 
@@ -92,6 +94,8 @@ class ListDecoder:
         self.visited = []
         self.fork_passes = 0
         self.plain_passes = 0
+        self.crc_checks = np.zeros(24, dtype=np.int64)
+        self.crc_kills = np.zeros(24, dtype=np.int64)
         self.banks = BankTable(plan.n_log2, paths) if track_banks else None
         self.bank_log = [] if track_banks else None
 
@@ -217,6 +221,8 @@ class ListDecoder:
 
         # mismatch: take the other bit below the gate, kill at or above it
         flip = ~agree & (other_mask != 0) & (magnitude < self.crc_gate)
+        self.crc_checks[j] += int(self.active.sum())
+        self.crc_kills[j] += int((self.active & ~(agree | flip)).sum())
         self.active &= agree | flip
         self.metric = np.where(self.active & flip,
                                np.minimum(self.metric + magnitude, METRIC_MAX), self.metric)
@@ -371,7 +377,8 @@ class ListDecoder:
         decided = self.decided.copy()
         decided[~self.active] = 0
         return DecodeResult(detected, payload, rnti_index, metric, path_metrics, selected,
-                            et_index, self.fork_passes, self.plain_passes, decided, self.bank_log)
+                            et_index, self.fork_passes, self.plain_passes, self.crc_checks,
+                            self.crc_kills, decided, self.bank_log)
 
 
 def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,

@@ -9,6 +9,8 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from gsk_model import blind, coding, coreset, decoder, planner, stimulus  # noqa: E402
 
 THRESHOLD_OFF = decoder.THRESHOLD_OFF
+GATE_MAX = decoder.GATE_MAX
+RAMP_MAX = decoder.RAMP_MAX
 METRIC_NONE = decoder.METRIC_NONE
 REC_MAX = coding.REC_MAX
 CHAN_MAX = coding.CHAN_MAX
@@ -59,6 +61,41 @@ def expected(plan, llrs, list_size, rnti=(), rnti_valid=None, threshold=THRESHOL
                           crc_gate=crc_gate, threshold_ramp=threshold_ramp)
 
 
+class _CrcTrace(decoder.ListDecoder):
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.events = []
+        self.passes = []
+
+    def _crc_check(self, j, llr):
+        before = self.active.copy()
+        metric = self.metric.copy()
+        bits = super()._crc_check(j, llr)
+        for path in np.flatnonzero(before):
+            took_other = bool(bits[path] != decoder.hard(llr)[path])
+            self.events.append(dict(j=j, path=int(path), magnitude=int(abs(llr[path])),
+                                    mismatch=took_other or not self.active[path],
+                                    metric=int(metric[path])))
+        return bits
+
+    def _normalize(self):
+        alive = super()._normalize()
+        if alive:
+            self.passes.append(self.offset)
+        return alive
+
+
+def crc_trace(plan, llrs, list_size, rnti=(), **kwargs):
+    """Model decode with every path's CRC checks and the offset after every pass.
+
+    Returns the result, a list of CRC events (j, path, |lambda|, mismatch, metric before the
+    check) in decoding order, and the offsets.
+    """
+    trace = _CrcTrace(plan, list_size, rnti, **kwargs)
+    result = trace.run(llrs)
+    return result, trace.events, trace.passes
+
+
 def recover(channel_llrs, plan):
     return coding.rate_recover(channel_llrs, plan.code)
 
@@ -74,16 +111,19 @@ def noise_llrs(count, es_n0_db, rng):
     return stimulus.ingest(stimulus.quantize(stimulus.noise_llrs(count, es_n0_db, rng)))
 
 
-def bler_setting():
-    """Metric threshold of the BLER run and the Es/N0 of its AL4 grid centre."""
+def bler_setting(level=4):
+    """Recommended descriptor values of the BLER run for an aggregation level, and the Es/N0
+    of its noise-only run."""
     folder = str(REPO / "dv" / "bler")
     if folder not in sys.path:
         sys.path.insert(0, folder)
     try:
         import run_bler
-    except ImportError as error:
-        raise LookupError(f"the BLER run is not available: {error}") from error
-    return int(run_bler.THRESHOLD), float(np.mean(run_bler.GRIDS[4]))
+        setting = run_bler.RECOMMENDED[level]
+    except (ImportError, AttributeError, KeyError) as error:
+        raise LookupError(f"the BLER run gives no setting for AL{level}: {error}") from error
+    return dict(threshold=int(setting.threshold), crc_gate=int(setting.crc_gate),
+                threshold_ramp=int(setting.threshold_ramp), es_n0_db=float(run_bler.NOISE_ES_N0))
 
 
 def dci_codeword(payload, rnti, e, n_max_log2=9):

@@ -345,6 +345,136 @@ class test_first_crc_kill(CoreTest):
 
 
 @pyuvm.test()
+class test_first_crc_kill_gated(CoreTest):
+    """Every path killed at the first CRC bit with the recommended CRC gate."""
+
+    cover = {"killed_at_first_crc", "list1", "list{L}"}
+
+    async def body(self):
+        plan = model.dci_plan(TARGET_A, TARGET_E)
+        first = next(bit.leaf for bit in plan.info if bit.is_crc)
+        gate = model.bler_setting()["crc_gate"]
+        items = []
+        for size in self.list_sizes():
+            found = None
+            for seed in range(4000):
+                rng = np.random.default_rng(50_000 + seed)
+                recovered = model.recover(model.noise_llrs(TARGET_E, 0.0, rng), plan)
+                result, events, _ = model.crc_trace(plan, recovered, size, (RNTI,),
+                                                    crc_gate=gate)
+                if result.et_index == first and any(e["magnitude"] >= gate for e in events):
+                    found = (seed, recovered)
+                    break
+            assert found is not None, f"no input kills every path at leaf {first} for L={size}"
+            self.notes.append(f"L={size}: seed {found[0]} kills every path at leaf {first}")
+            items.append(self.task(f"gated first CRC kill L={size} seed={found[0]}", plan,
+                                   found[1], size, rnti=(RNTI,), crc_gate=gate))
+        await self.run_items(items)
+
+
+@pyuvm.test()
+class test_crc_gate_boundary(CoreTest):
+    """The gate one above, at and one below abs(lambda) of a mismatching CRC bit."""
+
+    cover = {"outcome_detected", "outcome_early_termination", "rntis2"}
+
+    def first_mismatch(self, plan, llrs, size, rnti):
+        """The first CRC check in decoding order that no agreeing RNTI or expected bit meets."""
+        _, events, _ = model.crc_trace(plan, llrs, size, rnti, crc_gate=model.GATE_MAX)
+        return next((e for e in events if e["mismatch"]), None)
+
+    def boundary(self, name, plan, llrs, size, rnti, event):
+        items = []
+        for gate, outcome in ((event["magnitude"] + 1, "below"), (event["magnitude"], "at"),
+                              (event["magnitude"] - 1, "above")):
+            label = f"{name} L={size} p_{event['j']} |lambda| {event['magnitude']} {outcome}"
+            items.append(self.task(label, plan, llrs, size, rnti=rnti, crc_gate=gate))
+            self.notes.append(f"{label}: gate {gate}, model et_index "
+                              f"{items[-1].expected.et_index}")
+        if size == 1:
+            survived = [item.expected.et_index > event_leaf(plan, event) for item in items]
+            assert survived == [True, False, False], survived
+        return items
+
+    async def body(self):
+        rng = np.random.default_rng(1515)
+        plan = model.dci_plan(TARGET_A, TARGET_E)
+        sent = RNTI
+        listed = (sent ^ 0x8000, sent ^ 0x0080)  # split at p_8, the one left fails at p_16
+        items = []
+        # every path of a longer list meets a mismatch at p_0 first, so the masked case runs
+        # at L = 1 only
+        cases = [(1, "noise", (RNTI,), None), (self.build.num_paths, "noise", (RNTI,), None),
+                 (1, "masked", listed, 16)]
+        for size, name, rnti, wanted in cases:
+            for _ in range(500):
+                if wanted is None:
+                    channel = model.noise_llrs(TARGET_E, -2.0, rng)
+                else:
+                    payload = rng.integers(0, 2, TARGET_A)
+                    channel = model.qpsk_llrs(model.dci_codeword(payload, sent, TARGET_E),
+                                              -3.0, rng)
+                recovered = model.recover(channel, plan)
+                event = self.first_mismatch(plan, recovered, size, rnti)
+                if (event is not None and 0 < event["magnitude"] < 127
+                        and wanted in (None, event["j"])):
+                    break
+            else:
+                raise AssertionError(f"no {name} input with a usable mismatch at L={size}")
+            items += self.boundary(name, plan, recovered, size, rnti, event)
+        await self.run_items(items)
+
+
+def event_leaf(plan, event):
+    return next(bit.leaf for bit in plan.info if bit.is_crc and bit.index == event["j"])
+
+
+@pyuvm.test()
+class test_threshold_profile_ends(CoreTest):
+    """The ramped threshold exactly at and one unit past its limit at the first and last pass."""
+
+    cover = {"threshold_on", "outcome_detected", "outcome_early_termination"}
+
+    async def body(self):
+        rng = np.random.default_rng(1616)
+        plan = model.dci_plan(TARGET_A, TARGET_E)
+        ramp = model.bler_setting()["threshold_ramp"]
+        size = self.build.num_paths
+        first = plan.nodes[0].last_leaf
+        span = plan.n - 1 - first
+        items = []
+
+        # first pass: limit(first) is 16 threshold - ramp span, so 16 M1 meets it exactly
+        recovered = model.recover(model.noise_llrs(TARGET_E, -4.0, rng), plan)
+        _, _, offsets = model.crc_trace(plan, recovered, size, (RNTI,))
+        first_metric = offsets[0]
+        for extra, stops in ((0, False), (-1, True)):
+            threshold = first_metric + (ramp * span) // 16 + extra
+            item = self.task(f"first pass, threshold {threshold} ramp {ramp}", plan, recovered,
+                             size, rnti=(RNTI,), threshold=threshold, threshold_ramp=ramp)
+            assert (item.expected.et_index == first) == stops, item.expected.et_index
+            items.append(item)
+
+        # last pass: with N = 32 and K = 1 the whole code is one REP node that ends at leaf
+        # N - 1, where the limit is the threshold whatever the ramp
+        plain = model.plain_plan(32, 1)
+        for _ in range(100):
+            channel = model.qpsk_llrs(model.plain_codeword(plain, rng.integers(0, 2, 1)), -6.0,
+                                      rng)
+            recovered = model.plain_recover(channel)
+            base = model.expected(plain, recovered, size).metric
+            if base > 0:
+                break
+        for threshold, stops in ((base, False), (base - 1, True)):
+            item = self.task(f"N=32 K=1 REP, threshold {threshold} ramp 0xffff", plain,
+                             recovered, size, threshold=threshold,
+                             threshold_ramp=model.RAMP_MAX)
+            assert item.expected.detected != stops and item.expected.et_index == 32 - stops
+            items.append(item)
+        await self.run_items(items)
+
+
+@pyuvm.test()
 class test_equal_fork_metrics(CoreTest):
     """Ties between forks: zero LLRs, one magnitude everywhere, ties broken by lower path index."""
 
@@ -480,7 +610,7 @@ class test_latency_target(CoreTest):
 
 @pyuvm.test()
 class test_noise_fraction(CoreTest):
-    """Mean noise-only cycles against a full decode, at the BLER-run threshold and CRC only."""
+    """Mean noise-only cycles against a full decode, at the recommended AL4 setting and CRC only."""
 
     cover = {"rntis1", "rntis4", "outcome_early_termination"}
 
@@ -489,21 +619,22 @@ class test_noise_fraction(CoreTest):
         size = self.build.num_paths
         count = 300 if LONG else 24
         try:
-            threshold, es_n0 = model.bler_setting()
+            setting = model.bler_setting()
         except LookupError as error:
-            threshold, es_n0 = None, -4.0
-            self.env.scoreboard.failures.append(("BLER-run threshold", "reported by the model",
+            setting = None
+            self.env.scoreboard.failures.append(("recommended setting", "given by the BLER run",
                                                  str(error)))
-        settings = [("crc_only", model.THRESHOLD_OFF)]
-        if threshold is not None:
-            settings.insert(0, ("bler_threshold", threshold))
-        self.figures.update(threshold=threshold, noise_es_n0_db=es_n0)
-        for label, value in settings:
+        es_n0 = setting.pop("es_n0_db") if setting else -4.25
+        settings = [("crc_only", dict(threshold=model.THRESHOLD_OFF))]
+        if setting is not None:
+            settings.insert(0, ("recommended", setting))
+        self.figures.update(setting=setting, noise_es_n0_db=es_n0)
+        for label, fields in settings:
             for rnti in ((RNTI,), RNTIS4):
                 full = [self.dci_task("full", TARGET_A, TARGET_E, size, rng, es_n0_db=20.0,
-                                      rnti=rnti, threshold=value) for _ in range(2)]
+                                      rnti=rnti, **fields) for _ in range(2)]
                 noise = [self.dci_task("noise", TARGET_A, TARGET_E, size, rng, es_n0_db=es_n0,
-                                       rnti=rnti, threshold=value, noise_only=True)
+                                       rnti=rnti, noise_only=True, **fields)
                          for _ in range(count)]
                 await self.run_serial(full + noise)
                 if any(i.expected.et_index != 512 for i in full):
@@ -517,10 +648,11 @@ class test_noise_fraction(CoreTest):
                 self.figures[key] = dict(full_cycles=full_mean, noise_cycles=noise_mean,
                                          fraction=round(fraction, 3),
                                          model_leaf_fraction=round(model_fraction, 3),
+                                         model_detections=sum(i.expected.detected for i in noise),
                                          trials=count)
                 self.logger.info(f"{key}: noise {noise_mean:.1f} / full {full_mean:.1f} = "
                                  f"{fraction:.3f} (model leaf fraction {model_fraction:.3f})")
-                if label == "bler_threshold" and fraction > NOISE_FRACTION_TARGET:
+                if label == "recommended" and fraction > NOISE_FRACTION_TARGET:
                     self.env.scoreboard.failures.append(
-                        (f"noise-only, {len(rnti)} RNTIs, threshold {value:#x}",
+                        (f"noise-only, {len(rnti)} RNTIs, {fields}",
                          f"mean fraction <= {NOISE_FRACTION_TARGET}", f"{fraction:.3f}"))
