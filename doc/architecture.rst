@@ -141,6 +141,15 @@ Fixed-point formats
    * - metric threshold (descriptor)
      - 24-bit unsigned
      -
+   * - CRC gate (descriptor)
+     - 8-bit unsigned
+     - 0 to 255
+   * - threshold ramp (descriptor)
+     - 16-bit unsigned, sixteenths of a metric unit per leaf
+     - 0 to 65,535
+   * - threshold limit
+     - signed, sixteenths of a metric unit
+     - -67,042,305 to 268,435,440
 
 A positive LLR favours bit 0 everywhere. Channel-slot values are
 sign-extended into stage LLRs. We write sat127(x) for min(max(x, -127), 127),
@@ -372,8 +381,8 @@ node input alpha.
   abs(alpha_i) over the alpha_i that disagree with hd (negative when hd = 0,
   positive when hd = 1). The fork with bit b costs base when b = hd and base
   + abs(lambda) otherwise, and its codeword is n copies of b. A REP whose last
-  leaf is a CRC bit does not fork: b = hd, the penalty is base, and the CRC
-  check follows.
+  leaf is a CRC bit does not fork. Its penalty is base, and the CRC rule
+  below, applied to lambda, gives b and any extra cost.
 - **Rate-1 (size 2 or 4) and SPC (size 4).** An exact SC inside the node,
   leaf by leaf, with the same f and saturating g. A frozen leaf (the first
   leaf of an SPC) decides 0 and costs abs(lambda) when lambda < 0, with no fork.
@@ -383,8 +392,8 @@ node input alpha.
   The node's internal f and g are combinational.
 - **Information leaf.** One fork pass: hd(lambda) costs 0 and the other bit
   costs abs(lambda).
-- **CRC leaf.** No fork. Each path takes hd(lambda) at no cost, and the CRC
-  check follows.
+- **CRC leaf.** No fork and no penalty of its own. The CRC rule below,
+  applied to the leaf LLR lambda, gives the bit and any cost.
 
 At L = 1 every rule decides exactly as leaf-by-leaf SC with the same f and
 g. The model checks this exhaustively for rate-1 of size 2 and 4, SPC and REP
@@ -402,7 +411,7 @@ Fork pass
 
 The fork metric is sat16(parent metric + penalty). A fork is eligible when
 its parent is active and its absolute fork metric sat24(offset + fork metric)
-does not exceed the threshold. Eligible forks are ordered by (fork metric,
+is within the threshold limit of the pass (see threshold profile below). Eligible forks are ordered by (fork metric,
 parent index, bit), lower first, and the first min(L, eligible count) are
 kept. When no more than L forks are eligible, every one of them is kept and
 the sort can be skipped.
@@ -422,12 +431,36 @@ pointers of its parent. No LLR or partial-sum data is copied.
 Other passes
 ~~~~~~~~~~~~
 
-In a pass without a fork every active path adds its penalty with sat16. A
-path whose absolute metric then exceeds the threshold is killed, and a CRC
-pass kills by the CRC rule below. Kills always come before any clone.
+A pass without a fork runs these steps on every active path, in this order:
 
-The threshold kill is exact, because metrics never decrease, so such a path
-could never be reported. A threshold of 0xFFFFFF disables it in effect.
+#. the penalty is added with sat16 (a rate-0 sum, a frozen leaf, the base of a
+   REP whose last leaf is a CRC bit, or 0 for a CRC leaf);
+#. at a CRC bit, the CRC rule below may add abs(lambda) with sat16, or kill;
+#. a path whose absolute metric is not within the threshold limit of the pass
+   is killed.
+
+Kills always come before any clone.
+
+Threshold profile
+~~~~~~~~~~~~~~~~~
+
+For a pass whose last leaf is j (0 to N - 1) the threshold limit, in
+sixteenths of a metric unit, is
+
+  limit(j) = 16 THRESHOLD - THRESHOLD_RAMP (N - 1 - j).
+
+An absolute metric A = sat24(offset + metric) is within the limit when 16 A
+<= limit(j). The comparison is exact, in signed integers wide enough for both
+sides, so a negative limit kills every path. The limit reaches THRESHOLD at
+the last leaf. With THRESHOLD_RAMP = 0 it is THRESHOLD at every pass, and a
+THRESHOLD of 0xFFFFFF then disables the kill in effect.
+
+The threshold kill is no longer exact. With a ramp, a path that is above the
+limit at leaf j can still end at or below THRESHOLD, because the limit rises
+by THRESHOLD_RAMP / 16 per leaf and the path's metric may rise more slowly.
+Such a correct path is lost. Only with THRESHOLD_RAMP = 0 is the kill exact,
+since metrics never decrease and a killed path could never be reported. The
+BLER run below measures what the ramp costs.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -441,15 +474,30 @@ CRC rule
 
 Each path holds a 24-bit CRC state s, ``crc_init`` at the start. A decided
 payload bit a_i = 1 XORs G_i into s, after the pass that decided it. At CRC
-bit p_j the path's decided bit is compared as follows:
+bit p_j each path has a decision LLR lambda (the leaf LLR, or the REP
+decision LLR) and the hard decision d = hd(lambda). The expected bit is s_j
+(bit 23 - j of s) for j < 8. For j >= 8, RNTI r expects s_j XOR bit 15 - (j -
+8) of RNTI r, and only the RNTIs in the path's 4-bit mask count.
 
-- for j < 8 the path survives only if its bit equals s_j (bit 23 - j of s);
-- for j >= 8 each listed RNTI r (mask bit r set from RNTI_VALID) stays in the
-  path's 4-bit mask only if the bit equals s_j XOR bit 15 - (j - 8) of RNTI r,
-  and a path whose mask empties is killed.
+- **j < 8.** If d equals s_j nothing changes. Otherwise the path takes s_j
+  and adds abs(lambda) to its metric if abs(lambda) < CRC_GATE, and is killed
+  if not.
+- **j >= 8.** If at least one RNTI in the mask expects d, the mask keeps
+  exactly those RNTIs and nothing else changes. Otherwise every RNTI left
+  expects 1 - d, and the path takes 1 - d with its mask unchanged and adds
+  abs(lambda) if abs(lambda) < CRC_GATE, and is killed if not.
+
+The bit the path takes is its decision for the leaf. It goes into the partial
+sums (and the REP codeword), so the rest of the decode sees it. A survivor's
+decided CRC bits therefore always equal the CRC of its decided payload for
+some RNTI of its mask. CRC_GATE = 0 gives the hard rule, under which every
+mismatch kills. A gate above 127 never kills, since abs(lambda) is at most
+127.
 
 CRC bits are never forked. A fork at a CRC bit would let one fork of every
-parent match, so a noise-only candidate would pass all 24 checks.
+parent match, so a noise-only candidate would pass all 24 checks. The gate
+keeps one branch only, the one the CRC asks for, and charges for it as a fork
+would.
 
 Early termination and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

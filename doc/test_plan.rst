@@ -103,6 +103,27 @@ cover point that it lists.
        at the first CRC bit, at each list size
      - killed_at_first_crc
      - DR1
+   * - ``test_first_crc_kill_gated``
+     - as ``test_first_crc_kill`` with the recommended CRC_GATE, on inputs
+       where at least one path meets the first CRC bit with abs(lambda) at or
+       above the gate
+     - killed_at_first_crc
+     - DR1
+   * - ``test_crc_gate_boundary``
+     - CRC_GATE one above, equal to and one below abs(lambda) of the first
+       mismatching CRC check that the model finds: noise at L = 1 and at L,
+       and at L = 1 a codeword whose two listed RNTIs split at p_8 while the
+       one left disagrees with the sent RNTI at p_16. At L = 1 the model must
+       show the path surviving only with abs(lambda) below the gate
+     - detected, early termination, rntis2
+     -
+   * - ``test_threshold_profile_ends``
+     - THRESHOLD and THRESHOLD_RAMP that meet the first pass of the target code
+       (leaf 127) exactly and miss it by one unit, and an N = 32, K = 1 code
+       (one REP node ending at the last leaf) with THRESHOLD_RAMP = 0xFFFF,
+       THRESHOLD equal to its metric and one below
+     - threshold on, detected, early termination
+     -
    * - ``test_equal_fork_metrics``
      - zero LLRs, one magnitude everywhere and one magnitude with random
        signs, so forks tie and the lower parent index wins
@@ -133,8 +154,8 @@ cover point that it lists.
      - DR10, DR12
    * - ``test_noise_fraction``
      - noise-only mean cycles over full-decode cycles of the target code,
-       one and four RNTIs, at the BLER-run threshold and CRC only (40 tasks
-       each, 300 with ``GSK_LONG``)
+       one and four RNTIs, at the recommended AL4 descriptor values and CRC
+       only (24 noise tasks each, 300 with ``GSK_LONG``)
      - rntis1, rntis4, early termination
      - DR2
 
@@ -151,12 +172,12 @@ same path end to end.
 
 The noise-only fraction divides the mean cycles of noise-only tasks by the
 mean cycles of full decodes of the same code, list size and RNTI list. The
-noise has the total power of signal plus noise at the centre of the BLER run's
-AL4 grid (Es/N0 = -4.125 dB), and both figures come from the BLER script, as
-does the threshold (512 at an LLR scale of 4). The requirement (at most 60%)
-is asserted at that threshold. The CRC-only figure is reported beside it and
-not asserted, since CRC bits alone cannot reach 60% for this code. Both tests
-fail when their target is missed.
+noise has the total power of signal plus noise at Es/N0 = -4.25 dB, near the
+AL4 crossing of the BLER run. The descriptor values (THRESHOLD, CRC_GATE and
+THRESHOLD_RAMP) are the recommended AL4 values, which the test reads from the
+BLER script together with the noise level. The requirement (at most 60%) is
+asserted at those values. The CRC-only figure is reported beside it and not
+asserted, since CRC bits alone cannot reach 60% for this code.
 
 Results so far
 ~~~~~~~~~~~~~~
