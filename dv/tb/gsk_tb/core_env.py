@@ -26,7 +26,8 @@ class CoreTask(uvm_sequence_item):
 
     def __init__(self, name, plan, llrs, list_size, rnti=(0,), rnti_valid=None,
                  threshold=model.THRESHOLD_OFF, tag=0, plan_slot=None, chan_slot=None,
-                 load_plan=True, load_chan=True, expect_cancel=False):
+                 load_plan=True, load_chan=True, expect_cancel=False, crc_gate=0,
+                 threshold_ramp=0):
         super().__init__(name)
         self.kind = "task"
         self.plan = plan
@@ -35,6 +36,8 @@ class CoreTask(uvm_sequence_item):
         self.rnti = list(rnti) + [0] * (4 - len(rnti))
         self.rnti_valid = (1 << len(rnti)) - 1 if rnti_valid is None else rnti_valid
         self.threshold = threshold
+        self.crc_gate = crc_gate
+        self.threshold_ramp = threshold_ramp
         self.tag = tag
         self.plan_slot = plan_slot
         self.chan_slot = chan_slot
@@ -42,7 +45,7 @@ class CoreTask(uvm_sequence_item):
         self.load_chan = load_chan
         self.expect_cancel = expect_cancel
         self.expected = model.expected(plan, self.llrs, list_size, rnti, self.rnti_valid,
-                                       threshold)
+                                       threshold, crc_gate, threshold_ramp)
         self.accept_cycle = None
         self.result = None
         self.result_cycle = None
@@ -51,7 +54,8 @@ class CoreTask(uvm_sequence_item):
         return dict(tag=self.tag, chan_slot=self.chan_slot, plan_slot=self.plan_slot,
                     n_log2=self.plan.n_log2, k=self.plan.k, a=self.plan.a,
                     list_log2=self.list_size.bit_length() - 1, rnti_valid=self.rnti_valid,
-                    rnti=self.rnti, threshold=self.threshold)
+                    rnti=self.rnti, threshold=self.threshold, crc_gate=self.crc_gate,
+                    threshold_ramp=self.threshold_ramp)
 
     @property
     def latency(self):
@@ -60,7 +64,8 @@ class CoreTask(uvm_sequence_item):
     def __str__(self):
         return (f"{self.get_name()} tag={self.tag} N={self.plan.n} K={self.plan.k} "
                 f"A={self.plan.a} L={self.list_size} rnti_valid={self.rnti_valid:#x} "
-                f"threshold={self.threshold:#x}")
+                f"threshold={self.threshold:#x} crc_gate={self.crc_gate} "
+                f"threshold_ramp={self.threshold_ramp}")
 
 
 class CoreCancel(uvm_sequence_item):
