@@ -686,19 +686,55 @@ Early termination
 
 A noise-only candidate stops at its first pass without survivors. The CRC
 bits alone stop it late, since they fall at information indices 20, 34, 41
-and 43 to 63. The metric threshold can stop it earlier, but only as far as
-the metric of noise outgrows that of a correct path, which at the BLER 1e-2
-point happens late in the code.
+and 43 to 63 (leaves 445 to 511 of the target code, past 45 % of the decode
+cycles). Early termination therefore rests on the threshold profile.
 
-We take the threshold from the BLER run below. At its LLR scale of 4 the
-largest winning metric of a correct decode near BLER 1e-2 was 459 for AL4
-and 573 for AL8 (1,000 frames each, medians 349 and 409). The run therefore
-uses 512 for AL4 and 640 for AL8, and the noise-only measurement uses the
-AL4 value, 512. A job that mixes aggregation levels needs the larger value.
+The metric of a correct path grows mostly over the frozen part of the code,
+where rate-0 sums charge every disagreeing LLR, and little over the
+information bits at the end. The best path of a noise-only candidate grows at
+a similar rate in the frozen part, only a little faster, and keeps growing
+over the information bits. A flat threshold has to clear the final metric of
+correct decodes, which noise reaches only near the end. A limit that rises
+linearly along the leaves ends at the same THRESHOLD but lies lower over the
+frozen part, where most noise-only candidates now cross it.
+
+We chose the values in two steps, both at an LLR scale of 4:
+
+- We traced the winner's metric at every pass of correct decodes in the model
+  (3,460 at AL4 between -4.5 and -4.0 dB, 1,984 at AL8 at -7.25 and -7.0 dB,
+  on seeds apart from the BLER run). For each ramp we took the THRESHOLD that
+  about 999 in 1,000 winners meet at every pass, and kept the ramp with the
+  lowest noise-only cycle fraction at that THRESHOLD. A ramp of 12 sixteenths
+  per leaf with THRESHOLD 490 loses 3 of the 3,460 AL4 winners. At AL8 the
+  same ramp needs 545 for all 1,984 winners, and we use 560 to allow for the
+  lower end of the AL8 grid. AL8 LLRs are not punctured, so its metrics run
+  about 20 % higher. This step ran on model traces outside the
+  repository and no make target repeats it.
+- We then measured the settings in the table below with the BLER run.
+
+The gate trades BLER against false detections. A correct path whose hard
+decision at a CRC bit is wrong usually has a small abs(lambda), and below the
+gate it survives at a cost of abs(lambda), as it would in a forked decoder.
+A noise path also survives a mismatching CRC bit when abs(lambda) is below
+the gate, so each CRC bit kills it with a probability below 1/2.
+
+We estimate the false-detection rate of a noise-only candidate as
+
+  P(a path reaches p_0) x L x R x product over j of (1 - k_j),
+
+with R listed RNTIs and k_j the measured probability that a noise path is
+killed at CRC bit p_j with one RNTI. An RNTI leaves a path's mask at least as
+often as a one-RNTI path is killed, so the same k_j serve for four RNTIs. The
+estimate assumes that the CRC bits of a noise path act independently and
+ignores the threshold, which stops most noise-only candidates that pass the
+CRC bits before the end. For the floating-point CA-SCL, which checks L paths
+and R RNTIs at the end, the same reasoning gives L R 2^-24, 1.9e-6 for L = 8
+and four RNTIs.
 
 For budget purposes the model converts an ``et_index`` into a share of the
 decode cycles by charging every node up to the one that holds it with the
-costs above (rate recovery, selection and read-out left out).
+costs above (rate recovery, selection and read-out left out). The core-level
+test measures the real cycles.
 
 Measured results
 ----------------

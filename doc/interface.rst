@@ -937,11 +937,11 @@ Decode descriptor
    * - 7
      - [7:0]
      - CRC_GATE
-     - any, unsigned
+     - any, unsigned, gate on abs(lambda) at a mismatching CRC bit
    * - 7
      - [31:16]
      - THRESHOLD_RAMP
-     - any, unsigned, in sixteenths of a metric unit per leaf
+     - any, unsigned, sixteenths of a metric unit per leaf
    * - 8, 9
      - [31:0], [31:0]
      - TABLE_ADDR
@@ -950,6 +950,35 @@ Decode descriptor
      - [31:0], [31:0]
      - RESULT_ADDR
      - 64-byte aligned, below 2^40
+
+THRESHOLD, CRC_GATE and THRESHOLD_RAMP set the early-termination rule of every
+task of the job, as the microarchitecture specification defines it (CRC rule,
+fork pass and other passes). CRC_GATE = 0 and THRESHOLD_RAMP = 0 give the hard
+CRC rule with one flat threshold. Bits [15:8] of word 7 are reserved and
+ignored.
+
+.. list-table:: Recommended descriptor values (LLR scale of 4 per unit of exact LLR)
+   :header-rows: 1
+
+   * - candidates of the job
+     - THRESHOLD
+     - CRC_GATE
+     - THRESHOLD_RAMP
+   * - aggregation level 4 only
+     - 490
+     - 8
+     - 12
+   * - aggregation level 8, or levels 4 and 8 mixed
+     - 560
+     - 8
+     - 12
+
+These values were chosen for N = 512 and K = 64, and ``make bler`` measures
+them (the figures are in the microarchitecture specification). They scale with
+the LLR scale of the demapper. The AL8 limit lies above the AL4 limit at every
+leaf, so it kills fewer correct AL4 paths but stops AL4 noise later. Other
+aggregation levels and code lengths were not evaluated, and a job can be split
+into one job per level to use the values of each.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 

@@ -3,8 +3,15 @@ import argparse
 import run_bler
 from run_bler import Setting
 
+# Settings of the trade-off table: AL4 and AL8 (THRESHOLD, THRESHOLD_RAMP) under each gate
 GATES = [0, 2, 4, 8]
 PROFILES = {4: [(512, 0), (490, 11), (500, 14)], 8: [(640, 0), (600, 12), (620, 16)]}
+
+
+def parse(text):
+    """'T4,G4,R4;T8,G8,R8' as a setting per level."""
+    return {level: Setting(*map(int, part.split(",")))
+            for level, part in zip((4, 8), text.split(";"))}
 
 
 def main():
@@ -12,22 +19,25 @@ def main():
     parser.add_argument("--frames", type=int, default=500)
     parser.add_argument("--noise-frames", type=int, default=500)
     parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--levels", default="4,8", help="aggregation levels, '' for none")
+    parser.add_argument("--setting", action="append", type=parse,
+                        help="T,G,R for AL4 then AL8, for example '490,4,12;560,4,12'")
     args = parser.parse_args()
-    candidates = []
-    for gate in GATES:
-        for k in range(len(PROFILES[4])):
-            candidates.append({level: Setting(PROFILES[level][k][0], gate,
-                                              PROFILES[level][k][1]) for level in (4, 8)})
+    candidates = args.setting or [
+        {level: Setting(PROFILES[level][k][0], gate, PROFILES[level][k][1]) for level in (4, 8)}
+        for gate in GATES for k in range(len(PROFILES[4]))]
+    levels = [int(level) for level in args.levels.split(",") if level]
     figures, reference, float_detections = run_bler.evaluate(
-        candidates, [4, 8], args.frames, args.noise_frames, args.workers)
-    print(f"float CA-SCL at BLER 1e-2: AL4 {reference[4]:.2f} dB, AL8 {reference[8]:.2f} dB, "
-          f"false detections with 4 RNTIs {float_detections} of {args.noise_frames}")
+        candidates, levels, args.frames, args.noise_frames, args.workers)
+    print(f"float CA-SCL at BLER 1e-2: {reference}, false detections with 4 RNTIs "
+          f"{float_detections} of {args.noise_frames}")
     print("AL4 setting | AL8 setting | gap AL4 | gap AL8 | cycles 1 RNTI | cycles 4 RNTIs | "
           "false detections 4 RNTIs | bound")
     for candidate, figure in zip(candidates, figures):
         one, four = figure["noise1"], figure["noise4"]
-        print(f"{tuple(candidate[4])} | {tuple(candidate[8])} | {figure['gap'][4]:.2f} | "
-              f"{figure['gap'][8]:.2f} | {one['large']:.3f}/{one['small']:.3f} | "
+        gaps = [figure["gap"].get(level, float("nan")) for level in (4, 8)]
+        print(f"{tuple(candidate[4])} | {tuple(candidate[8])} | {gaps[0]:.2f} | "
+              f"{gaps[1]:.2f} | {one['large']:.3f}/{one['small']:.3f} | "
               f"{four['large']:.3f}/{four['small']:.3f} | {four['detections']} | "
               f"{four['bound']:.1e}", flush=True)
 
