@@ -141,6 +141,15 @@ Fixed-point formats
    * - metric threshold (descriptor)
      - 24-bit unsigned
      -
+   * - CRC gate (descriptor)
+     - 8-bit unsigned
+     - 0 to 255
+   * - threshold ramp (descriptor)
+     - 16-bit unsigned, sixteenths of a metric unit per leaf
+     - 0 to 65,535
+   * - threshold limit
+     - signed, sixteenths of a metric unit
+     - -67,042,305 to 268,435,440
 
 A positive LLR favours bit 0 everywhere. Channel-slot values are
 sign-extended into stage LLRs. We write sat127(x) for min(max(x, -127), 127),
@@ -562,8 +571,8 @@ node input alpha.
   abs(alpha_i) over the alpha_i that disagree with hd (negative when hd = 0,
   positive when hd = 1). The fork with bit b costs base when b = hd and base
   + abs(lambda) otherwise, and its codeword is n copies of b. A REP whose last
-  leaf is a CRC bit does not fork: b = hd, the penalty is base, and the CRC
-  check follows.
+  leaf is a CRC bit does not fork. Its penalty is base, and the CRC rule
+  below, applied to lambda, gives b and any extra cost.
 - **Rate-1 (size 2 or 4) and SPC (size 4).** An exact SC inside the node,
   leaf by leaf, with the same f and saturating g. A frozen leaf (the first
   leaf of an SPC) decides 0 and costs abs(lambda) when lambda < 0, with no fork.
@@ -573,8 +582,8 @@ node input alpha.
   The node's internal f and g are combinational.
 - **Information leaf.** One fork pass: hd(lambda) costs 0 and the other bit
   costs abs(lambda).
-- **CRC leaf.** No fork. Each path takes hd(lambda) at no cost, and the CRC
-  check follows.
+- **CRC leaf.** No fork and no penalty of its own. The CRC rule below,
+  applied to the leaf LLR lambda, gives the bit and any cost.
 
 At L = 1 every rule decides exactly as leaf-by-leaf SC with the same f and
 g. The model checks this exhaustively for rate-1 of size 2 and 4, SPC and REP
@@ -592,7 +601,7 @@ Fork pass
 
 The fork metric is sat16(parent metric + penalty). A fork is eligible when
 its parent is active and its absolute fork metric sat24(offset + fork metric)
-does not exceed the threshold. Eligible forks are ordered by (fork metric,
+is within the threshold limit of the pass (see threshold profile below). Eligible forks are ordered by (fork metric,
 parent index, bit), lower first, and the first min(L, eligible count) are
 kept. When no more than L forks are eligible, every one of them is kept and
 the sort can be skipped.
@@ -612,12 +621,36 @@ pointers of its parent. No LLR or partial-sum data is copied.
 Other passes
 ~~~~~~~~~~~~
 
-In a pass without a fork every active path adds its penalty with sat16. A
-path whose absolute metric then exceeds the threshold is killed, and a CRC
-pass kills by the CRC rule below. Kills always come before any clone.
+A pass without a fork runs these steps on every active path, in this order:
 
-The threshold kill is exact, because metrics never decrease, so such a path
-could never be reported. A threshold of 0xFFFFFF disables it in effect.
+#. the penalty is added with sat16 (a rate-0 sum, a frozen leaf, the base of a
+   REP whose last leaf is a CRC bit, or 0 for a CRC leaf);
+#. at a CRC bit, the CRC rule below may add abs(lambda) with sat16, or kill;
+#. a path whose absolute metric is not within the threshold limit of the pass
+   is killed.
+
+Kills always come before any clone.
+
+Threshold profile
+~~~~~~~~~~~~~~~~~
+
+For a pass whose last leaf is j (0 to N - 1) the threshold limit, in
+sixteenths of a metric unit, is
+
+  limit(j) = 16 THRESHOLD - THRESHOLD_RAMP (N - 1 - j).
+
+An absolute metric A = sat24(offset + metric) is within the limit when 16 A
+<= limit(j). The comparison is exact, in signed integers wide enough for both
+sides, so a negative limit kills every path. The limit reaches THRESHOLD at
+the last leaf. With THRESHOLD_RAMP = 0 it is THRESHOLD at every pass, and a
+THRESHOLD of 0xFFFFFF then disables the kill in effect.
+
+The threshold kill is no longer exact. With a ramp, a path that is above the
+limit at leaf j can still end at or below THRESHOLD, because the limit rises
+by THRESHOLD_RAMP / 16 per leaf and the path's metric may rise more slowly.
+Such a correct path is lost. Only with THRESHOLD_RAMP = 0 is the kill exact,
+since metrics never decrease and a killed path could never be reported. The
+BLER run below measures what the ramp costs.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -631,15 +664,30 @@ CRC rule
 
 Each path holds a 24-bit CRC state s, ``crc_init`` at the start. A decided
 payload bit a_i = 1 XORs G_i into s, after the pass that decided it. At CRC
-bit p_j the path's decided bit is compared as follows:
+bit p_j each path has a decision LLR lambda (the leaf LLR, or the REP
+decision LLR) and the hard decision d = hd(lambda). The expected bit is s_j
+(bit 23 - j of s) for j < 8. For j >= 8, RNTI r expects s_j XOR bit 15 - (j -
+8) of RNTI r, and only the RNTIs in the path's 4-bit mask count.
 
-- for j < 8 the path survives only if its bit equals s_j (bit 23 - j of s);
-- for j >= 8 each listed RNTI r (mask bit r set from RNTI_VALID) stays in the
-  path's 4-bit mask only if the bit equals s_j XOR bit 15 - (j - 8) of RNTI r,
-  and a path whose mask empties is killed.
+- **j < 8.** If d equals s_j nothing changes. Otherwise the path takes s_j
+  and adds abs(lambda) to its metric if abs(lambda) < CRC_GATE, and is killed
+  if not.
+- **j >= 8.** If at least one RNTI in the mask expects d, the mask keeps
+  exactly those RNTIs and nothing else changes. Otherwise every RNTI left
+  expects 1 - d, and the path takes 1 - d with its mask unchanged and adds
+  abs(lambda) if abs(lambda) < CRC_GATE, and is killed if not.
+
+The bit the path takes is its decision for the leaf. It goes into the partial
+sums (and the REP codeword), so the rest of the decode sees it. A survivor's
+decided CRC bits therefore always equal the CRC of its decided payload for
+some RNTI of its mask. CRC_GATE = 0 gives the hard rule, under which every
+mismatch kills. A gate above 127 never kills, since abs(lambda) is at most
+127.
 
 CRC bits are never forked. A fork at a CRC bit would let one fork of every
-parent match, so a noise-only candidate would pass all 24 checks.
+parent match, so a noise-only candidate would pass all 24 checks. The gate
+keeps one branch only, the one the CRC asks for, and charges for it as a fork
+would.
 
 Early termination and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -683,6 +731,24 @@ interleaving.
    * - ``cycles``
      - from the core, not part of the model
      -
+
+Threshold limit in the path manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The path manager keeps the limit of the last accepted pass as a running value
+in sixteenths. It starts at 16 THRESHOLD - THRESHOLD_RAMP N, the limit of the
+leaf before leaf 0. A pass of the node list covers 2^k leaves (a node, or one
+leaf inside a rate-1 or SPC node), so its limit is the running value plus
+THRESHOLD_RAMP shifted left by k. The NMaxLog2 + 1 shifted sums are registered
+ahead of the pass. In the cycle that accepts the pass, the offset is
+subtracted from every sum in parallel and the pass picks one by its step, so
+the fork and plain stages compare against one registered headroom as they did
+before the ramp, and no pass takes an extra cycle.
+
+A pass that does not advance by a power of two is held with ``pass_ready``
+low until a three-stage pipeline has multiplied out the limit of its leaf.
+Only the path-manager testbench issues such passes. With THRESHOLD_RAMP = 0
+the limit is constant and no pass is held.
 
 Path storage
 ------------
@@ -810,19 +876,55 @@ Early termination
 
 A noise-only candidate stops at its first pass without survivors. The CRC
 bits alone stop it late, since they fall at information indices 20, 34, 41
-and 43 to 63. The metric threshold can stop it earlier, but only as far as
-the metric of noise outgrows that of a correct path, which at the BLER 1e-2
-point happens late in the code.
+and 43 to 63 (leaves 445 to 511 of the target code, past 45 % of the decode
+cycles). Early termination therefore rests on the threshold profile.
 
-We take the threshold from the BLER run below. At its LLR scale of 4 the
-largest winning metric of a correct decode near BLER 1e-2 was 459 for AL4
-and 573 for AL8 (1,000 frames each, medians 349 and 409). The run therefore
-uses 512 for AL4 and 640 for AL8, and the noise-only measurement uses the
-AL4 value, 512. A job that mixes aggregation levels needs the larger value.
+The metric of a correct path grows mostly over the frozen part of the code,
+where rate-0 sums charge every disagreeing LLR, and little over the
+information bits at the end. The best path of a noise-only candidate grows at
+a similar rate in the frozen part, only a little faster, and keeps growing
+over the information bits. A flat threshold has to clear the final metric of
+correct decodes, which noise reaches only near the end. A limit that rises
+linearly along the leaves ends at the same THRESHOLD but lies lower over the
+frozen part, where most noise-only candidates now cross it.
+
+We chose the values in two steps, both at an LLR scale of 4:
+
+- We traced the winner's metric at every pass of correct decodes in the model
+  (3,460 at AL4 between -4.5 and -4.0 dB, 1,984 at AL8 at -7.25 and -7.0 dB,
+  on seeds apart from the BLER run). For each ramp we took the THRESHOLD that
+  about 999 in 1,000 winners meet at every pass, and kept the ramp with the
+  lowest noise-only cycle fraction at that THRESHOLD. A ramp of 12 sixteenths
+  per leaf with THRESHOLD 490 loses 3 of the 3,460 AL4 winners. At AL8 the
+  same ramp needs 545 for all 1,984 winners, and we use 560 to allow for the
+  lower end of the AL8 grid. AL8 LLRs are not punctured, so its metrics run
+  about 20 % higher. This step ran on model traces outside the
+  repository and no make target repeats it.
+- We then measured the settings in the table below with the BLER run.
+
+The gate trades BLER against false detections. A correct path whose hard
+decision at a CRC bit is wrong usually has a small abs(lambda), and below the
+gate it survives at a cost of abs(lambda), as it would in a forked decoder.
+A noise path also survives a mismatching CRC bit when abs(lambda) is below
+the gate, so each CRC bit kills it with a probability below 1/2.
+
+We estimate the false-detection rate of a noise-only candidate as
+
+  P(a path reaches p_0) x L x R x product over j of (1 - k_j),
+
+with R listed RNTIs and k_j the measured probability that a noise path is
+killed at CRC bit p_j with one RNTI. An RNTI leaves a path's mask at least as
+often as a one-RNTI path is killed, so the same k_j serve for four RNTIs. The
+estimate assumes that the CRC bits of a noise path act independently and
+ignores the threshold, which stops most noise-only candidates that pass the
+CRC bits before the end. For the floating-point CA-SCL, which checks L paths
+and R RNTIs at the end, the same reasoning gives L R 2^-24, 1.9e-6 for L = 8
+and four RNTIs.
 
 For budget purposes the model converts an ``et_index`` into a share of the
 decode cycles by charging every node up to the one that holds it with the
-costs above (rate recovery, selection and read-out left out).
+costs above (rate recovery, selection and read-out left out). The core-level
+test measures the real cycles.
 
 Measured results
 ----------------
