@@ -173,7 +173,6 @@ module gsk_path_ctrl #(
   head_t                 pre_head;
   head_t                 flat_head;
   head_t                 pick_head;
-  logic                  pick_top;
   limit_t                pick_limit;
 
   always_comb begin
@@ -197,18 +196,15 @@ module gsk_path_ctrl #(
       pick_head  = flat_head;
       pick_limit = limit_q;
     end
-    pick_top = (pick_limit >>> 4) >= limit_t'(MetricNone);
   end
 
   head_t head_q;
-  logic  head_top_q;  // the limit reaches the saturated absolute metric
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_q     <= '0;
       next_leaf_q <= '0;
       head_q      <= '0;
-      head_top_q  <= 1'b0;
     end else if (start_i) begin
       limit_q     <= start_limit;
       next_leaf_q <= '0;
@@ -216,16 +212,18 @@ module gsk_path_ctrl #(
       limit_q     <= pick_limit;
       next_leaf_q <= LeafW'(pass_leaf_i) + 1'b1;
       head_q      <= pick_head;
-      head_top_q  <= pick_top;
     end
   end
 
   // The absolute metric saturates at 24 bits, so it passes any limit at or above that value.
+  // The running value holds the limit of the pass from its acceptance on.
+  logic    limit_top;
   logic    headroom_all;
   logic    headroom_none;
   metric_t headroom_low;
 
-  assign headroom_all  = head_top_q || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
+  assign limit_top     = (limit_q >>> 4) >= limit_t'(MetricNone);
+  assign headroom_all  = limit_top || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
   assign headroom_none = head_q[HeadW-1];
   assign headroom_low  = head_q[MetricW-1:0];
 
@@ -654,7 +652,7 @@ module gsk_path_ctrl #(
     crc_mask_bad = 1'b0;
     crc_flip_bad = 1'b0;
     for (int unsigned l = 0; l < NumPaths; l++) begin
-      if (apply_active[l] && !head_top_q &&
+      if (apply_active[l] && !limit_top &&
           16 * (longint'(offset_q) + longint'(apply_metric[l])) > longint'(limit_q))
         over_limit = 1'b1;
       if (apply_active[l] && ((apply_mask[l] & ~mask_q[l]) != '0 || apply_mask[l] == '0))
