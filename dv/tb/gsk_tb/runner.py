@@ -20,6 +20,29 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
               "-y", str(REPO / "rtl" / "common"), "-Wno-fatal"]
 
 
+# C++ build of the Verilated model. The largest always blocks unroll into functions of
+# about 20,000 lines, which gcc takes many minutes to compile at the default -Os. At -O1
+# they compile several times faster, and the tests run about as fast.
+CXX_OPT = os.environ.get("GSK_CXX_OPT", "-O1")
+MAKE_ARGS = [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
+
+
+def build_jobs():
+    """Parallel C++ jobs of one testbench build (GSK_BUILD_JOBS, else up to 4)."""
+    return int(os.environ.get("GSK_BUILD_JOBS", min(4, os.cpu_count() or 1)))
+
+
+def tune_build(commands):
+    """Set the job count and optimization of the make step of a Verilator build."""
+    make = list(commands[-1])
+    if make and make[0] == "make":
+        if "-j" in make:
+            make[make.index("-j") + 1] = str(build_jobs())
+        make += [arg for arg in MAKE_ARGS if arg not in make]
+        commands = list(commands[:-1]) + [make]
+    return commands
+
+
 class TestbenchVerilator(Verilator):
     """Verilator runner that keeps only the signals a bench names public.
 
@@ -28,7 +51,7 @@ class TestbenchVerilator(Verilator):
     """
 
     def _build_command(self):
-        commands = super()._build_command()
+        commands = tune_build(super()._build_command())
         commands[0] = [("--public-depth" if arg == "--public-flat-rw" else arg)
                        for arg in commands[0]]
         commands[0].insert(commands[0].index("--public-depth") + 1, "1")
@@ -75,7 +98,7 @@ def _stamp(sources, defines, toplevel):
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
-    digest.update(repr((sorted(defines.items()), toplevel, BUILD_ARGS)).encode())
+    digest.update(repr((sorted(defines.items()), toplevel, BUILD_ARGS, MAKE_ARGS)).encode())
     return digest.hexdigest()
 
 
