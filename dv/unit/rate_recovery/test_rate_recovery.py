@@ -9,12 +9,13 @@ import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
 from gsk_model import coding, coreset  # noqa: E402
+from gsk_tb import runner  # noqa: E402
 
 MODE_CODE = {coding.REPEAT: 0, coding.PUNCTURE: 1, coding.SHORTEN: 2}
 SIZE_CODE = {2: 0, 3: 1, 6: 2}
@@ -194,9 +195,9 @@ def make_cases(build, rng):
     n_max = 1 << config["n_max_log2"]
     cases = []
 
-    def add(region, al, n, mode, **extra):
+    def add(group, region, al, n, mode, **extra):
         start = rng.randint(0, region.cce_count - al) // al * al
-        cases.append(dict(region=region, start_cce=start, al=al, n=n, mode=mode,
+        cases.append(dict(group=group, region=region, start_cce=start, al=al, n=n, mode=mode,
                           core=1 << rng.randrange(config["cores"]), slot=rng.randrange(2),
                           bad=None, **extra))
 
@@ -207,8 +208,8 @@ def make_cases(build, rng):
                 return region
 
     target = coreset.Region(cce_count=16, base_slot=3)
-    cases.append(dict(region=target, start_cce=4, al=4, n=512, mode=coding.PUNCTURE, core=1,
-                      slot=0, bad=None, target=True))
+    cases.append(dict(group="target", region=target, start_cce=4, al=4, n=512,
+                      mode=coding.PUNCTURE, core=1, slot=0, bad=None, target=True))
     # Every duration and mapping
     for duration in (1, 2, 3):
         for interleaved in (False, True):
@@ -217,28 +218,30 @@ def make_cases(build, rng):
                 e = 108 * al
                 n = rng.choice([1 << b for b in range(5, config["n_max_log2"] + 1)])
                 mode = coding.REPEAT if e >= n else rng.choice([coding.PUNCTURE, coding.SHORTEN])
-                add(region_for(al, duration=duration, interleaved=interleaved), al, n, mode)
+                add(f"duration{duration}", region_for(al, duration=duration,
+                                                      interleaved=interleaved), al, n, mode)
     # Repetition with saturation into small codes
     for n in (32, 64, 256):
-        add(region_for(16), 16, n, coding.REPEAT, extreme=True)
+        add("repetition", region_for(16), 16, n, coding.REPEAT, extreme=True)
     # Puncturing and shortening at the largest code
     for al, mode in ((8, coding.PUNCTURE), (8, coding.SHORTEN), (4, coding.SHORTEN),
                      (1, coding.PUNCTURE), (2, coding.SHORTEN)):
         if 108 * al < n_max:
-            add(region_for(al), al, n_max, mode)
+            add("largest", region_for(al), al, n_max, mode)
     # Uncorrectable errors early, in the middle and on the last word
     for where in (0.0, 0.5, 1.0):
-        add(region_for(4), 4, 512, coding.PUNCTURE)
+        add("errors", region_for(4), 4, 512, coding.PUNCTURE)
         cases[-1]["bad"] = where
     # A clean task right after an error
-    add(region_for(4), 4, 512, coding.PUNCTURE)
+    add("errors", region_for(4), 4, 512, coding.PUNCTURE)
     return cases
 
 
-@cocotb.test()
-async def rate_recovery_matches_model(dut):
-    build = os.environ["GSK_BUILD_NAME"]
-    rng = random.Random(2024)
+GROUPS = ["target", "duration1", "duration2", "duration3", "repetition", "largest", "errors"]
+
+
+async def run_group(dut, group):
+    build = os.environ["GSK_BUILD"]
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.req_valid_i.value = 0
     dut.buf_rsp_valid_i.value = 0
@@ -248,34 +251,70 @@ async def rate_recovery_matches_model(dut):
         await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
     await RisingEdge(dut.clk_i)
+
+    # Every group draws the whole case list from one seed and runs its own share, each case
+    # with its own data seed, so a group runs alone and gives the same cases every time.
+    cases = [(index, case) for index, case in enumerate(make_cases(build, random.Random(2024)))
+             if case["group"] == group]
+    assert cases, f"no cases in group {group}"
     failures = []
-    cases = make_cases(build, rng)
-    target_cycles = None
-    for case in cases:
-        problems, cycles = await run_case(dut, case, build, rng)
+    for index, case in cases:
+        problems, cycles = await run_case(dut, case, build, random.Random(f"{build}-{index}"))
         if case.get("target"):
-            target_cycles = cycles
+            dut._log.info("target N=512 E=432 AL4 puncturing recovered in %d cycles with "
+                          "20%% read stalls", cycles)
         if problems:
             failures.append((case, problems))
     for case, problems in failures[:10]:
         summary = {key: case[key] for key in ("start_cce", "al", "n", "mode", "bad")}
         dut._log.error("%s %s: %s", case["region"], summary, "; ".join(problems[:3]))
-    dut._log.info("%d cases, %d failing; target N=512 E=432 AL4 puncturing recovered in %s "
-                  "cycles with 20%% read stalls", len(cases), len(failures), target_cycles)
+    dut._log.info("%s: %d cases, %d failing", group, len(cases), len(failures))
     assert not failures, f"{len(failures)} of {len(cases)} cases differ from the model"
 
 
+@cocotb.test()
+async def rr_target(dut):
+    await run_group(dut, "target")
+
+
+@cocotb.test()
+async def rr_duration1(dut):
+    await run_group(dut, "duration1")
+
+
+@cocotb.test()
+async def rr_duration2(dut):
+    await run_group(dut, "duration2")
+
+
+@cocotb.test()
+async def rr_duration3(dut):
+    await run_group(dut, "duration3")
+
+
+@cocotb.test()
+async def rr_repetition(dut):
+    await run_group(dut, "repetition")
+
+
+@cocotb.test()
+async def rr_largest(dut):
+    await run_group(dut, "largest")
+
+
+@cocotb.test()
+async def rr_errors(dut):
+    await run_group(dut, "errors")
+
+
+def sources():
+    return runner.read_file_list(ROOT / "rtl" / "front" / "front.f") + [
+        HERE / "tb_gsk_rate_recovery.sv"]
+
+
+@pytest.mark.parametrize("group", GROUPS)
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_rate_recovery(build):
-    out = Path(os.environ.get("GSK_BUILD", ROOT / "build" / "front")) / f"rate_recovery_{build}"
-    defines = {"GSK_BUILD_SMALL": 1} if build == "small" else {}
-    sources = [ROOT / line for line in (ROOT / "rtl/front/front.f").read_text().split()]
-    runner = get_runner("verilator")
+def test_rate_recovery(build, group):
     # Every flop starts random, so nothing passes on a zero initial state
-    runner.build(sources=sources + [HERE / "tb_gsk_rate_recovery.sv"],
-                 hdl_toplevel="tb_gsk_rate_recovery", build_dir=out, defines=defines,
-                 build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"])
-    runner.test(hdl_toplevel="tb_gsk_rate_recovery", test_module="test_rate_recovery",
-                test_dir=out, build_dir=out,
-                plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
-                extra_env={"GSK_BUILD_NAME": build})
+    runner.run("rate_recovery", build, "tb_gsk_rate_recovery", sources(), __file__,
+               f"rr_{group}", seed=3)
