@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Timer
+from cocotb.triggers import FallingEdge, Timer
 
 from gsk_tb.clock import reset
 from sched_env import (CAND_LLR_ERROR, CAND_OK, CAND_PARITY, CAND_TIMEOUT, CAND_WITHDRAWN,
@@ -18,13 +18,16 @@ from sched_env import (CAND_LLR_ERROR, CAND_OK, CAND_PARITY, CAND_TIMEOUT, CAND_
                        expected_code, payload_of, value)
 
 
-async def setup(dut, **kwargs):
+async def setup(dut, clock=True, **kwargs):
     env = Env(dut, **kwargs)
+    if not clock:
+        await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 0
     env.drive()
-    # The clock starts low, so the first rising edge already sees the driven inputs.
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
-    await Timer(1, "ns")
+    if clock:
+        # The clock starts low, so the first rising edge already sees the driven inputs.
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+        await Timer(1, "ns")
     await reset(dut)
     return env
 
@@ -561,3 +564,39 @@ async def release_with_records_held(dut):
     assert sorted(env.records_of(0, 3)) == [0, 1, 2], env.records
     assert env.done_of(0, 3)[0][3] == JOB_OK
     assert [r for _, r in env.releases] == [region], env.releases
+
+
+@cocotb.test()
+async def cce_checks_rotate(dut):
+    """A job whose CCEs turn valid is dispatched while two other jobs keep failing their checks."""
+    # Two jobs on the normal ring and one urgent job fill three job slots. Each round frees
+    # the CCEs of a different one, so every slot position gets its turn at being the one
+    # that must not starve.
+    for free in range(3):
+        env = await setup(dut, clock=free == 0)
+        jobs = [Job(ring=1, seq=1, cands=[Cand(0, 4)], sizes=[20], region=0, last=True),
+                Job(ring=1, seq=2, cands=[Cand(0, 4)], sizes=[20], region=1, last=True),
+                Job(ring=0, seq=1, cands=[Cand(0, 4)], sizes=[20], region=2, last=True)]
+        for job in jobs:
+            env.add_job(job)
+        await env.run(100)
+        assert len(env.job_accepts) == 3, f"round {free}: jobs accepted {env.job_accepts}"
+        assert not env.rr.requests, f"round {free}: dispatched without valid CCEs"
+
+        env.set_valid(jobs[free].region, 0, 4)
+        start = env.cycle
+        await env.run(100, until=lambda: env.rr.requests)
+        assert env.rr.requests, \
+            f"round {free}: region {jobs[free].region} not loaded within 100 cycles of its CCEs"
+        assert env.rr.requests[0][3]["region"] == jobs[free].region, env.rr.requests
+        dut._log.info("round %d: load requested %d cycles after the CCEs turned valid", free,
+                      env.rr.requests[0][0] - start)
+
+        for job in jobs:
+            env.set_valid(job.region, 0, 4)
+        await env.run(3000, until=all_done(env, jobs))
+        finish(env)
+        for job in jobs:
+            done = env.done_of(job.ring, job.seq)
+            assert len(done) == 1 and done[0][3] == JOB_OK, (free, env.job_dones)
+            assert sorted(env.records_of(job.ring, job.seq)) == [0], (free, env.records)

@@ -18,20 +18,22 @@ def sources():
     return files + [HERE / "gsk_err_ctrl_tb.sv"]
 
 
+@pytest.mark.parametrize("testcase", TESTS)
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_err(build):
+def test_err(build, testcase):
     build_dir = BUILD / build / "sim"
     runner = get_runner("verilator")
     runner.build(sources=sources(), hdl_toplevel="gsk_err_ctrl_tb", build_dir=build_dir,
                  defines={"GSK_BUILD_SMALL": 1} if build == "small" else {},
                  build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-                 timescale=("1ns", "1ps"), always=True)
+                 timescale=("1ns", "1ps"))
     for path in (REPO / "dv" / "tb", REPO / "dv" / "model", HERE):
         if str(path) not in sys.path:
             sys.path.insert(0, str(path))
     results = runner.test(hdl_toplevel="gsk_err_ctrl_tb", test_module="err_tests",
-                          testcase=TESTS, build_dir=build_dir, test_dir=BUILD / build,
+                          testcase=testcase, build_dir=build_dir,
+                          test_dir=BUILD / build / testcase,
                           extra_env={"GSK_BUILD": build},
                           plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"])
     total, failed = get_results(results)
-    assert failed == 0, f"{failed} of {total} recovery controller tests failed"
+    assert total == 1 and failed == 0, f"{testcase} failed"
