@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -122,63 +123,120 @@ def draw(args):
         writer.writerows(rows)
 
 
-def run_one(row):
+def locate(lines, row):
+    """Index of a drawn line: at its number, or found by its old text once lines have moved.
+
+    Other edits shift line numbers, so the nearest line that still holds the old text is
+    taken. None means the line is gone.
+    """
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and row["old"] in lines[index]:
+        return index
+    found = [i for i, line in enumerate(lines) if row["old"] in line]
+    return min(found, key=lambda i: abs(i - index)) if found else None
+
+
+def apply(row, root):
+    """Apply a row to the tree under root; returns the line number used, or None."""
+    target = root / row["file"]
+    if not target.exists():
+        return None
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return index + 1
+
+
+def heavy_first(row):
+    """Rows whose bench takes longest to build start first, so they do not end up at the tail."""
+    order = ("dv/top/", "dv/unit/core/", "dv/unit/datapath/", "dv/unit/rate_recovery/",
+             "dv/unit/planner/")
+    test = row["test"]
+    return next((rank for rank, prefix in enumerate(order) if test.startswith(prefix)), len(order))
+
+
+def run_one(row, timeout):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    target = work / row["file"]
-    text = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(text) or row["old"] not in text[index]:
-        # The line may have moved since the draw.
-        moved = [i for i, line in enumerate(text) if line.strip() == row["old"]]
-        if len(moved) != 1:
-            return row, "line gone"
-        index = moved[0]
-    text[index] = text[index].replace(row["old"], row["new"], 1)
-    target.write_text("".join(text))
-    proc = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
-                          cwd=work, capture_output=True, text=True)
-    log = proc.stdout + proc.stderr
+    line = apply(row, work)
+    if line is None:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "line gone", None
+    # Each row names the cheapest tests that kill it (pytest node ids), so the mutant copy
+    # builds its bench once and runs only those cases.
+    env = dict(os.environ, GSK_BUILD_JOBS=os.environ.get("GSK_BUILD_JOBS", "2"))
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+               "-p", "no:xdist", *row["test"].split()]
+    try:
+        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, env=env,
+                              timeout=timeout)
+        log = proc.stdout + proc.stderr
+        code = proc.returncode
+    except subprocess.TimeoutExpired as expired:
+        log = f"{expired.stdout or ''}{expired.stderr or ''}\ntimed out after {timeout} s"
+        code = None
     (work.parent / f"m{row['id']}.log").write_text(log)
-    if proc.returncode == 0:
-        return row, "survived"
-    if re.search(r"%Error: Exiting due to", log):
-        return row, "build error"
+    if code is None:
+        return row, "timed out", line
+    if code == 0:
+        return row, "survived", line
+    # Verilator and make errors mean the copy did not build. An assertion that fires in
+    # simulation also prints %Error, and that is a kill.
+    if re.search(r"%Error: Exiting due to|make: \*\*\*", log):
+        return row, "build error", line
+    if code != 1 or not re.search(r"\b\d+ failed\b", log):
+        # Exit codes 2 to 5 mean the tests never ran: a wrong node id, a collection error
+        return row, f"did not run (pytest exit {code})", line
     shutil.rmtree(work, ignore_errors=True)
-    return row, "killed"
+    return row, "killed", line
 
 
 def prove_one(row):
     proc = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "equiv.py"),
                            "--jobs", "2", row["id"]], cwd=ROOT, capture_output=True, text=True)
-    return row, row["resolution"].split(":")[0] if proc.returncode == 0 else "not proved"
+    print(proc.stdout.strip())
+    return row, row["resolution"].split(":")[0] if proc.returncode == 0 else "not proved", None
 
 
 def run(args):
     units = set(args.units)
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in read_table() if row["unit"] in units
+            and (not args.ids or int(row["id"]) in args.ids)]
     if not rows:
         print("no mutants selected")
         return 1
     # A row that no test can kill carries its eqy proof, rerun here. An open row is a
     # survivor listed among the known issues: it still runs, but does not fail the target.
     proved = [row for row in rows if row.get("resolution", "").startswith(("equivalent", "waived"))]
-    tested = [row for row in rows if row not in proved]
+    tested = sorted((row for row in rows if row not in proved), key=heavy_first)
     if sum(row["resolution"].startswith("waived") for row in proved) > 2:
         print("more than two mutants waived")
         return 1
+
+    def one(row):
+        started = time.monotonic()
+        result = prove_one(row) if row in proved else run_one(row, args.timeout)
+        return (*result, time.monotonic() - started)
+
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: prove_one(row) if row in proved else run_one(row),
-                                proved + tested))
+        results = list(pool.map(one, tested + proved))
+    results.sort(key=lambda result: int(result[0]["id"]))
     failed = 0
-    for index, (row, verdict) in enumerate(results):
+    known = 0
+    for row, verdict, line, seconds in results:
         if verdict == "survived" and row.get("resolution", "").startswith("open"):
             verdict = "survived, known issue"
-            results[index] = (row, verdict)
-        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}")
-        failed += verdict not in ("killed", "equivalent", "waived", "survived, known issue")
-    known = sum(verdict == "survived, known issue" for _, verdict in results)
+            known += 1
+        elif verdict not in ("killed", "equivalent", "waived"):
+            failed += 1
+        where = f"{row['file']}:{line or row['line']}"
+        moved = f" (drawn at line {row['line']})" if line and str(line) != row["line"] else ""
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {where}{moved} {verdict} "
+              f"[{seconds:.0f} s]")
     print(f"mutants killed or proved equivalent: {len(results) - failed - known} of {len(results)}, "
           f"known survivors {known}, failures {failed}")
     return 1 if failed else 0
@@ -196,6 +254,8 @@ def main():
     p_draw.add_argument("files", nargs="+")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count())
+    p_run.add_argument("--timeout", type=int, default=3600, help="seconds per mutant")
+    p_run.add_argument("--ids", type=int, nargs="*", help="only these rows")
     p_run.add_argument("units", nargs="+")
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))

@@ -12,6 +12,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+from mutants import locate  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FLIST = ROOT / "rtl" / "gsk.f"
 
@@ -52,9 +55,9 @@ def prove(row, work, jobs):
     work.mkdir(parents=True, exist_ok=True)
     source = ROOT / row["file"]
     text = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if row["old"] not in text[index]:
-        raise SystemExit(f"mutant {row['id']}: line {row['line']} of {row['file']} has moved")
+    index = locate(text, row)
+    if index is None:
+        raise SystemExit(f"mutant {row['id']}: line {row['line']} of {row['file']} is gone")
     text[index] = text[index].replace(row["old"], row["new"], 1)
     mutated = work / source.name
     mutated.write_text("".join(text))
