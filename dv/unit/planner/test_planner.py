@@ -1,18 +1,21 @@
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb_tools.runner import get_runner
 
 import plan_oracle
 from plan_oracle import coding
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+from gsk_tb import runner  # noqa: E402
+
 MODE_CODE = {coding.REPEAT: 0, coding.PUNCTURE: 1, coding.SHORTEN: 2}
 SEL_HEADER, SEL_NODE, SEL_INFO = 0, 1, 2
 MAX_NODES = 512
@@ -165,17 +168,20 @@ async def watch_idle(dut, cycles):
     return seen
 
 
-@cocotb.test()
-async def planner_matches_model(dut):
+PARTS = 4
+
+
+async def plans_match_model(dut, part):
+    """Every PARTS-th case from index part, on the core and slot the whole list gives it."""
     n_max_log2 = int(os.environ["GSK_N_MAX_LOG2"])
     num_cores = int(os.environ["GSK_NUM_CORES"])
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     await reset(dut)
 
-    cases = all_cases(n_max_log2)
+    cases = list(enumerate(all_cases(n_max_log2)))[part::PARTS]
     failures = []
     cycles_by_case = {}
-    for number, case in enumerate(cases):
+    for number, case in cases:
         core = 1 << (number % num_cores)
         slot = (number // num_cores) % 2
         writes, cycles, error = await run_case(dut, case, core, slot)
@@ -186,10 +192,31 @@ async def planner_matches_model(dut):
     for case, problems in failures[:10]:
         dut._log.error("%s: %s", case, "; ".join(problems[:3]))
     worst = max(cycles_by_case.items(), key=lambda item: item[1])
-    dut._log.info("%d cases, %d failing; target N=512 K=64 E=432 planned in %d cycles; "
-                  "slowest %s in %d cycles", len(cases), len(failures),
-                  cycles_by_case[TARGET], worst[0], worst[1])
+    if TARGET in cycles_by_case:
+        dut._log.info("target N=512 K=64 E=432 planned in %d cycles", cycles_by_case[TARGET])
+    dut._log.info("%d cases, %d failing; slowest %s in %d cycles", len(cases), len(failures),
+                  worst[0], worst[1])
     assert not failures, f"{len(failures)} of {len(cases)} plans differ from the model"
+
+
+@cocotb.test()
+async def planner_matches_model_0(dut):
+    await plans_match_model(dut, 0)
+
+
+@cocotb.test()
+async def planner_matches_model_1(dut):
+    await plans_match_model(dut, 1)
+
+
+@cocotb.test()
+async def planner_matches_model_2(dut):
+    await plans_match_model(dut, 2)
+
+
+@cocotb.test()
+async def planner_matches_model_3(dut):
+    await plans_match_model(dut, 3)
 
 
 @cocotb.test()
@@ -251,17 +278,15 @@ def test_node_list_bound():
     assert longest <= MAX_NODES
 
 
+TESTS = [f"planner_matches_model_{part}" for part in range(PARTS)] + ["planner_reset_mid_plan"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_planner(build):
-    out = Path(os.environ.get("GSK_BUILD", ROOT / "build" / "front")) / f"planner_{build}"
-    defines = {"GSK_BUILD_SMALL": 1} if build == "small" else {}
-    sources = [ROOT / line for line in (ROOT / "rtl/front/front.f").read_text().split()]
-    runner = get_runner("verilator")
+def test_planner(build, testcase):
     # Every flop starts random, so nothing passes on a zero initial state
-    runner.build(sources=sources + [HERE / "tb_gsk_planner.sv"], hdl_toplevel="tb_gsk_planner",
-                 build_dir=out, defines=defines,
-                 build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"])
-    runner.test(hdl_toplevel="tb_gsk_planner", test_module="test_planner", test_dir=out,
-                build_dir=out, plusargs=["+verilator+rand+reset+2", "+verilator+seed+3"],
-                extra_env={"GSK_N_MAX_LOG2": "10" if build == "large" else "9",
-                           "GSK_NUM_CORES": "2" if build == "large" else "1"})
+    sources = runner.read_file_list(ROOT / "rtl" / "front" / "front.f")
+    runner.run("planner", build, "tb_gsk_planner", sources + [HERE / "tb_gsk_planner.sv"],
+               __file__, testcase, seed=3,
+               extra_env={"GSK_N_MAX_LOG2": "10" if build == "large" else "9",
+                          "GSK_NUM_CORES": "2" if build == "large" else "1"})
