@@ -29,6 +29,18 @@ the random sweeps about tenfold. A test that cannot build or run fails.
 Each test writes its measured figures and the cover points it hit to
 ``figures.json`` in its run folder, and the runner prints them.
 
+Every testbench is built once per build and shared by all of its tests, and
+pytest-xdist workers wait on a lock in the build folder instead of building
+again. A stamp of the sources, defines and options decides whether a build is
+still current. The workers take the first test of every testbench before any
+other test, slowest testbench first, so that all builds start at once, and
+they run the tests of the slowest testbenches (top level, core, datapath) last.
+We compile the Verilated C++ at ``-O1`` rather than the default ``-Os``,
+because the largest always blocks of the top level unroll into functions of
+about 20,000 lines that gcc takes many minutes to compile at ``-Os``.
+``GSK_BUILD_JOBS`` sets the parallel C++ jobs of one build (default 4).
+Assertions stay on and X values stay randomized in every build.
+
 Core-level testbench
 --------------------
 
@@ -311,3 +323,30 @@ Cases outside these testbenches
   backpressure ready for it.
 - The copy-on-write case of DR6 and the rate-recovery case of DR13 are unit
   cases of the path manager and of rate recovery, outside this plan.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
+copy of the tree under ``build/mutants`` and runs only the tests that the row
+names. The ``test`` column holds pytest node ids, chosen as the cheapest test
+that kills the row, so a copy builds one testbench once. A row is found at its
+line number, or by its old text at the nearest line when other edits have
+moved it. A row whose old text is no longer in its file leaves the table, with
+its reason given in the commit that removes it.
+
+A row counts as killed only when a test that it names fails. A copy that does
+not build, a node id that collects nothing, a crash before any test ran or a
+run past one hour fails the target, as does a survivor that is not listed as
+open. Rows marked equivalent or waived are proved again with eqy on every run.
+Rows whose test builds the core or the top level start first, so that they do
+not end up at the tail.
+
+Two unit tests were added for survivors:
+
+- ``cce_checks_rotate`` (scheduler) holds three jobs, two on the normal ring
+  and one urgent, whose candidates wait for their CCEs. It then makes the
+  CCEs of one job valid and requires its load request within 100 cycles while
+  the other two keep failing their CCE checks. Each of the three jobs takes
+  that place once, after a reset. A scan that starts at the wrong end keeps
+  returning to two of the three slots and starves the third.
