@@ -38,7 +38,7 @@ they run the tests of the slowest testbenches (top level, core, datapath) last.
 We compile the Verilated C++ at ``-O1`` rather than the default ``-Os``,
 because the largest always blocks of the top level unroll into functions of
 about 20,000 lines that gcc takes many minutes to compile at ``-Os``.
-``GSK_BUILD_JOBS`` sets the parallel C++ jobs of one build (default 4).
+``GSK_BUILD_JOBS`` sets the parallel C++ jobs of one build (default 2).
 Assertions stay on and X values stay randomized in every build.
 
 Core-level testbench

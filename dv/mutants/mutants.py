@@ -168,11 +168,10 @@ def run_one(row, timeout):
         return row, "line gone", None
     # Each row names the cheapest tests that kill it (pytest node ids), so the mutant copy
     # builds its bench once and runs only those cases.
-    env = dict(os.environ, GSK_BUILD_JOBS=os.environ.get("GSK_BUILD_JOBS", "2"))
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                "-p", "no:xdist", *row["test"].split()]
     try:
-        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, env=env,
+        proc = subprocess.run(command, cwd=work, capture_output=True, text=True,
                               timeout=timeout)
         log = proc.stdout + proc.stderr
         code = proc.returncode

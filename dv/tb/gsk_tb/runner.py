@@ -28,8 +28,12 @@ MAKE_ARGS = [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
 
 
 def build_jobs():
-    """Parallel C++ jobs of one testbench build (GSK_BUILD_JOBS, else up to 4)."""
-    return int(os.environ.get("GSK_BUILD_JOBS", min(4, os.cpu_count() or 1)))
+    """Parallel C++ jobs of one testbench build (GSK_BUILD_JOBS, else 2).
+
+    Every worker starts a build at the beginning of a run, so the workers already fill
+    the cores, and more jobs a build would only add memory.
+    """
+    return int(os.environ.get("GSK_BUILD_JOBS", 2))
 
 
 def tune_build(commands):
