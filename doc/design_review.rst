@@ -50,8 +50,7 @@ test names under ``dv/``.
      - scheduler ``release_two_jobs``, ``occasion_hold``,
        ``forced_release_withdraws``; ingest ``release_and_hold_off``; top
        ``test_top_back_to_back_occasions``, ``test_top_fault_release_race``
-       (a job accepted but not yet scheduled when the flagged job resolves,
-       an expected failure until the fix lands)
+       (a job accepted but not yet scheduled when the flagged job resolves)
    * - DR4
      - Candidate LLRs are in the wrong order for multi-symbol and interleaved
        CORESETs, because TS 38.211 maps a candidate frequency first across

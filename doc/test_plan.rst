@@ -358,18 +358,12 @@ SINGLE and with DOUBLE on the first word of a CCE: up to BIT 103 the word
 reads corrected (single) or uncorrectable (double) with the other six words
 clean, above it nothing is flipped, and every request gives one done pulse.
 
-Four fault tests fail on the current RTL on both builds. They stay in the
-suite as expected failures until their fixes land:
-
-- ``test_top_fault_ecc_double_mid_decode``: the uncorrectable ECC error is
-  not logged (the record and the counter are right);
-- ``test_top_fault_ecc_inject_bit``: SINGLE and DOUBLE clear at once instead
-  of when the next word is written, and the double flip is not logged;
-- ``test_top_fault_release_race``: the job accepted but not yet scheduled
-  gets STALE_OCCASION;
-- ``test_top_fault_watchdog``: a rate-recovery assertion fires in reset from
-  this test's random initial state, before any traffic. With seed 1 the test
-  passes on both builds.
+Every fault test except ``test_top_fault_watchdog`` passes on both builds.
+From that test's random initial state an assertion of the top
+(``ecc_events_fit_a``) fails while ``rst_ni`` is low, so the simulation stops
+before any traffic. The test stays in the suite as an expected failure and is
+listed among the known issues of the README. Run by hand with Verilator seed 1,
+it passes on both builds.
 
 Cases outside these testbenches
 -------------------------------

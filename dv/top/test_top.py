@@ -46,15 +46,11 @@ FAULT_TESTS = [
     "test_top_fault_release_race",
 ]
 
-# Known issues, listed in the README until their fixes land.
+# Known issue, listed in the README: an assertion of the top fires while rst_ni is low from
+# this test's random initial state, so the simulation stops before any traffic.
 FAULT_KNOWN_FAILING = {
-    "test_top_fault_ecc_double_mid_decode": "an uncorrectable ECC error is not logged",
-    "test_top_fault_ecc_inject_bit": "ECC_INJECT.BIT is ignored and the register clears at "
-                                     "once, and the uncorrectable error is not logged",
-    "test_top_fault_watchdog": "a rate-recovery assertion fires in reset from this test's "
+    "test_top_fault_watchdog": "gsk_top ecc_events_fit_a fails in reset from this test's "
                                "random initial state",
-    "test_top_fault_release_race": "a job accepted but not yet handed to the scheduler is not "
-                                   "counted towards the release",
 }
 
 

@@ -124,6 +124,15 @@ class FaultTest(TopTest):
                 (1, self.spec(setup, occasion, cands[1:]))]
         await self.occasion(jobs, region_index, occasion, llrs)
 
+    async def check_no_extra_records(self, label, cycles=1000):
+        """After every expected record has been read, no ring writes another one."""
+        await ClockCycles(cocotb.top.clk_i, cycles)
+        for index, ring in self.bench.rings.items():
+            prod = await self.bench.regs.read("CPL_PROD", ring=index)
+            if prod % ring.size != ring.cpl_cons:
+                self.failures.append((f"ring {index} {label}", "no further job record",
+                                      f"CPL_PROD {prod}, {ring.cpl_cons} read"))
+
     async def region_occasion(self, region_index, want, label):
         seen = await self.bench.regs.read("OCCASION", region=region_index)
         if seen != want:
@@ -184,6 +193,7 @@ class test_top_fault_ecc_double_mid_decode(FaultTest):
                                   f"ECC_UNCORRECTABLE from ingest, word {words.start} to "
                                   f"{words.stop - 1}", entries))
         self.figures.update(ecc_uncorrectable=uncorrectable, log=len(entries))
+        await self.check_no_extra_records("after the double flip")
         await self.region_occasion(0, 1, "after the occasion")
         await self.good_traffic(setups, 0, 1)
 
@@ -319,6 +329,7 @@ class test_top_fault_parity_retry(FaultTest):
                                   f"PARITY from cores {want}", entries))
         self._check_seq(entries, spec)
         await self._check_disarmed("after the error record")
+        await self.check_no_extra_records("after the parity error record")
         await self.region_occasion(0, 2, "after two occasions")
         await self.good_traffic(setups, 0, 2)
 
@@ -386,6 +397,7 @@ class test_top_fault_watchdog(FaultTest):
         if seen != sorted(fired) or len(entries) != len(fired):
             self.failures.append(("WATCHDOG log entries", sorted(fired), entries))
         self.figures["watchdog_records"] = len(fired)
+        await self.check_no_extra_records("after the watchdog")
         await self.region_occasion(0, 1, "after the watchdog")
         await self.good_traffic(setups, 0, 1)
 
@@ -468,6 +480,7 @@ class test_top_fault_engine_reset_busy(FaultTest):
                 if seen != want:
                     self.failures.append((f"ring {ring} seq {spec.seq} decoding at the reset",
                                           want, seen))
+        await self.check_no_extra_records("after the engine reset", cycles=100)
         await self.region_occasion(0, 0, "after the engine reset")
         await bench.wait_buffer_init()
 
@@ -525,6 +538,7 @@ class test_top_fault_release_race(FaultTest):
             self.failures.append(("third job", "accepted before the flagged job's record",
                                   "after"))
         await CheckJobsSequence("check", bench, jobs, self.failures, LIMIT).start()
+        await self.check_no_extra_records("after the three jobs")
         await self.region_occasion(0, 1, "after the late job")
         await self.region_occasion(1, 1, "after the busy job")
         await self.good_traffic(setups, 0, 1)
