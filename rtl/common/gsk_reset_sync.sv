@@ -18,9 +18,6 @@ module gsk_reset_sync (
     end
   end
 
-  // The input is ANDed in so that the output is low whenever the input is. The flops already
-  // give that in silicon, but a simulator only resets them on an edge, and an input that is
-  // low from time 0 has none.
-  assign rst_no = sync_q[1] && rst_ni;
+  assign rst_no = sync_q[1];
 
 endmodule
