@@ -453,38 +453,6 @@ test only.
        job must be decoded (not STALE_OCCASION) and the region released
        after it
      - DR3
-
-Fault and recovery tests
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-The ``test_top_fault_*`` tests inject faults only through the registers that
-the interface specification gives (ECC_INJECT, PARITY_INJECT, WATCHDOG_LIMIT,
-ENGINE_RESET) and through the order of descriptors and doorbells. Each test
-starts from its own random state (the Verilator seed is the CRC-32 of the test
-name), runs with backpressure on every channel and ends with good traffic on
-both rings that must complete normally and bit-exact.
-
-A corrected single-bit error gives exact data whatever bit was flipped, so the
-position that ECC_INJECT.BIT selects cannot be seen at the ports. The top
-level checks the register, the counters, the log and the decode for a data
-bit, a check bit, BIT 110 (no bit, nothing corrected) and a double flip. The
-ingest unit test ``ecc_inject_bit_sweep`` takes every BIT from 0 to 127 with
-SINGLE and with DOUBLE on the first word of a CCE: up to BIT 103 the word
-reads corrected (single) or uncorrectable (double) with the other six words
-clean, above it nothing is flipped, and every request gives one done pulse.
-
-Four fault tests fail on the current RTL on both builds. They stay in the
-suite as expected failures until their fixes land:
-
-- ``test_top_fault_ecc_double_mid_decode``: the uncorrectable ECC error is
-  not logged (the record and the counter are right);
-- ``test_top_fault_ecc_inject_bit``: SINGLE and DOUBLE clear at once instead
-  of when the next word is written, and the double flip is not logged;
-- ``test_top_fault_release_race``: the job accepted but not yet scheduled
-  gets STALE_OCCASION;
-- ``test_top_fault_watchdog``: a rate-recovery assertion fires in reset from
-  this test's random initial state, before any traffic. With seed 1 the test
-  passes on both builds.
    * - ``test_top_encode_mixed``
      - encode jobs on both rings among a decode job, records in ring order,
        packets in dispatch order within each ring, N = 32 included
@@ -517,6 +485,32 @@ suite as expected failures until their fixes land:
      - ring set-up held from the release of ``rst_ni``, no transfer and no
        codeword beat in reset, then an encode job at once
      -
+
+Fault and recovery tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``test_top_fault_*`` tests inject faults only through the registers that
+the interface specification gives (ECC_INJECT, PARITY_INJECT, WATCHDOG_LIMIT,
+ENGINE_RESET) and through the order of descriptors and doorbells. Each test
+starts from its own random state (the Verilator seed is the CRC-32 of the test
+name), runs with backpressure on every channel and ends with good traffic on
+both rings that must complete normally and bit-exact.
+
+A corrected single-bit error gives exact data whatever bit was flipped, so the
+position that ECC_INJECT.BIT selects cannot be seen at the ports. The top
+level checks the register, the counters, the log and the decode for a data
+bit, a check bit, BIT 110 (no bit, nothing corrected) and a double flip. The
+ingest unit test ``ecc_inject_bit_sweep`` takes every BIT from 0 to 127 with
+SINGLE and with DOUBLE on the first word of a CCE: up to BIT 103 the word
+reads corrected (single) or uncorrectable (double) with the other six words
+clean, above it nothing is flipped, and every request gives one done pulse.
+
+Every fault test except ``test_top_fault_watchdog`` passes on both builds.
+From that test's random initial state an assertion of the top
+(``ecc_events_fit_a``) fails while ``rst_ni`` is low, so the simulation stops
+before any traffic. The test stays in the suite as an expected failure and is
+listed among the known issues of the README. Run by hand with Verilator seed 1,
+it passes on both builds.
 
 Cases outside these testbenches
 -------------------------------
