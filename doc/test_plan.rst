@@ -358,12 +358,7 @@ SINGLE and with DOUBLE on the first word of a CCE: up to BIT 103 the word
 reads corrected (single) or uncorrectable (double) with the other six words
 clean, above it nothing is flipped, and every request gives one done pulse.
 
-Every fault test except ``test_top_fault_watchdog`` passes on both builds.
-From that test's random initial state an assertion of the top
-(``ecc_events_fit_a``) fails while ``rst_ni`` is low, so the simulation stops
-before any traffic. The test stays in the suite as an expected failure and is
-listed among the known issues of the README. Run by hand with Verilator seed 1,
-it passes on both builds.
+Every fault test passes on both builds.
 
 Cases outside these testbenches
 -------------------------------

@@ -46,18 +46,8 @@ FAULT_TESTS = [
     "test_top_fault_release_race",
 ]
 
-# Known issue, listed in the README: an assertion of the top fires while rst_ni is low from
-# this test's random initial state, so the simulation stops before any traffic.
-FAULT_KNOWN_FAILING = {
-    "test_top_fault_watchdog": "gsk_top ecc_events_fit_a fails in reset from this test's "
-                               "random initial state",
-}
 
-
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=pytest.mark.xfail(reason=FAULT_KNOWN_FAILING[name], strict=False))
-    if name in FAULT_KNOWN_FAILING else name for name in FAULT_TESTS
-])
+@pytest.mark.parametrize("testcase", FAULT_TESTS)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_top_fault(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
