@@ -60,7 +60,8 @@ def signal_frame(job):
 
 
 def noise_frame(job):
-    """Per setting and RNTI count: et_index, detection and CRC counts; float detection if asked."""
+    """Per setting and RNTI count: et_index and detection. Then the CRC checks and mismatch
+    magnitudes of a decode that never kills, and the float detection if asked."""
     seed, settings, with_float = job
     rng = np.random.default_rng(seed)
     plan = _plan(NOISE_LEVEL)
@@ -70,7 +71,9 @@ def noise_frame(job):
     for setting in settings:
         for rnti in ([RNTI], [RNTI] + EXTRA_RNTIS):
             result = _decode(plan, recovered, rnti, setting)
-            out.append((result.et_index, result.detected, result.crc_checks, result.crc_kills))
+            out.append((result.et_index, result.detected))
+    survey = _decode(plan, recovered, [RNTI], Setting(decoder.THRESHOLD_OFF, decoder.GATE_MAX, 0))
+    out.append((survey.crc_checks, survey.crc_mismatches))
     if not with_float:
         return out, None
     exact = coding.rate_recover_float(llrs, plan.code)
@@ -133,12 +136,12 @@ def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print):
             noise, exact = _cached(pool, f"float_noise_{NOISE_ES_N0:+.2f}", jobs, noise_frame)
             plan = _plan(NOISE_LEVEL)
             first_crc = next(bit.leaf for bit in plan.info if bit.is_crc)
-            for k, figure in enumerate(figures):
-                # per-RNTI drop probability at a CRC bit is at least the one-RNTI kill probability
-                single = [frame[2 * k] for frame in noise]
-                checks = np.sum([row[2] for row in single], axis=0)
-                kills = np.sum([row[3] for row in single], axis=0)
-                kill = np.where(checks > 0, kills / np.maximum(checks, 1), 0.5)
+            checks = np.sum([frame[-1][0] for frame in noise], axis=0)
+            mismatches = np.sum([frame[-1][1] for frame in noise], axis=0)
+            for k, (figure, candidate) in enumerate(zip(figures, candidates)):
+                # a noise path at p_j is killed when it mismatches with abs(lambda) >= gate
+                gate = candidate[NOISE_LEVEL].crc_gate
+                kill = mismatches[:, gate:].sum(axis=1) / checks
                 for r, rntis in enumerate((1, 4)):
                     rows = [frame[2 * k + r] for frame in noise]
                     stops = [row[0] for row in rows]
@@ -181,7 +184,7 @@ def main():
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--levels", default="4,8", help="aggregation levels to run")
     args = parser.parse_args()
-    levels = [int(level) for level in args.levels.split(",")]
+    levels = [int(level) for level in args.levels.split(",") if level]
     start = time.time()
     print(f"A={PAYLOAD_BITS} K=64 N=512 L={LIST_SIZE}, LLR scale {SCALE}, "
           + ", ".join(f"AL{level} {RECOMMENDED[level]}" for level in levels), flush=True)

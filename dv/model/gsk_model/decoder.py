@@ -47,6 +47,7 @@ class DecodeResult:
     plain_passes: int = 0
     crc_checks: np.ndarray = field(default=None, repr=False)  # active paths at each CRC bit p_j
     crc_kills: np.ndarray = field(default=None, repr=False)  # of those, killed by the CRC rule
+    crc_mismatches: np.ndarray = field(default=None, repr=False)  # abs(lambda) histogram per p_j
     decided: np.ndarray = field(default=None, repr=False)  # u of every path index
     bank_log: list = field(default=None, repr=False)
 
@@ -96,6 +97,7 @@ class ListDecoder:
         self.plain_passes = 0
         self.crc_checks = np.zeros(24, dtype=np.int64)
         self.crc_kills = np.zeros(24, dtype=np.int64)
+        self.crc_mismatches = np.zeros((24, INT_MAX + 1), dtype=np.int64)
         self.banks = BankTable(plan.n_log2, paths) if track_banks else None
         self.bank_log = [] if track_banks else None
 
@@ -222,6 +224,7 @@ class ListDecoder:
         # mismatch: take the other bit below the gate, kill at or above it
         flip = ~agree & (other_mask != 0) & (magnitude < self.crc_gate)
         self.crc_checks[j] += int(self.active.sum())
+        np.add.at(self.crc_mismatches[j], magnitude[self.active & ~agree], 1)
         self.crc_kills[j] += int((self.active & ~(agree | flip)).sum())
         self.active &= agree | flip
         self.metric = np.where(self.active & flip,
@@ -378,7 +381,7 @@ class ListDecoder:
         decided[~self.active] = 0
         return DecodeResult(detected, payload, rnti_index, metric, path_metrics, selected,
                             et_index, self.fork_passes, self.plain_passes, self.crc_checks,
-                            self.crc_kills, decided, self.bank_log)
+                            self.crc_kills, self.crc_mismatches, decided, self.bank_log)
 
 
 def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
