@@ -224,7 +224,7 @@ class ListDecoder:
         # mismatch: take the other bit below the gate, kill at or above it
         flip = ~agree & (other_mask != 0) & (magnitude < self.crc_gate)
         self.crc_checks[j] += int(self.active.sum())
-        np.add.at(self.crc_mismatches[j], magnitude[self.active & ~agree], 1)
+        np.add.at(self.crc_mismatches[j], np.minimum(magnitude, INT_MAX)[self.active & ~agree], 1)
         self.crc_kills[j] += int((self.active & ~(agree | flip)).sum())
         self.active &= agree | flip
         self.metric = np.where(self.active & flip,
