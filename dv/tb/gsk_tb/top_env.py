@@ -96,6 +96,8 @@ class DecodeSpec:
     list_size: int = 8
     threshold: int = model.THRESHOLD_OFF
     n_max_log2: int = 9
+    crc_gate: int = 0
+    threshold_ramp: int = 0
     tag: int = 0
     last_of_occasion: bool = True
     opcode: int = 0x01
@@ -116,7 +118,8 @@ class DecodeSpec:
         valid = self.rnti_valid if self.rnti_valid is not None else (1 << len(self.rnti)) - 1
         return model.blind.DecodeJob(self.region.region, list(self.candidates), list(self.sizes),
                                      list(self.rnti), valid, self.list_size, self.threshold,
-                                     self.n_max_log2)
+                                     self.n_max_log2, crc_gate=self.crc_gate,
+                                     threshold_ramp=self.threshold_ramp)
 
     def predict(self, cce_llrs):
         self.records = model.blind.run_job(self.model_job(), cce_llrs)
@@ -132,7 +135,8 @@ def decode_descriptor(regmap, spec):
                  N_MAX=spec.n_max_log2, LIST_SIZE=spec.list_size,
                  RNTI_VALID=(spec.rnti_valid if spec.rnti_valid is not None
                              else (1 << len(spec.rnti)) - 1),
-                 THRESHOLD=spec.threshold)
+                 THRESHOLD=spec.threshold, CRC_GATE=spec.crc_gate,
+                 THRESHOLD_RAMP=spec.threshold_ramp)
     value.update({k: v for k, v in spec.overrides.items() if k in value})
     words[0] = regmap.encode("DESC", OPCODE=value["OPCODE"],
                              LAST_OF_OCCASION=value["LAST_OF_OCCASION"], JOB_TAG=value["JOB_TAG"])
@@ -141,6 +145,8 @@ def decode_descriptor(regmap, spec):
     words[2] = regmap.encode("DEC", N_MAX=value["N_MAX"], LIST_SIZE=value["LIST_SIZE"],
                              RNTI_VALID=value["RNTI_VALID"])
     words[3] = regmap.encode("DEC", THRESHOLD=value["THRESHOLD"])
+    words[regmap.value("DEC_W7") // 4] = regmap.encode("DEC", CRC_GATE=value["CRC_GATE"],
+                                                      THRESHOLD_RAMP=value["THRESHOLD_RAMP"])
     sizes = list(spec.overrides.get("SIZES", spec.sizes)) + [0] * 4
     size_bits = regmap.value("DEC_SIZE_BITS")
     for i in range(4):
