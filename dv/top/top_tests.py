@@ -25,6 +25,13 @@ BUSY_TARGET = 0.85
 LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 
 
+def recommended(level):
+    """Recommended THRESHOLD, CRC_GATE and THRESHOLD_RAMP for a job up to this level."""
+    setting = model.bler_setting(level)
+    setting.pop("es_n0_db")
+    return setting
+
+
 class TopTest(uvm_test):
     """Base: clock, bench, reset with both rings up; failures are checked at the end.
 
@@ -176,7 +183,7 @@ class test_top_rntis(TopTest):
                 (cands[1], self.payload(24), rntis[3], 8.0, 9),
                 (cands[3], self.payload(40), 0x1111, 8.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        spec = self.spec(setup, 0, cands, sizes=(24, 40), rnti=rntis)
+        spec = self.spec(setup, 0, cands, sizes=(24, 40), rnti=rntis, **recommended(4))
         await self.occasion([(0, spec)], 0, 0, llrs)
         sparse = self.spec(setup, 1, cands, sizes=(40, 24), rnti=rntis, rnti_valid=0b1010)
         llrs = occasion_llrs(setup.region, sent, self.rng)
@@ -824,7 +831,7 @@ class test_top_busy_fraction(TopTest):
         sent = [(Candidate(48, 4), self.payload(40), RNTI, 6.0, 9),
                 (Candidate(56, 8), self.payload(40), RNTI, 6.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        spec = self.spec(setup, 0, cands)
+        spec = self.spec(setup, 0, cands, **recommended(8))
         spec.predict(llrs)
         await bench.stream(0, 0, llrs)
         cores = find_cores(dut)

@@ -30,11 +30,7 @@ TESTS = [
 ]
 
 
-# Known issue, listed in the README: the noise-only mean stays above 60 % of a
-# full decode at the threshold of the BLER run.
-KNOWN_FAILING = {
-    "test_noise_fraction": "noise-only early termination above the 60 % target",
-}
+KNOWN_FAILING = {}
 
 
 def sources():
