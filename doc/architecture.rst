@@ -739,98 +739,157 @@ test measures the real cycles.
 Measured results
 ----------------
 
-``make bler`` runs ``dv/bler/run_bler.py``. It decodes the same noisy frames
-at fixed seeds with four decoders:
-
-- the fixed-point model with the threshold;
-- the fixed-point model without it;
-- a floating-point CA-SCL with exact LLR updates (log-domain f and path
-  metric), every information bit forked and the CRC checked on the final
-  list;
-- the same floating-point decoder with the fixed-point CRC rule (hard
-  decision and a check at every CRC bit), which separates the CRC rule from
-  the arithmetic.
+``make bler`` runs ``dv/bler/run_bler.py`` at the recommended values. It
+decodes the same noisy frames at fixed seeds with the fixed-point model and
+with a floating-point CA-SCL with exact LLR updates (log-domain f and path
+metric). The floating-point decoder forks every information bit, CRC bits
+included, has no threshold, checks the CRC on all L paths at the end and
+returns the most likely path that passes. Its result for every frame is
+cached under ``build/bler``, so the fixed-point side can be rerun alone.
+``dv/bler/sweep.py`` runs the same evaluation for a list of settings.
 
 Stream LLRs are 4 times the exact LLR, rounded and clipped to 8 bits. The
 code is A = 40, K = 64, N = 512, L = 8, with one RNTI, QPSK over AWGN and
-2,000 frames a point, so each crossing is good to about 0.1 dB.
+2,000 frames a point. The noise-only candidates are AL4 at Es/N0 = -4.25 dB
+(the total power of signal plus noise), 2,000 of them, decoded once with one
+RNTI and once with four. Their cycle fractions come from the budget model
+above. A further decode of each noise-only candidate, with CRC_GATE = 255 and
+no threshold, lets every path reach every CRC bit and gives the k_j of the
+false-detection estimate for any gate.
 
-.. list-table:: Es/N0 at BLER 1e-2
+.. list-table:: Recommended values, ``make bler``, 2,000 frames a point
    :header-rows: 1
 
-   * - decoder
-     - AL4 (E = 432, puncturing)
-     - AL8 (E = 864, repetition)
-   * - fixed point, with threshold
-     - -3.96 dB (threshold 512)
-     - -6.94 dB (threshold 640)
-   * - fixed point, no threshold
-     - -3.96 dB
-     - -6.94 dB
-   * - floating-point CA-SCL
-     - -4.37 dB
-     - -7.32 dB
-   * - floating point, fixed-point CRC rule
-     - -4.04 dB
-     - -6.96 dB
-   * - gap, fixed point to floating-point CA-SCL
-     - 0.41 dB
-     - 0.38 dB
-   * - gap, fixed point to floating point with the same CRC rule
-     - 0.08 dB
-     - 0.03 dB
+   * - figure
+     - AL4 (490, 8, 12)
+     - AL8 (560, 8, 12)
+   * - BLER of the floating-point CA-SCL, by Es/N0 point
+     - 1.90, 0.55, 0.25, 0.25 % at -4.5 to -3.75 dB
+     - 2.05, 0.75, 0.40, 0.15, 0.00 % at -7.5 to -6.5 dB
+   * - BLER of the fixed-point model, by Es/N0 point
+     - 2.35, 1.00, 0.90, 0.70 %
+     - 2.75, 1.25, 0.60, 0.90, 0.45 %
+   * - Es/N0 at BLER 1e-2, floating point and fixed point
+     - -4.37 dB, -4.25 dB
+     - -7.32 dB, -7.17 dB
+   * - gap (target at most 0.3 dB)
+     - 0.12 dB
+     - 0.15 dB
 
-The fixed-point model misses the 0.3 dB target against the floating-point
-CA-SCL. Nearly all of the loss comes from the CRC rule: a path whose hard
-decision at a CRC bit is wrong is killed, where the floating-point decoder
-keeps both forks. The fixed-point arithmetic (min-sum, node rules,
-saturation) costs under 0.1 dB. Forking the CRC bits and checking them only
-on the final list would remove the loss, but it gives up early termination,
-and forking with a check at every CRC bit gives up the protection against
-false detection.
+The settings are written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). Both gaps meet
+the target, but the fixed-point curves flatten below 1 % instead of falling
+with the floating-point ones. At AL4 the model reaches exactly 1.00 % at
+-4.25 dB and only 0.70 % at -3.75 dB, and at AL8 it rises from 0.60 % at -7.0
+dB to 0.90 % at -6.75 dB. The floor comes mostly from correct paths that the
+threshold profile kills. A decode of the first 1,000 frames of the -3.75 dB
+(AL4) and -6.75 dB (AL8) points without the threshold, run outside the make
+targets, had 3 and 2 errors against 5 and 6 with it. The metric of a correct
+path need not fall as Es/N0 rises, since the LLR scale grows with it. A point with one more error would move a crossing
+past the next grid point, so we read the gaps as met with little margin.
 
-With a threshold of 512 at AL8 the BLER floors near 1 % (1.45 % at -6.75 dB
-against 0.75 % without it), since about 1 % of correct AL8 decodes end
-above 512. This is why AL8 runs at 640. The AL4 figures and the noise-only
-figures below come from a full run, and the AL8 column from a second run
-with ``--levels 8`` after the AL8 threshold was raised. On a shared 8-core
-machine they took 2,602 s and 735 s.
-
-.. list-table:: Noise-only AL4 candidates at -3.96 dB, 1,000 candidates
+.. list-table:: Noise-only AL4 candidates, ``make bler``, 2,000 candidates
    :header-rows: 1
 
-   * - threshold
-     - RNTIs
-     - leaves (et_index / N)
-     - budgeted cycles, large
-     - budgeted cycles, small
-     - false detections
-   * - 512
-     - 1
-     - 0.940
-     - 0.711
-     - 0.742
+   * - figure
+     - one RNTI
+     - four RNTIs
+   * - et_index / N
+     - 0.881
+     - 0.881
+   * - budgeted cycles, large and small (target at most 0.60)
+     - 0.488, 0.539
+     - 0.488, 0.539
+   * - candidates with a path alive at p_0
+     - 52.6 %
+     - 52.6 %
+   * - false detections counted
      - 0
-   * - 512
-     - 4
-     - 0.940
-     - 0.712
-     - 0.742
      - 0
-   * - none (CRC only)
-     - 1
-     - 0.963
-     - 0.818
-     - 0.837
+   * - false-detection estimate
+     - 1.9e-5
+     - 7.5e-5
+   * - floating-point CA-SCL, false detections counted and estimate
+     -
+     - 0, 1.9e-6
+
+The mean CRC kill probability k_j of a noise path at CRC_GATE = 8 is 0.395,
+against 0.5 for the hard rule. The estimate is therefore about 40 times the
+floating-point decoder's. Both counts are 0 in 2,000 candidates, which bounds
+neither rate below about 1.5e-3 (95 %). The core-level test measures the real
+cycles on 24 candidates a row (test plan, ``test_noise_fraction``).
+
+.. list-table:: Settings tried, (THRESHOLD, CRC_GATE, THRESHOLD_RAMP) at AL4 and AL8
+   :header-rows: 1
+
+   * - AL4, AL8
+     - frames a point, noise-only candidates
+     - AL4 gap
+     - AL8 gap
+     - budgeted cycles, large and small, one RNTI (four RNTIs)
+     - false detections, four RNTIs
+   * - (512, 0, 0), (640, 0, 0), the former rule
+     - 500, 500
+     - 0.33 dB
+     - not run
+     - 0.773, 0.797 (0.774, 0.799)
      - 0
-   * - none (CRC only)
-     - 4
-     - 0.964
-     - 0.821
-     - 0.840
+   * - (512, 2, 0), (640, 2, 0)
+     - 500, 500
+     - 0.30 dB
+     - not run
+     - 0.773, 0.797 (0.775, 0.799)
+     - 0
+   * - (512, 4, 0), (640, 4, 0)
+     - 500, 500
+     - 0.22 dB
+     - not run
+     - 0.774, 0.798 (0.775, 0.799)
+     - 0
+   * - (512, 8, 0), (640, 8, 0)
+     - 500, 500
+     - 0.15 dB
+     - not run
+     - 0.774, 0.798 (0.776, 0.800)
+     - 0
+   * - (490, G, 11), (600, G, 12) for G = 0, 2, 4
+     - 500, 500
+     - no crossing, 1.0 % or more down to -3.75 dB
+     - not run
+     - 0.512, 0.561 (same)
+     - 0
+   * - (490, 8, 11), (600, 8, 12)
+     - 500, 500
+     - 0.47 dB
+     - not run
+     - 0.512, 0.561 (same)
+     - 0
+   * - (500, G, 14), (620, G, 16) for G = 0, 2, 4
+     - 500, 500
+     - no crossing, 1.0 % or more down to -3.75 dB
+     - not run
+     - 0.504, 0.553 (same)
+     - 0
+   * - (500, 8, 14), (620, 8, 16)
+     - 500, 500
+     - 0.47 dB
+     - not run
+     - 0.504, 0.553 (same)
+     - 0
+   * - (490, 8, 12), (560, 8, 12), recommended
+     - 2,000, 2,000
+     - 0.12 dB
+     - 0.15 dB
+     - 0.488, 0.539 (same)
      - 0
 
-Noise-only samples have the total power of signal plus noise at the same
-Es/N0, as after AGC. At this operating point the threshold saves about 11 %
-of the budgeted cycles, which leaves the 60 % target unmet by the budget
-model. The top-level test measures the real cycle counts.
+The 500-frame rows come from ``python3 dv/bler/sweep.py`` (BLER) and
+``python3 dv/bler/sweep.py --levels '' --frames 0`` (noise only). That run
+was stopped after the first AL8 point, so it has no AL8 gaps, and its
+floating-point crossing at AL4 was -4.40 dB. At 500 frames a crossing moves
+by about 0.1 dB with one error, and the ramped rows at 500 frames show the
+same floor as above. A 2,000-frame run of three settings was stopped after
+its first point (AL4, -4.5 dB), where the BLER was 2.70 % with CRC_GATE = 4,
+2.35 % with 8 and 3.45 % with the former rule, all with THRESHOLD_RAMP = 12 and
+THRESHOLD 490 except the former rule (512, no ramp), against 1.90 % for the
+floating-point decoder. We chose CRC_GATE = 8 over 4 for the BLER margin and
+accept the higher false-detection estimate.

@@ -182,8 +182,9 @@ asserted, since CRC bits alone cannot reach 60% for this code.
 Results so far
 ~~~~~~~~~~~~~~
 
-Every core-level test except ``test_noise_fraction`` passes on both builds,
-with all results bit-exact to the model. The measured figures are:
+Every core-level test passes on both builds, with all results bit-exact to
+the model (``python3 -m pytest -n 2 dv/unit/core``, 36 passed, run with the
+early-termination rule in place). The measured figures are:
 
 .. list-table::
    :header-rows: 1
@@ -197,22 +198,20 @@ with all results bit-exact to the model. The measured figures are:
    * - plus rate-recovery budget, against the target
      - 770 of 900
      - 881 of 1,500
-   * - noise-only fraction at threshold 512, one RNTI
-     - 0.759
-     - 0.739
-   * - noise-only fraction at threshold 512, four RNTIs
-     - 0.716
-     - 0.731
+   * - noise-only fraction at the recommended AL4 values, one RNTI
+     - 0.549
+     - 0.566
+   * - noise-only fraction at the recommended AL4 values, four RNTIs
+     - 0.462
+     - 0.506
    * - noise-only fraction, CRC only, one and four RNTIs
-     - 0.802, 0.811
-     - 0.800, 0.744
+     - 0.805, 0.814
+     - 0.755, 0.782
 
-The noise-only fraction misses the 60% requirement on both builds, so
-``test_noise_fraction`` fails. It stays in the suite as an expected failure and
-is listed among the known issues of the README. The core stops at exactly
-the model's termination index (about 0.95 of the leaves on average at this
-threshold and noise level), so the shortfall comes from the threshold and
-noise setting, not from the core.
+The noise-only fractions rest on 24 candidates a row, and the small build at
+one RNTI is within 0.04 of the 60 % target. The BLER run's budget model gives
+0.488 (large) and 0.539 (small) over 2,000 candidates. A run with
+``GSK_LONG=1`` (300 candidates a row) has not been made.
 
 Top-level testbench
 -------------------
