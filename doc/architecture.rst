@@ -411,9 +411,9 @@ Fork pass
 
 The fork metric is sat16(parent metric + penalty). A fork is eligible when
 its parent is active and its absolute fork metric sat24(offset + fork metric)
-is within the threshold limit of the pass (see threshold profile below). Eligible forks are ordered by (fork metric,
-parent index, bit), lower first, and the first min(L, eligible count) are
-kept. When no more than L forks are eligible, every one of them is kept and
+is within the threshold limit of the pass (threshold profile below).
+Eligible forks are ordered by (fork metric, parent index, bit), lower first,
+and the first min(L, eligible count) are kept. When no more than L forks are eligible, every one of them is kept and
 the sort can be skipped.
 
 Indices are then assigned in this order:
