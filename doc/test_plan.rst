@@ -259,7 +259,8 @@ test only.
      -
    * - ``test_top_rntis``
      - four RNTIs with PDCCHs scrambled by the third and fourth, a foreign
-       RNTI, two payload sizes, then a sparse RNTI_VALID mask
+       RNTI, two payload sizes (the first job at the recommended AL4
+       descriptor values), then a sparse RNTI_VALID mask
      - DR1
    * - ``test_top_illegal_descriptors``
      - each illegal decode and encode field, combined faults (lowest code
@@ -310,7 +311,8 @@ test only.
        record write, at most 900 (large) or 1,500 (small) cycles
      - DR10, DR12
    * - ``test_top_busy_fraction``
-     - 64 candidates at AL1 to AL16 over a 64-CCE region, busy fraction of
+     - 64 candidates at AL1 to AL16 over a 64-CCE region at the recommended
+       AL8 descriptor values, busy fraction of
        the cores from the first to the last busy cycle, at least 85% on the
        large build (reported on the small build)
      -
