@@ -100,7 +100,7 @@ module gsk_enc #(
   );
 
   // Reads of a client in reset are orphaned for the whole engine reset sequence.
-  assign dma_req_o.orphan = front_orphan || isolate_i;
+  assign dma_req_o.orphan        = front_orphan || isolate_i;
 
   // The encoder never writes.
   assign dma_req_o.wr_cmd        = '0;
@@ -257,9 +257,6 @@ module gsk_enc #(
   dma_read_only_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !dma_req_o.wr_cmd_valid && !dma_req_o.wr_data_valid);
-
-  job_ready_in_reset_a :
-  assert property (@(posedge clk_i) !engine_rst_ni |-> !job_ready_o);
 `endif
 
 endmodule

@@ -1,17 +1,17 @@
 // CRC6, CRC11 or CRC24C of a payload, 16 bits a cycle.
 module gsk_enc_crc #(
     localparam int unsigned ChunkW = 16,
-    localparam int unsigned RegW = gsk_pkg::DciCrcLen
+    localparam int unsigned RegW   = gsk_pkg::DciCrcLen
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    start_i,
-    input  logic [             1:0] length_sel_i,  // 0 CRC6, 1 CRC11, 2 CRC24C
+    input  logic [             1:0] length_sel_i,    // 0 CRC6, 1 CRC11, 2 CRC24C
     input  logic                    leading_ones_i,
     input  logic                    chunk_valid_i,
-    input  logic [      ChunkW-1:0] chunk_i,       // first bit in bit 0
-    input  logic [$clog2(ChunkW):0] chunk_bits_i,  // 1 to 16
-    output logic [        RegW-1:0] crc_o          // p_0 in bit 23, left aligned
+    input  logic [      ChunkW-1:0] chunk_i,         // first bit in bit 0
+    input  logic [$clog2(ChunkW):0] chunk_bits_i,    // 1 to 16
+    output logic [        RegW-1:0] crc_o            // p_0 in bit 23, left aligned
 );
 
   // Generator polynomials without the top term, left aligned in 24 bits.
@@ -74,7 +74,9 @@ module gsk_enc_crc #(
 `ifndef SYNTHESIS
   chunk_bits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chunk_valid_i |-> chunk_bits_i != '0 && chunk_bits_i <= ($clog2(ChunkW) + 1)'(ChunkW));
+      chunk_valid_i |-> chunk_bits_i != '0 && chunk_bits_i <= ($clog2(
+      ChunkW
+  ) + 1)'(ChunkW));
 `endif
 
 endmodule

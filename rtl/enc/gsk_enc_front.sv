@@ -39,12 +39,12 @@ module gsk_enc_front #(
     input  logic log_ready_i,
 
     // coded job towards the rate matcher
-    output logic                out_valid_o,
-    input  logic                out_ready_i,
-    output job_t                out_job_o,
-    output logic [StatusW-1:0]  out_status_o,
-    output logic [ StampW-1:0]  out_start_o,
-    output logic [   NMax-1:0]  out_x_o
+    output logic               out_valid_o,
+    input  logic               out_ready_i,
+    output job_t               out_job_o,
+    output logic [StatusW-1:0] out_status_o,
+    output logic [ StampW-1:0] out_start_o,
+    output logic [   NMax-1:0] out_x_o
 );
 
   import gsk_pkg::*;
@@ -85,21 +85,21 @@ module gsk_enc_front #(
   // JOB
   state_e               state_q;
   job_t                 job_q;
-  logic [  StatusW-1:0] status_q;
-  logic [   StampW-1:0] start_q;
+  logic   [StatusW-1:0] status_q;
+  logic   [ StampW-1:0] start_q;
   logic                 alive_q;
   logic                 take_job;
   logic                 aborting;
   logic                 walk_start;  // first cycle of the fetch, once the job is held
   logic                 walk_done;
   logic                 n_pc_wm;
-  logic [ KCountW-1:0] k_count;
+  logic   [KCountW-1:0] k_count;
 
   // The walk of an aborted job may still run, so a new job waits for it.
   assign job_ready_o = alive_q && (state_q == StIdle) && walk_done && !walk_start;
-  assign take_job    = job_valid_i && job_ready_o;
-  assign aborting    = ring_abort_i[job_q.ring] && (state_q != StIdle) && (state_q != StHand);
-  assign k_count     = KCountW'(job_q.k);
+  assign take_job = job_valid_i && job_ready_o;
+  assign aborting = ring_abort_i[job_q.ring] && (state_q != StIdle) && (state_q != StHand);
+  assign k_count = KCountW'(job_q.k);
 
   // n_PC_wm = 1 when E - K + 3 > 192 (TS 38.212 section 6.3.1.3.1)
   assign n_pc_wm = (job_q.n_pc != '0) &&
@@ -142,8 +142,11 @@ module gsk_enc_front #(
   assign chunk = payload_q[chunk_q*ChunkW+:ChunkW];
   assign chunk_end = (EncAW + 1)'(chunk_q) * (EncAW + 1)'(ChunkW) + (EncAW + 1)'(ChunkW);
   assign crc_last = chunk_end >= (EncAW + 1)'(job_q.a);
-  assign chunk_bits = crc_last ? ($clog2(ChunkW) + 1)'(job_q.a - EncAW'(chunk_end - ChunkW))
-      : ($clog2(ChunkW) + 1)'(ChunkW);
+  assign chunk_bits = crc_last ? ($clog2(
+      ChunkW
+  ) + 1)'(job_q.a - EncAW'(chunk_end - ChunkW)) : ($clog2(
+      ChunkW
+  ) + 1)'(ChunkW);
 
   always_comb begin
     if (job_q.loopback) crc_sel = 2'd2;
@@ -267,7 +270,7 @@ module gsk_enc_front #(
       logic [PtrW-1:0] index;
       logic [$clog2(CrcW)-1:0] tail;
       index = ptr_q + PtrW'(lane);
-      tail  = $clog2(CrcW)'(index - src_len);
+      tail = $clog2(CrcW)'(index - src_len);
       window[lane] = (index < src_len) ? src_pair[lane] : crc_bits[tail];
     end
   end
@@ -280,7 +283,7 @@ module gsk_enc_front #(
   logic [PcClasses-1:0] pc_acc_end;
 
   assign data_mask = info_mask[place_group_q*Lanes+:Lanes] & ~pc_mask[place_group_q*Lanes+:Lanes];
-  assign pc_bits = pc_mask[place_group_q*Lanes+:Lanes];
+  assign pc_bits   = pc_mask[place_group_q*Lanes+:Lanes];
 
   gsk_prefix_count #(
       .Width (Lanes),
@@ -313,7 +316,7 @@ module gsk_enc_front #(
 
   // BUTTERFLIES
   logic [StageW-1:0] stage_q;
-  logic [NMax-1:0] x_next;
+  logic [  NMax-1:0] x_next;
 
   for (genvar i = 0; i < NMax; i++) begin : g_butterfly
     logic [$clog2(NMax)-1:0] partner;
@@ -485,6 +488,11 @@ module gsk_enc_front #(
       rd_cmd_valid_o && !rd_cmd_ready_i && !orphan_o |=> rd_cmd_valid_o && $stable(
       rd_cmd_o
   ));
+
+  // A beat of an orphaned read must never reach a later job.
+  no_stray_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_data_valid_i |-> state_q == StFetch && cmd_sent_q);
 
   payload_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

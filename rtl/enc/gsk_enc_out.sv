@@ -28,7 +28,7 @@ module gsk_enc_out #(
   logic flush;
   logic queue_valid;
   logic queue_ready;
-  cw_t  queue_beat;
+  cw_t queue_beat;
   logic [CountW-1:0] queue_count;
 
   assign flush = close_i || isolate_i;
@@ -56,12 +56,12 @@ module gsk_enc_out #(
   // A packet is open from the load of its first beat to the load of its last one. On a close
   // the beat already valid goes out unchanged and one extra beat closes the packet.
   logic out_valid_q;
-  cw_t  out_beat_q;
+  cw_t out_beat_q;
   logic open_q;
   logic close_pending_q;
   logic [gsk_pkg::JobTagW-1:0] tag_q;
   logic load;
-  cw_t  close_beat;
+  cw_t close_beat;
 
   // The closing beat follows the valid beat in the next cycle, so the packet has no gap.
 

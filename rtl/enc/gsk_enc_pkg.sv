@@ -16,10 +16,10 @@ package gsk_enc_pkg;
 
   // Completion of one encode job, in dispatch order
   typedef struct packed {
-    logic                                    ring;
-    logic [gsk_pkg::SeqW-1:0]                seq;
-    logic [StatusW-1:0]                      status;
-    logic [CyclesW-1:0]                      cycles;
+    logic                     ring;
+    logic [gsk_pkg::SeqW-1:0] seq;
+    logic [StatusW-1:0]       status;
+    logic [CyclesW-1:0]       cycles;
   } gsk_enc_done_t;
 
 endpackage

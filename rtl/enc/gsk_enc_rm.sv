@@ -68,17 +68,17 @@ module gsk_enc_rm #(
   } state_e;
 
   // JOB
-  state_e               state_q;
-  job_t                 job_q;
-  logic [StatusW-1:0]   status_q;
-  logic [ StampW-1:0]   start_q;
-  logic                 half_q;
-  logic [        1:0]   busy_q;  // buffer halves held by a packet
-  logic                 aborting;
-  logic [   PosW:0]     n_value;
-  logic [   PosW-1:0]   n_mask;
-  logic [   PosW-1:0]   offset;
-  logic [WordCountW-1:0] words;
+  state_e                  state_q;
+  job_t                    job_q;
+  logic   [   StatusW-1:0] status_q;
+  logic   [    StampW-1:0] start_q;
+  logic                    half_q;
+  logic   [           1:0] busy_q;  // buffer halves held by a packet
+  logic                    aborting;
+  logic   [        PosW:0] n_value;
+  logic   [      PosW-1:0] n_mask;
+  logic   [      PosW-1:0] offset;
+  logic   [WordCountW-1:0] words;
 
   assign in_ready_o = (state_q == StIdle) && !busy_q[half_q];
   assign aborting   = ring_abort_i[job_q.ring] && (state_q != StIdle) && (state_q != StPass);
@@ -127,8 +127,8 @@ module gsk_enc_rm #(
     if (job_q.n_log2 == NLog2W'(BlockLog2Min)) begin
       y_words[0] = {y_q[WordW/2-1:0], y_q[WordW/2-1:0]};
     end
-    low_index  = YWordW'(k0_q >> WordLog2);
-    high_index = (low_index + 1'b1) & YWordW'(n_mask >> WordLog2);
+    low_index   = YWordW'(k0_q >> WordLog2);
+    high_index  = (low_index + 1'b1) & YWordW'(n_mask >> WordLog2);
     rotate_word = WordW'({y_words[high_index], y_words[low_index]} >> k0_q[WordLog2-1:0]);
   end
 
@@ -325,7 +325,8 @@ module gsk_enc_rm #(
       busy_q <= '0;
     end else begin
       for (int unsigned half = 0; half < 2; half++) begin
-        if (state_q == StPass && pkt_ready_i && pass_half && half_q == half[0]) busy_q[half] <= 1'b1;
+        if (state_q == StPass && pkt_ready_i && pass_half && half_q == half[0])
+          busy_q[half] <= 1'b1;
         else if (release_i && release_half_i == half[0]) busy_q[half] <= 1'b0;
       end
     end
@@ -341,8 +342,11 @@ module gsk_enc_rm #(
 `ifndef SYNTHESIS
   whole_packet_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StPass && pkt_valid_o && status_q == gsk_host_pkg::StOk && !$past(aborting)
-      && $past(state_q) != StPass |-> word_q == words);
+      state_q == StPass && pkt_valid_o && status_q == gsk_host_pkg::StOk && !$past(
+      aborting
+  ) && $past(
+      state_q
+  ) != StPass |-> word_q == words);
 
   write_in_half_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

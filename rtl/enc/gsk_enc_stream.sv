@@ -65,31 +65,30 @@ module gsk_enc_stream #(
     StDone
   } state_e;
 
-  state_e               state_q;
-  logic                 ring_q;
-  logic [   SeqW-1:0]   seq_q;
-  logic [JobTagW-1:0]   tag_q;
-  logic [  EncEW-1:0]   e_q;
-  logic [StatusW-1:0]   status_q;
-  logic [ StampW-1:0]   start_q;
-  logic                 half_q;
-  logic                 has_packet_q;
-  logic [WordCountW-1:0] word_q;
-  logic [WordCountW-1:0] words;
-  logic                 in_flight_q;
-  logic                 aborting;
-  logic                 last_read;
+  state_e                  state_q;
+  logic                    ring_q;
+  logic   [      SeqW-1:0] seq_q;
+  logic   [   JobTagW-1:0] tag_q;
+  logic   [     EncEW-1:0] e_q;
+  logic   [   StatusW-1:0] status_q;
+  logic   [    StampW-1:0] start_q;
+  logic                    half_q;
+  logic                    has_packet_q;
+  logic   [WordCountW-1:0] word_q;
+  logic   [WordCountW-1:0] words;
+  logic                    in_flight_q;
+  logic                    aborting;
+  logic                    last_read;
 
   // A packet starts only once the output stage has sent or closed the one before.
   assign pkt_ready_o = (state_q == StIdle) && !done_valid_o && idle_i;
-  assign words       = WordCountW'((32'(e_q) + WordW - 1) / WordW);
+  assign words = WordCountW'((32'(e_q) + WordW - 1) / WordW);
   assign aborting    = ring_abort_i[ring_q] && has_packet_q
       && ((state_q == StRead) || (state_q == StWait));
 
   // READS
   // Reads are issued only while the queue has room for them and the one in flight.
-  assign rd_en_o   = (state_q == StRead) && !aborting
-      && (32'(count_i) + 32'(in_flight_q) < Depth);
+  assign rd_en_o = (state_q == StRead) && !aborting && (32'(count_i) + 32'(in_flight_q) < Depth);
   assign rd_addr_o = {half_q, word_q[BufAddrW-2:0]};
   assign last_read = rd_en_o && (word_q == words - 1'b1);
 
@@ -175,7 +174,7 @@ module gsk_enc_stream #(
   end
 
   // The queue is flushed once the read in flight has landed.
-  assign close_o = (state_q == StClose) && !in_flight_q && !idle_i;
+  assign close_o        = (state_q == StClose) && !in_flight_q && !idle_i;
 
   assign release_o      = (state_q == StDone) && has_packet_q;
   assign release_half_o = half_q;
@@ -189,9 +188,9 @@ module gsk_enc_stream #(
       done_valid_q <= 1'b0;
       done_q       <= '0;
     end else if (state_q == StDone) begin
-      done_valid_q  <= 1'b1;
-      done_q.ring   <= ring_q;
-      done_q.seq    <= seq_q;
+      done_valid_q <= 1'b1;
+      done_q.ring <= ring_q;
+      done_q.seq <= seq_q;
       done_q.status <= status_q;
       done_q.cycles <= (elapsed > StampW'({gsk_enc_pkg::CyclesW{1'b1}})) ? '1 : gsk_enc_pkg::CyclesW'(elapsed);
     end else if (done_ready_i) begin

@@ -4,21 +4,21 @@ module gsk_enc_walk #(
     localparam int unsigned NMax = gsk_pkg::cfg_n_max(Cfg),
     localparam int unsigned CountW = gsk_pkg::EncAW + 2
 ) (
-    input  logic                                     clk_i,
+    input  logic                                        clk_i,
     // Assertions sample the reset synchronously in their disable condition.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_ni,
+    input  logic                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                     start_i,
+    input  logic                                        start_i,
     input  logic                  [gsk_pkg::NLog2W-1:0] n_log2_i,
-    input  logic                  [        CountW-1:0] k_i,         // K
-    input  logic                  [               1:0] n_pc_i,
-    input  logic                                     n_pc_wm_i,
-    input  logic                  [gsk_pkg::EncEW-1:0] e_i,
-    input  gsk_pkg::gsk_rm_mode_e                    mode_i,
-    output logic                                     done_o,
-    output logic                  [          NMax-1:0] info_o,      // data and parity-check
-    output logic                  [          NMax-1:0] pc_o
+    input  logic                  [         CountW-1:0] k_i,        // K
+    input  logic                  [                1:0] n_pc_i,
+    input  logic                                        n_pc_wm_i,
+    input  logic                  [ gsk_pkg::EncEW-1:0] e_i,
+    input  gsk_pkg::gsk_rm_mode_e                       mode_i,
+    output logic                                        done_o,
+    output logic                  [           NMax-1:0] info_o,     // data and parity-check
+    output logic                  [           NMax-1:0] pc_o
 );
 
   import gsk_pkg::*;
@@ -36,13 +36,13 @@ module gsk_enc_walk #(
 
   // JOB LIMITS
   // Pre-freezing applies only when E < N, so E fits the position width there.
-  logic [ PosW-1:0] n_value;
-  logic [ PosW-1:0] e_low;
-  logic [ PosW+3:0] three_n_quarter;
-  logic [ PosW+3:0] nine_n_sixteenth;
-  logic [ PosW-1:0] bound_q;
-  logic [ PosW-1:0] punctured_q;
-  logic [ PosW-1:0] kept_q;
+  logic [  PosW-1:0] n_value;
+  logic [  PosW-1:0] e_low;
+  logic [  PosW+3:0] three_n_quarter;
+  logic [  PosW+3:0] nine_n_sixteenth;
+  logic [  PosW-1:0] bound_q;
+  logic [  PosW-1:0] punctured_q;
+  logic [  PosW-1:0] kept_q;
   logic [CountW-1:0] total_q;  // K + n_PC
   logic [CountW-1:0] plain_from_q;  // first pick index of the plain parity-check bits
 
@@ -224,8 +224,9 @@ module gsk_enc_walk #(
     wm_lane_weight   = '1;
     wm_lane_position = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (take[lane] && (pick_index[lane] < k_i) &&
-          (!wm_lane_found || WeightW'($countones(count_position_q[lane])) <= wm_lane_weight)) begin
+      if (take[lane] && (pick_index[lane] < k_i) && (!wm_lane_found || WeightW'($countones(
+              count_position_q[lane]
+          )) <= wm_lane_weight)) begin
         wm_lane_found    = 1'b1;
         wm_lane_weight   = WeightW'($countones(count_position_q[lane]));
         wm_lane_position = count_position_q[lane];
@@ -243,15 +244,15 @@ module gsk_enc_walk #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      picked_q      <= '0;
-      done_q        <= 1'b1;
-      lane_found_q  <= 1'b0;
-      lane_weight_q <= '0;
+      picked_q        <= '0;
+      done_q          <= 1'b1;
+      lane_found_q    <= 1'b0;
+      lane_weight_q   <= '0;
       lane_position_q <= '0;
-      wm_found_q    <= 1'b0;
-      wm_weight_q   <= '0;
-      wm_position_q <= '0;
-      marked_q      <= 1'b1;
+      wm_found_q      <= 1'b0;
+      wm_weight_q     <= '0;
+      wm_position_q   <= '0;
+      marked_q        <= 1'b1;
     end else if (start_i) begin
       picked_q     <= '0;
       done_q       <= 1'b0;
@@ -324,9 +325,7 @@ module gsk_enc_walk #(
       start_i |-> n_log2_i >= NLog2W'(BlockLog2Min) && n_log2_i <= NLog2W'(Cfg.NMaxLog2));
 
   enough_positions_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      done_q
-  ) |-> picked_q >= total_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(done_q) |-> picked_q >= total_q);
 `endif
 
 endmodule

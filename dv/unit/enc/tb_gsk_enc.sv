@@ -8,41 +8,41 @@ module tb_gsk_enc #(
     input logic isolate_i,
 
     // job, descriptor fields
-    input  logic                          job_valid_i,
-    output logic                          job_ready_o,
-    input  logic                          job_ring_i,
-    input  logic [     gsk_pkg::SeqW-1:0] job_seq_i,
-    input  logic [   gsk_pkg::JobTagW-1:0] job_tag_i,
-    input  logic                          job_loopback_i,
-    input  logic                          job_bit_interleave_i,
-    input  logic [    gsk_pkg::EncAW-1:0] job_a_i,
-    input  logic [    gsk_pkg::EncEW-1:0] job_e_i,
-    input  logic [     gsk_pkg::RntiW-1:0] job_rnti_i,
-    input  logic [  gsk_pkg::AxiAddrW-1:0] job_payload_addr_i,
-    input  logic [                   1:0] ring_abort_i,
+    input  logic                         job_valid_i,
+    output logic                         job_ready_o,
+    input  logic                         job_ring_i,
+    input  logic [    gsk_pkg::SeqW-1:0] job_seq_i,
+    input  logic [ gsk_pkg::JobTagW-1:0] job_tag_i,
+    input  logic                         job_loopback_i,
+    input  logic                         job_bit_interleave_i,
+    input  logic [   gsk_pkg::EncAW-1:0] job_a_i,
+    input  logic [   gsk_pkg::EncEW-1:0] job_e_i,
+    input  logic [   gsk_pkg::RntiW-1:0] job_rnti_i,
+    input  logic [gsk_pkg::AxiAddrW-1:0] job_payload_addr_i,
+    input  logic [                  1:0] ring_abort_i,
 
     // fields the host derives, for the test to compare with its model
-    output logic [      gsk_pkg::EncAW:0] job_k_o,
-    output logic [                   1:0] job_n_pc_o,
-    output logic [   gsk_pkg::NLog2W-1:0] job_n_log2_o,
-    output logic [                   1:0] job_mode_o,
+    output logic [   gsk_pkg::EncAW:0] job_k_o,
+    output logic [                1:0] job_n_pc_o,
+    output logic [gsk_pkg::NLog2W-1:0] job_n_log2_o,
+    output logic [                1:0] job_mode_o,
 
     // completion
-    output logic                          done_valid_o,
-    input  logic                          done_ready_i,
-    output logic                          done_ring_o,
-    output logic [     gsk_pkg::SeqW-1:0] done_seq_o,
-    output logic [                   7:0] done_status_o,
-    output logic [                  15:0] done_cycles_o,
+    output logic                     done_valid_o,
+    input  logic                     done_ready_i,
+    output logic                     done_ring_o,
+    output logic [gsk_pkg::SeqW-1:0] done_seq_o,
+    output logic [              7:0] done_status_o,
+    output logic [             15:0] done_cycles_o,
 
     // error log
-    output logic                          log_valid_o,
-    input  logic                          log_ready_i,
-    output logic [                   7:0] log_code_o,
-    output logic                          log_seq_valid_o,
-    output logic                          log_ring_o,
-    output logic [     gsk_pkg::SeqW-1:0] log_seq_o,
-    output logic [                  31:0] log_info_o,
+    output logic                     log_valid_o,
+    input  logic                     log_ready_i,
+    output logic [              7:0] log_code_o,
+    output logic                     log_seq_valid_o,
+    output logic                     log_ring_o,
+    output logic [gsk_pkg::SeqW-1:0] log_seq_o,
+    output logic [             31:0] log_info_o,
 
     // codeword stream
     output logic [  gsk_pkg::CwDataW-1:0] m_axis_cw_tdata,
@@ -53,41 +53,41 @@ module tb_gsk_enc #(
     input  logic                          m_axis_cw_tready,
 
     // AXI4 manager of the DMA engine, reads only
-    output logic [   gsk_pkg::AxiIdW-1:0] m_axi_awid,
-    output logic [ gsk_pkg::AxiAddrW-1:0] m_axi_awaddr,
-    output logic [                   7:0] m_axi_awlen,
-    output logic [                   2:0] m_axi_awsize,
-    output logic [                   1:0] m_axi_awburst,
-    output logic                          m_axi_awlock,
-    output logic [                   3:0] m_axi_awcache,
-    output logic [                   2:0] m_axi_awprot,
-    output logic                          m_axi_awvalid,
-    input  logic                          m_axi_awready,
-    output logic [ gsk_pkg::AxiDataW-1:0] m_axi_wdata,
-    output logic [ gsk_pkg::AxiStrbW-1:0] m_axi_wstrb,
-    output logic                          m_axi_wlast,
-    output logic                          m_axi_wvalid,
-    input  logic                          m_axi_wready,
-    input  logic [   gsk_pkg::AxiIdW-1:0] m_axi_bid,
-    input  logic [                   1:0] m_axi_bresp,
-    input  logic                          m_axi_bvalid,
-    output logic                          m_axi_bready,
-    output logic [   gsk_pkg::AxiIdW-1:0] m_axi_arid,
-    output logic [ gsk_pkg::AxiAddrW-1:0] m_axi_araddr,
-    output logic [                   7:0] m_axi_arlen,
-    output logic [                   2:0] m_axi_arsize,
-    output logic [                   1:0] m_axi_arburst,
-    output logic                          m_axi_arlock,
-    output logic [                   3:0] m_axi_arcache,
-    output logic [                   2:0] m_axi_arprot,
-    output logic                          m_axi_arvalid,
-    input  logic                          m_axi_arready,
-    input  logic [   gsk_pkg::AxiIdW-1:0] m_axi_rid,
-    input  logic [ gsk_pkg::AxiDataW-1:0] m_axi_rdata,
-    input  logic [                   1:0] m_axi_rresp,
-    input  logic                          m_axi_rlast,
-    input  logic                          m_axi_rvalid,
-    output logic                          m_axi_rready
+    output logic [  gsk_pkg::AxiIdW-1:0] m_axi_awid,
+    output logic [gsk_pkg::AxiAddrW-1:0] m_axi_awaddr,
+    output logic [                  7:0] m_axi_awlen,
+    output logic [                  2:0] m_axi_awsize,
+    output logic [                  1:0] m_axi_awburst,
+    output logic                         m_axi_awlock,
+    output logic [                  3:0] m_axi_awcache,
+    output logic [                  2:0] m_axi_awprot,
+    output logic                         m_axi_awvalid,
+    input  logic                         m_axi_awready,
+    output logic [gsk_pkg::AxiDataW-1:0] m_axi_wdata,
+    output logic [gsk_pkg::AxiStrbW-1:0] m_axi_wstrb,
+    output logic                         m_axi_wlast,
+    output logic                         m_axi_wvalid,
+    input  logic                         m_axi_wready,
+    input  logic [  gsk_pkg::AxiIdW-1:0] m_axi_bid,
+    input  logic [                  1:0] m_axi_bresp,
+    input  logic                         m_axi_bvalid,
+    output logic                         m_axi_bready,
+    output logic [  gsk_pkg::AxiIdW-1:0] m_axi_arid,
+    output logic [gsk_pkg::AxiAddrW-1:0] m_axi_araddr,
+    output logic [                  7:0] m_axi_arlen,
+    output logic [                  2:0] m_axi_arsize,
+    output logic [                  1:0] m_axi_arburst,
+    output logic                         m_axi_arlock,
+    output logic [                  3:0] m_axi_arcache,
+    output logic [                  2:0] m_axi_arprot,
+    output logic                         m_axi_arvalid,
+    input  logic                         m_axi_arready,
+    input  logic [  gsk_pkg::AxiIdW-1:0] m_axi_rid,
+    input  logic [gsk_pkg::AxiDataW-1:0] m_axi_rdata,
+    input  logic [                  1:0] m_axi_rresp,
+    input  logic                         m_axi_rlast,
+    input  logic                         m_axi_rvalid,
+    output logic                         m_axi_rready
 );
 
   import gsk_pkg::*;
@@ -132,20 +132,20 @@ module tb_gsk_enc #(
     n_log2 = polar_n_log2(k[KW+1:0], job_e_i,
                           job_loopback_i ? NLog2W'(NMaxDownlink) : NLog2W'(NMaxUplink));
 
-    job                = '0;
-    job.ring           = job_ring_i;
-    job.seq            = job_seq_i;
-    job.tag            = job_tag_i;
-    job.loopback       = job_loopback_i;
+    job = '0;
+    job.ring = job_ring_i;
+    job.seq = job_seq_i;
+    job.tag = job_tag_i;
+    job.loopback = job_loopback_i;
     job.bit_interleave = job_bit_interleave_i;
-    job.a              = job_a_i;
-    job.k              = k;
-    job.n_pc           = n_pc;
-    job.e              = job_e_i;
-    job.n_log2         = n_log2;
-    job.mode           = polar_rm_mode(k[KW+1:0], job_e_i, n_log2);
-    job.rnti           = job_rnti_i;
-    job.payload_addr   = job_payload_addr_i;
+    job.a = job_a_i;
+    job.k = k;
+    job.n_pc = n_pc;
+    job.e = job_e_i;
+    job.n_log2 = n_log2;
+    job.mode = polar_rm_mode(k[KW+1:0], job_e_i, n_log2);
+    job.rnti = job_rnti_i;
+    job.payload_addr = job_payload_addr_i;
   end
 
   assign job_k_o      = job.k;
@@ -154,11 +154,11 @@ module tb_gsk_enc #(
   assign job_mode_o   = job.mode;
 
   // ENCODER
-  gsk_dma_req_t                   dma_req [NumDmaClients];
-  gsk_dma_rsp_t                   dma_rsp [NumDmaClients];
-  gsk_enc_pkg::gsk_enc_done_t     done;
-  gsk_host_pkg::gsk_log_event_t   log_event;
-  gsk_enc_pkg::gsk_cw_beat_t      beat;
+  gsk_dma_req_t                 dma_req   [NumDmaClients];
+  gsk_dma_rsp_t                 dma_rsp   [NumDmaClients];
+  gsk_enc_pkg::gsk_enc_done_t   done;
+  gsk_host_pkg::gsk_log_event_t log_event;
+  gsk_enc_pkg::gsk_cw_beat_t    beat;
 
   gsk_enc #(
       .Cfg(Cfg)
