@@ -45,7 +45,7 @@ formal:
 	    $$(basename $$sby)) || exit 1; done
 
 # MUTANTS (units whose tests pass)
-MUTANT_UNITS := host ingest sched rate_rec planner datapath path_mgr crc_sel dma err
+MUTANT_UNITS := host ingest sched rate_rec planner datapath path_mgr crc_sel dma err enc
 
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
