@@ -208,12 +208,15 @@ repetition) for every job before it is driven. The wrapper's derived K, n_PC,
 n and mode are compared with the model at each job handshake.
 
 The scoreboard requires exactly one completion per job in job order with the
-expected ring, sequence number and status, exactly one packet per good job in
-job order, equal to the model's beats (data, tkeep, tlast and tuser on every
-beat), no packet for a job that failed its payload read, and at most one
+expected ring, sequence number, status and CYCLES, exactly one packet per good
+job in job order, equal to the model's beats (data, tkeep, tlast and tuser on
+every beat), no packet for a job that failed its payload read, and at most one
 packet, a prefix of the stream closed by the abort beat, for an aborted job.
+Each good job must read its payload as ceil(A/128) beats from PAYLOAD_ADDR.
+The bits past a_A in those beats are random and must not change the codeword.
 A beat, completion or log event that changes while it waits for ready is a
-failure. Tests run on both builds, from a random initial state.
+failure, and so is ``tvalid`` low inside a packet. Tests run on both builds,
+from a random initial state.
 
 .. list-table:: Encoder unit tests
    :header-rows: 1
@@ -228,7 +231,9 @@ failure. Tests run on both builds, from a random initial state.
      -
    * - ``rate_matching_modes``
      - repetition, puncturing and shortening at N = 32 to N_MAX, two jobs per
-       pair, uplink and loopback, the pairs run are checked
+       pair, uplink and loopback, the pairs run are checked. Puncturing at
+       4E = 3N and 4 bits either side, where the pre-freezing bound changes
+       rule
      -
    * - ``parity_check_bits``
      - A = 12 to 19 with n_PC_wm = 0 and 1, and (A, E) pairs where a weight
@@ -254,8 +259,9 @@ failure. Tests run on both builds, from a random initial state.
        channels
      -
    * - ``cycle_count``
-     - CYCLES of each completion at no backpressure, at least 1 and at most
-       the cycles from the job handshake to the completion
+     - CYCLES at no backpressure, and a packet held on tready low for 66,000
+       cycles, whose CYCLES must read 65,535. Every test checks CYCLES
+       exactly, from the job handshake to the first cycle of the completion
      -
    * - ``back_to_back``
      - 16 jobs offered without gaps (60 with ``GSK_LONG``), some job must be
