@@ -281,6 +281,23 @@ from a random initial state.
        the abort beat, no completion, then two good jobs
      - DR9
 
+Encoder results
+~~~~~~~~~~~~~~~
+
+Every encoder unit test passes on both builds, with every codeword bit-exact
+to the model and the model equal to the py3gpp chain for every job
+(``python3 -m pytest -n 2 dv/unit/enc``, 26 runs). The encoder's two mutants
+run against ``dv/unit/enc/test_enc.py`` (``make mutants``). The one on the
+sub-block index of the reliability walk is killed. The one that moves the
+puncturing bound from 4E >= 3N to 4E > 3N survives, because both pre-freezing
+rules give ceil(3N/8) at 4E = 3N. The unit sweep runs that boundary, and the
+row is left for an eqy proof.
+
+The seven top-level encode tests pass on both builds
+(``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_encode``, 14 runs).
+In the loopback test the block's own codeword, streamed back as LLRs, is
+decoded to the encoded payload with the listed RNTI.
+
 Top-level testbench
 -------------------
 
