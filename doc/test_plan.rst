@@ -232,8 +232,8 @@ from a random initial state.
    * - ``rate_matching_modes``
      - repetition, puncturing and shortening at N = 32 to N_MAX, two jobs per
        pair, uplink and loopback, the pairs run are checked. Puncturing at
-       4E = 3N and 4 bits either side, where the pre-freezing bound changes
-       rule
+       4E = 3N for N = 64 to 1,024, and 4 bits either side at N = 256 and 512,
+       where the pre-freezing bound changes rule
      -
    * - ``parity_check_bits``
      - A = 12 to 19 with n_PC_wm = 0 and 1, and (A, E) pairs where a weight
@@ -290,8 +290,10 @@ to the model and the model equal to the py3gpp chain for every job
 run against ``dv/unit/enc/test_enc.py`` (``make mutants``). The one on the
 sub-block index of the reliability walk is killed. The one that moves the
 puncturing bound from 4E >= 3N to 4E > 3N survives, because both pre-freezing
-rules give ceil(3N/8) at 4E = 3N. The unit sweep runs that boundary, and the
-row is left for an eqy proof.
+rules give 3N/8 at 4E = 3N. The unit sweep runs that boundary at N = 64 to
+1,024. The eqy run of the table's script does not finish a proof, because it
+cuts the walk at the bound register, where E and N are free inputs, and finds
+that partition unequal. The row is open and listed among the known issues.
 
 The seven top-level encode tests pass on both builds
 (``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_encode``, 14 runs).

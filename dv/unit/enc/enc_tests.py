@@ -447,12 +447,16 @@ async def rate_matching_modes(dut):
     for key in sorted(wanted):
         for mode, a, e in wanted[key]:
             jobs.append(bench.job(a, e, mode, rnti=int(rng.integers(0, 1 << 16))))
-    # Puncturing on both sides of 4E = 3N, where the pre-freezing bound changes rule
-    for a, e in ((40, 191), (40, 192), (40, 193), (100, 383), (100, 384), (100, 385)):
+    # Puncturing at and around 4E = 3N, where the pre-freezing bound changes rule, at every
+    # N where a payload can meet it (N=1,024 on the large build only)
+    boundary = [(12, 48), (30, 96), (40, 191), (40, 192), (40, 193), (100, 383), (100, 384),
+                (100, 385), (300, 768)]
+    for a, e in boundary:
         code = encoder.encode_code(encoder.UPLINK, a, e)
-        if code.mode != coding.PUNCTURE or not bench.legal(a, e):
-            raise ValueError(f"A={a} E={e} is not a legal puncturing job")
-        jobs.append(bench.job(a, e))
+        if code.mode != coding.PUNCTURE:
+            raise ValueError(f"A={a} E={e} does not puncture")
+        if bench.legal(a, e):
+            jobs.append(bench.job(a, e))
     lengths = {n for _, n in wanted}
     expected = {1 << n for n in range(5, bench.build.n_max_log2 + 1)}
     modes = {m for m, _ in wanted}
