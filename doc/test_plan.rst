@@ -287,10 +287,11 @@ Encoder results
 Every encoder unit test passes on both builds, with every codeword bit-exact
 to the model and the model equal to the py3gpp chain for every job
 (``python3 -m pytest -n 2 dv/unit/enc``, 26 runs). The encoder's two mutants
-run against ``dv/unit/enc/test_enc.py`` (``make mutants``). The one on the
-sub-block index of the reliability walk is killed. The one that moves the
-puncturing bound from 4E >= 3N to 4E > 3N survives, because both pre-freezing
-rules give 3N/8 at 4E = 3N. The unit sweep runs that boundary at N = 64 to
+run against ``dv/unit/enc/test_enc.py`` (``python3 dv/mutants/mutants.py run
+enc``, part of ``make mutants``). The one on the sub-block index of the
+reliability walk is killed. The one that moves the puncturing bound from
+4E >= 3N to 4E > 3N survives, because both pre-freezing rules give 3N/8 at
+4E = 3N. The unit sweep runs that boundary at N = 64 to
 1,024. The eqy run of the table's script does not finish a proof, because it
 cuts the walk at the bound register, where E and N are free inputs, and finds
 that partition unequal. The row is open and listed among the known issues.
