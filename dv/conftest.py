@@ -46,7 +46,7 @@ SLOW_BENCHES = ["dv/top/", "dv/unit/core/", "dv/unit/datapath/", "dv/unit/enc/",
 
 def bench_of(nodeid):
     path, _, name = nodeid.partition("::")
-    build = re.search(r"\b(large|small)\b", name)
+    build = re.search(r"(?<![a-z])(large|small)(?![a-z])", name)
     return path, build.group(1) if build else ""
 
 
