@@ -350,3 +350,14 @@ Two unit tests were added for survivors:
   the other two keep failing their CCE checks. Each of the three jobs takes
   that place once, after a reset. A scan that starts at the wrong end keeps
   returning to two of the three slots and starves the third.
+
+Row 31 (the reset value of the copy counter in rate recovery) still survives
+and stays open. The value reaches only ``chan_wr_row_o`` and the row read while
+``chan_wr_valid_o`` is low, which the core ignores, and every copy start
+reloads the counter, so no test at the ports can see it. eqy cannot prove it
+either, because its partitions start unmatched registers from any state and
+not from reset.
+
+No test was removed to shorten the run. The rate-recovery, planner, scheduler
+and recovery-controller tests were split into smaller items on one shared
+build each, with every case and check kept.
