@@ -59,23 +59,13 @@ module gsk_cand_buf #(
 
   import gsk_pkg::*;
 
-  logic                                          fill_done;
-  logic                                          wr_valid;
-  logic                                          wr_ready;
-  logic                   [           AddrW-1:0] wr_addr;
-  logic                   [        BufDataW-1:0] wr_data;
-  logic                                          wr_commit;
-  logic                                          commit_done;
-
-  logic                                          malformed;
-  logic                   [gsk_pkg::RegionW-1:0] malformed_region;
-  logic                   [   gsk_pkg::CceW-1:0] malformed_cce;
-  logic                   [                 3:0] malformed_reason;
-  logic                                          stale;
-  logic                   [gsk_pkg::RegionW-1:0] stale_region;
-  gsk_pkg::gsk_llr_user_t                        event_user;
-  logic                   [      BeatCountW-1:0] event_beats;
-  logic                                          scrub_wrap;
+  logic                fill_done;
+  logic                wr_valid;
+  logic                wr_ready;
+  logic [   AddrW-1:0] wr_addr;
+  logic [BufDataW-1:0] wr_data;
+  logic                wr_commit;
+  logic                commit_done;
 
   // STREAM FRONT END
   gsk_llr_ingest #(
@@ -102,14 +92,14 @@ module gsk_cand_buf #(
       .wr_data_o          (wr_data),
       .wr_commit_o        (wr_commit),
       .commit_done_i      (commit_done),
-      .malformed_o        (malformed),
-      .malformed_region_o (malformed_region),
-      .malformed_cce_o    (malformed_cce),
-      .malformed_reason_o (malformed_reason),
-      .stale_o            (stale),
-      .stale_region_o     (stale_region),
-      .event_user_o       (event_user),
-      .event_beats_o      (event_beats)
+      .malformed_o        (malformed_o),
+      .malformed_region_o (malformed_region_o),
+      .malformed_cce_o    (malformed_cce_o),
+      .malformed_reason_o (malformed_reason_o),
+      .stale_o            (stale_o),
+      .stale_region_o     (stale_region_o),
+      .event_user_o       (event_user_o),
+      .event_beats_o      (event_beats_o)
   );
 
   // ARRAY
@@ -142,41 +132,16 @@ module gsk_cand_buf #(
       .corrected_o         (corrected_o),
       .uncorrectable_o     (uncorrectable_o),
       .uncorrectable_addr_o(uncorrectable_addr_o),
-      .scrub_wrap_o        (scrub_wrap)
+      .scrub_wrap_o        (scrub_wrap_o)
   );
 
   assign ready_o = fill_done;
-
-  // EVENT OUTPUTS
-  // Events leave through flops, so the region checks of the ingest and the scrub interval
-  // compare never share a cycle with the units that take them. The counters here keep their
-  // one-cycle timing.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      malformed_o  <= 1'b0;
-      stale_o      <= 1'b0;
-      scrub_wrap_o <= 1'b0;
-    end else begin
-      malformed_o  <= malformed;
-      stale_o      <= stale;
-      scrub_wrap_o <= scrub_wrap;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    malformed_region_o <= malformed_region;
-    malformed_cce_o    <= malformed_cce;
-    malformed_reason_o <= malformed_reason;
-    stale_region_o     <= stale_region;
-    event_user_o       <= event_user;
-    event_beats_o      <= event_beats;
-  end
 
   // EVENT COUNTERS
   logic [3:0]             count_event;
   logic [3:0][CountW-1:0] count_q;
 
-  assign count_event = {stale, malformed, uncorrectable_o, corrected_o};
+  assign count_event = {stale_o, malformed_o, uncorrectable_o, corrected_o};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
