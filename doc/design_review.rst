@@ -34,10 +34,10 @@ test names under ``dv/``.
        for K = 64 they sit at information indices 20, 34, 41 and 43 to 63.
      - serious
      - A path whose absolute metric exceeds the descriptor threshold is
-       killed. This is exact, because metrics never decrease.
+       killed. With a threshold ramp the limit rises along the leaves, so the
+       kill is no longer exact, and ``make bler`` measures its cost.
      - ``test_threshold_terminates_noise_early`` (model), path manager
-       ``threshold_kill``, core ``test_noise_fraction`` (target still missed,
-       see the README), ``make bler``
+       ``threshold_kill``, core ``test_noise_fraction``, ``make bler``
    * - DR3
      - Slot valid bits cannot tell one monitoring occasion from the next. A
        second job on the same CORESET decodes the previous slot's LLRs, and
@@ -106,7 +106,8 @@ test names under ``dv/``.
      - serious
      - The codeword output stage stays out of the engine reset and closes the
        packet with ``tlast`` and the abort flag.
-     - not covered yet, because the encoder is not built (test plan)
+     - encoder unit ``engine_reset_mid_packet``; top
+       ``test_top_encode_engine_reset``
    * - DR10
      - The latency budget was under-counted and reached 920 cycles against
        900.
@@ -175,8 +176,8 @@ test names under ``dv/``.
      - The DMA engine marks the client's outstanding reads as orphaned,
        drains and discards their beats, and frees each ID after its last
        beat.
-     - DMA ``orphaned_reads``; the encoder end of the case waits for the
-       encoder
+     - DMA ``orphaned_reads``; encoder unit ``abort_slow_payload_read``; top
+       ``test_top_encode_abort_slow_read``
    * - R4
      - Asserting the engine reset sends untimed transitions from flops that
        clear at different times into the units that stay alive.

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from pyuvm import uvm_test
 
 from gsk_tb import model
-from gsk_tb.clock import start_clock
+from gsk_tb.clock import power_on_reset, start_clock
 from gsk_tb.pkg import build as get_build
 from gsk_tb.runner import write_figures
 from gsk_tb.top_env import (CheckJobsSequence, DecodeSpec, EncodeSpec, PostJobsSequence,
@@ -43,7 +43,7 @@ class TopTest(uvm_test):
 
     def build_phase(self):
         dut = cocotb.top
-        dut.rst_ni.value = 0
+        cocotb.start_soon(power_on_reset(dut))
         start_clock(dut)
         self.build = get_build(os.environ.get("GSK_BUILD", "large"))
         self.bench = TopBench(dut, self.build)

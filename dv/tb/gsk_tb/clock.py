@@ -1,6 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CLOCK_PERIOD_NS = 2
 
@@ -35,3 +35,15 @@ async def reset(dut, cycles=5, reset_name="rst_ni", clock_name="clk_i"):
     await FallingEdge(clock)
     rst.value = 1
     await RisingEdge(clock)
+
+
+async def power_on_reset(dut, reset_name="rst_ni"):
+    """Reset edge before the first clock edge.
+
+    A reset held low from time 0 has no falling edge, so asynchronous flops would keep their
+    random start values until the first clock edge, where assertions already sample them.
+    """
+    rst = getattr(dut, reset_name)
+    rst.value = 1
+    await Timer(100, unit="ps")
+    rst.value = 0
