@@ -134,8 +134,9 @@ module gsk_path_ctrl #(
     else limit_moved_q <= start_i || pass_accept;
   end
 
-  assign step      = LeafW'(pass_leaf_i) + 1'b1 - next_leaf_q;
-  assign step_fits = !limit_moved_q && $onehot(step) && step < LeafW'(1 << NumSteps);
+  assign step = LeafW'(pass_leaf_i) + 1'b1 - next_leaf_q;
+  assign step_fits = !limit_moved_q && step != '0 && (step & (step - 1'b1)) == '0 &&
+      step < LeafW'(1 << NumSteps);
 
   // GENERAL LIMIT PIPELINE
   logic        [       2:0]              pre_valid_q;
