@@ -114,15 +114,19 @@ module gsk_path_ctrl #(
   logic   [   LeafW-1:0] next_leaf_q;
   limit_t [NumSteps-1:0] step_limit_q;
   limit_t                start_limit;
-  logic   [   LeafW-1:0] step;
   logic                  step_fits;
 
   assign start_limit = (LimitW'(start_task_i.threshold) << 4) -
       (LimitW'(start_task_i.threshold_ramp) << start_task_i.n_log2);
 
+  // A step of 2^k ends at next_leaf_q + 2^k - 1, so the leaf is matched by equality alone.
+  logic [NumSteps-1:0][LeafW-1:0] step_end_q;
+  logic [NumSteps-1:0]            step_match;
+
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
       step_limit_q[k] <= limit_q + (LimitW'(ramp_q) << k);
+      step_end_q[k]   <= next_leaf_q + LeafW'((1 << k) - 1);
     end
   end
 
@@ -134,9 +138,13 @@ module gsk_path_ctrl #(
     else limit_moved_q <= start_i || pass_accept;
   end
 
-  assign step = LeafW'(pass_leaf_i) + 1'b1 - next_leaf_q;
-  assign step_fits = !limit_moved_q && step != '0 && (step & (step - 1'b1)) == '0 &&
-      step < LeafW'(1 << NumSteps);
+  always_comb begin
+    for (int unsigned k = 0; k < NumSteps; k++) begin
+      step_match[k] = LeafW'(pass_leaf_i) == step_end_q[k];
+    end
+  end
+
+  assign step_fits = !limit_moved_q && step_match != '0;
 
   // GENERAL LIMIT PIPELINE
   logic        [       2:0]              pre_valid_q;
@@ -188,7 +196,7 @@ module gsk_path_ctrl #(
       pick_head  = '0;
       pick_limit = '0;
       for (int unsigned k = 0; k < NumSteps; k++) begin
-        if (step[k]) begin
+        if (step_match[k]) begin
           pick_head |= step_head[k];
           pick_limit |= step_limit_q[k];
         end
