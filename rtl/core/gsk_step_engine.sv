@@ -94,12 +94,14 @@ module gsk_step_engine #(
   logic                        issue_array;
   map_t                        issue_map;
 
+  // The read address is chosen by issuing_q alone, not by the accept, so the stage and bank
+  // selects start at registers. A new command is only accepted while issuing_q is low.
   always_comb begin
-    issue_cmd    = accept ? cmd_i : cmd_q;
-    issue_chunk  = accept ? '0 : next_chunk_q;
-    issue_chunks = accept ? chunk_count(cmd_i.stage) : chunks_q;
+    issue_cmd    = issuing_q ? cmd_q : cmd_i;
+    issue_chunk  = issuing_q ? next_chunk_q : '0;
+    issue_chunks = issuing_q ? chunks_q : chunk_count(cmd_i.stage);
     issue_array  = (accept && !cmd_i.forward && !accept_chan) || issuing_q;
-    issue_map    = accept ? alloc_bank_i : map_q;
+    issue_map    = issuing_q ? map_q : alloc_bank_i;
   end
 
   assign lookup_stage_o = StageW'(issue_cmd.stage);
