@@ -26,12 +26,21 @@ module gsk_regarray #(
     end
   end
 
-  // READ AND CHECK
+  // WORD CHECK
+  // Every word is checked straight from its flops, so a read only selects the result and the
+  // parity tree stays off the address path.
+  logic [Words-1:0] word_error;
+
+  for (genvar w = 0; w < Words; w++) begin : g_check
+    assign word_error[w] = (^data_q[w]) ^ parity_q[w];
+  end
+
+  // READ
   for (genvar r = 0; r < NumReads; r++) begin : g_read
     logic [AddrW-1:0] address;
     assign address     = (Words > 1) ? raddr_i[r] : '0;
     assign rdata_o[r]  = data_q[address];
-    assign rerror_o[r] = (^data_q[address]) ^ parity_q[address];
+    assign rerror_o[r] = word_error[address];
   end
 
   // ASSERTIONS

@@ -52,6 +52,32 @@ module gsk_psum #(
 
   assign beta_o = x_q;
 
+  // DELAYED WRITE
+  // The banks are written a cycle after the allocation, from registered bank numbers, to take
+  // the bank table off the write path. x_q holds still in that cycle, because a write never
+  // shares its cycle with a load or a combine level, and no combine level follows a write
+  // directly.
+  logic                           write_q;
+  logic [  StageW-1:0]            write_stage_q;
+  logic [NumPaths-1:0]            write_mask_q;
+  logic [NumPaths-1:0][PathW-1:0] write_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_i) begin
+      write_stage_q <= write_stage_i;
+      write_mask_q  <= active_i;
+      write_bank_q  <= alloc_bank_i;
+    end
+  end
+
   // WRITE DATA PER BANK
   beta_t [NumPaths-1:0] bank_wdata;
   logic  [NumPaths-1:0] bank_we;
@@ -61,7 +87,7 @@ module gsk_psum #(
     bank_we    = '0;
     for (int unsigned k = 0; k < NumPaths; k++) begin
       for (int unsigned l = 0; l < NumPaths; l++) begin
-        if (active_i[l] && alloc_bank_i[l] == PathW'(k)) begin
+        if (write_mask_q[l] && write_bank_q[l] == PathW'(k)) begin
           bank_wdata[k] |= x_q[l];
           bank_we[k] = 1'b1;
         end
@@ -85,7 +111,7 @@ module gsk_psum #(
           .NumReads(1)
       ) u_bank (
           .clk_i        (clk_i),
-          .we_i         (write_i && write_stage_i == StageW'(t) && bank_we[k]),
+          .we_i         (write_q && write_stage_q == StageW'(t) && bank_we[k]),
           .waddr_i      (1'b0),
           .wdata_i      (bank_wdata[k][Bits-1:0]),
           .parity_flip_i(1'b0),
@@ -159,8 +185,8 @@ module gsk_psum #(
       written_q <= '0;
     end else if (init_i) begin
       written_q <= '0;
-    end else if (write_i) begin
-      written_q[write_stage_i] <= written_q[write_stage_i] | bank_we;
+    end else if (write_q) begin
+      written_q[write_stage_q] <= written_q[write_stage_q] | bank_we;
     end
   end
 
@@ -177,6 +203,10 @@ module gsk_psum #(
 
   one_operation_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({load_i, level_i, write_i}));
+
+  // The delayed write must land before any combine level reads the banks.
+  no_level_behind_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q |-> !level_i);
 
   small_load_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i && load_small_i |->
