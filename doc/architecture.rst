@@ -615,6 +615,34 @@ rate-0 nodes and 7 SPC first leaves).
 The core's measured cycle count replaces these estimates in the README once
 the latency test runs.
 
+Core pipeline
+-------------
+
+Every register-to-register path of the core must fit one cycle of 1.739 ns
+at the slow corner. We place the registers as follows, and none of them adds
+a cycle to the budget above.
+
+- **Step engine.** A step reads the stage banks in its issue cycle into the
+  operand register, computes f or g into the result register, and writes the
+  stage in the next cycle. The read address (stage, word and bank of every
+  path) comes from the issue registers and the sequencer's stage register,
+  never from the accept handshake.
+- **Parity.** Every register-array word is checked against its parity bit
+  straight from its flops, and a read only selects that result. The parity
+  tree is therefore off the address path.
+- **Node sums.** Rate-0 and REP nodes wider than one lane group take two
+  cycles. The first cycle forms the per-group sums and the first half of the
+  saturating g-tree, the second adds the group sums into the running total
+  and finishes the tree. Both sums are balanced adder trees over masked lanes,
+  and the lane mask is registered from the node size, which is set at least
+  two cycles before the node's first result.
+- **Partial sums.** A left-child codeword is written into its bank one cycle
+  after the bank table allocates the bank, from registered bank numbers. No
+  combine level reads the banks in that cycle, which an assertion checks.
+
+``make synth`` times the core with OpenSTA before placement, and the README
+lists the results.
+
 Early termination
 -----------------
 

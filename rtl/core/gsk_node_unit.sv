@@ -46,14 +46,25 @@ module gsk_node_unit #(
   typedef llr_t [SmallSize-1:0] small_t;
 
   // LANE MASK
-  // Lanes above the node size (or above P for larger nodes) carry stale values.
+  // Lanes above the node size (or above P for larger nodes) carry stale values. The mask is
+  // registered to keep the size decode off the tree paths. The node size is set at least two
+  // cycles before the node's first result, so the registered mask is always current.
   logic [NLog2W-1:0] lane_log2;
   logic [ NumPe-1:0] lane_valid;
+  logic [ NumPe-1:0] lane_valid_q;
 
   assign lane_log2 = (size_log2_i < NLog2W'(PeLog2)) ? size_log2_i : NLog2W'(PeLog2);
 
   always_comb begin
     for (int unsigned i = 0; i < NumPe; i++) lane_valid[i] = i < (1 << lane_log2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+    end else begin
+      lane_valid_q <= lane_valid;
+    end
   end
 
   // NODE INPUT CAPTURE
@@ -71,21 +82,33 @@ module gsk_node_unit #(
   localparam int unsigned GroupLanes = NumPe / Groups;
   localparam int unsigned GroupSumW = LlrW + FirstLevels;
 
-  logic [NumPaths-1:0][Groups-1:0][GroupSumW-1:0] group_neg;
-  logic [NumPaths-1:0][Groups-1:0][GroupSumW-1:0] group_pos;
-  llr_t [NumPaths-1:0][Groups-1:0]                group_tree;
+  typedef logic signed [GroupSumW-1:0] group_sum_t;
+
+  // Negative lanes are summed as they are and negated once in the second stage, and both
+  // sums are balanced trees of masked lanes.
+  group_sum_t [NumPaths-1:0][Groups-1:0] group_neg;  // sum of negative lanes, not negated
+  group_sum_t [NumPaths-1:0][Groups-1:0] group_pos;
+  llr_t       [NumPaths-1:0][Groups-1:0] group_tree;
 
   always_comb begin
     for (int unsigned l = 0; l < NumPaths; l++) begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        group_neg[l][g] = '0;
-        group_pos[l][g] = '0;
+        group_sum_t [GroupLanes-1:0] neg;
+        group_sum_t [GroupLanes-1:0] pos;
         for (int unsigned j = 0; j < GroupLanes; j++) begin
           int unsigned i;
           i = g * GroupLanes + j;
-          if (lane_valid[i] && res_i[l][i] < 0) group_neg[l][g] += GroupSumW'(-res_i[l][i]);
-          if (lane_valid[i] && res_i[l][i] > 0) group_pos[l][g] += GroupSumW'(res_i[l][i]);
+          neg[j] = (lane_valid_q[i] && res_i[l][i] < 0) ? GroupSumW'(res_i[l][i]) : '0;
+          pos[j] = (lane_valid_q[i] && res_i[l][i] > 0) ? GroupSumW'(res_i[l][i]) : '0;
         end
+        for (int unsigned m = GroupLanes / 2; m >= 1; m = m / 2) begin
+          for (int unsigned j = 0; j < m; j++) begin
+            neg[j] = neg[2*j] + neg[2*j+1];
+            pos[j] = pos[2*j] + pos[2*j+1];
+          end
+        end
+        group_neg[l][g] = neg[0];
+        group_pos[l][g] = pos[0];
       end
     end
   end
@@ -94,7 +117,7 @@ module gsk_node_unit #(
   always_comb begin
     for (int unsigned l = 0; l < NumPaths; l++) begin
       llr_t [NumPe-1:0] h;
-      for (int unsigned i = 0; i < NumPe; i++) h[i] = lane_valid[i] ? res_i[l][i] : '0;
+      for (int unsigned i = 0; i < NumPe; i++) h[i] = lane_valid_q[i] ? res_i[l][i] : '0;
       for (int unsigned m = NumPe / 2; m >= Groups; m = m / 2) begin
         for (int unsigned i = 0; i < m; i++) h[i] = llr_g(h[i+m], h[i], 1'b0);
       end
@@ -102,13 +125,13 @@ module gsk_node_unit #(
     end
   end
 
-  logic                                           fold_valid_q;
-  logic                                           fold_alpha_q;
-  logic                                           fold_first_q;
-  logic                                           fold_last_q;
-  logic [NumPaths-1:0][Groups-1:0][GroupSumW-1:0] fold_neg_q;
-  logic [NumPaths-1:0][Groups-1:0][GroupSumW-1:0] fold_pos_q;
-  llr_t [NumPaths-1:0][Groups-1:0]                fold_tree_q;
+  logic                                  fold_valid_q;
+  logic                                  fold_alpha_q;
+  logic                                  fold_first_q;
+  logic                                  fold_last_q;
+  group_sum_t [NumPaths-1:0][Groups-1:0] fold_neg_q;
+  group_sum_t [NumPaths-1:0][Groups-1:0] fold_pos_q;
+  llr_t       [NumPaths-1:0][Groups-1:0] fold_tree_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +155,8 @@ module gsk_node_unit #(
   end
 
   // SMALL NODES
-  // A node within one group skips the first stage and is decided in the capture cycle.
+  // A node within one group skips the first stage and is decided in the capture cycle. Its
+  // lanes all lie in the first group, so its sums are that group's.
   localparam int unsigned GroupLog2 = PeLog2 - FirstLevels;
 
   logic                              small_sum;
@@ -145,13 +169,9 @@ module gsk_node_unit #(
   always_comb begin
     for (int unsigned l = 0; l < NumPaths; l++) begin
       llr_t [Groups-1:0] h;
-      small_neg[l] = '0;
-      small_pos[l] = '0;
-      for (int unsigned i = 0; i < Groups; i++) begin
-        h[i] = lane_valid[i] ? res_i[l][i] : '0;
-        if (h[i] < 0) small_neg[l] += PenaltyW'(-h[i]);
-        if (h[i] > 0) small_pos[l] += PenaltyW'(h[i]);
-      end
+      small_neg[l] = '0 - PenaltyW'(group_neg[l][0]);
+      small_pos[l] = PenaltyW'(unsigned'(group_pos[l][0]));
+      for (int unsigned i = 0; i < Groups; i++) h[i] = lane_valid_q[i] ? res_i[l][i] : '0;
       for (int unsigned m = Groups / 2; m >= 1; m = m / 2) begin
         for (int unsigned i = 0; i < m; i++) h[i] = llr_g(h[i+m], h[i], 1'b0);
       end
@@ -184,16 +204,20 @@ module gsk_node_unit #(
       sum_pos_q <= small_pos;
     end else if (fold_valid_q && fold_alpha_q && !small_sum) begin
       for (int unsigned l = 0; l < NumPaths; l++) begin
-        logic [PenaltyW-1:0] neg;
-        logic [PenaltyW-1:0] pos;
-        neg = fold_first_q ? '0 : sum_neg_q[l];
-        pos = fold_first_q ? '0 : sum_pos_q[l];
+        logic [Groups-1:0][PenaltyW-1:0] neg;
+        logic [Groups-1:0][PenaltyW-1:0] pos;
         for (int unsigned g = 0; g < Groups; g++) begin
-          neg += PenaltyW'(fold_neg_q[l][g]);
-          pos += PenaltyW'(fold_pos_q[l][g]);
+          neg[g] = PenaltyW'(fold_neg_q[l][g]);
+          pos[g] = PenaltyW'(unsigned'(fold_pos_q[l][g]));
         end
-        sum_neg_q[l] <= neg;
-        sum_pos_q[l] <= pos;
+        for (int unsigned m = Groups / 2; m >= 1; m = m / 2) begin
+          for (int unsigned g = 0; g < m; g++) begin
+            neg[g] = neg[2*g] + neg[2*g+1];
+            pos[g] = pos[2*g] + pos[2*g+1];
+          end
+        end
+        sum_neg_q[l] <= (fold_first_q ? '0 : sum_neg_q[l]) - neg[0];
+        sum_pos_q[l] <= (fold_first_q ? '0 : sum_pos_q[l]) + pos[0];
       end
     end
   end
@@ -329,6 +353,10 @@ module gsk_node_unit #(
   leaf_in_node_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |->
       32'(leaf_i) < (1 << size_log2_i) || !(kind_i inside {NodeRate1, NodeSpc}));
+
+  lane_mask_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_i &&
+      (res_node_alpha_i || res_node_last_i) |-> lane_valid_q == lane_valid);
 
   rsp_after_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) capture |-> !rsp_valid_i);
