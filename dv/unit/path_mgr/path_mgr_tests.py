@@ -140,11 +140,14 @@ class Bench:
         return rsp
 
     async def plain(self, kind, leaf, hd, base, info=None):
-        rsp = await self.run_pass(kind, leaf, hd, base, [0] * len(base), info)
+        # A CRC pass carries abs(lambda) on the flip lanes, here 1 for every path.
+        flip = [1 if kind == PASS_CRC else 0] * len(base)
+        rsp = await self.run_pass(kind, leaf, hd, base, flip, info)
         size = self.list_size
         try:
             if kind == PASS_CRC:
-                self.model.plain(np.array(base), leaf, info.index, np.array(hd))
+                llr = np.where(np.array(hd) == 1, -1, 1)
+                self.model.plain(np.array(base), leaf, info.index, llr)
             else:
                 self.model.plain(np.array(base), leaf)
             none = False
