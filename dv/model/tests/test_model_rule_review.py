@@ -1,0 +1,386 @@
+import numpy as np
+import pytest
+from py3gpp.nrCRCEncode import nrCRCEncode
+
+from gsk_model import coding, decoder, planner, stimulus
+from gsk_model.decoder import METRIC_MAX, METRIC_NONE, THRESHOLD_OFF, ListDecoder
+
+A = 40
+E = 864  # AL8, repetition, so py3gpp encodes the whole chain
+RNTIS = [0x4B1D, 0x0001, 0x1234, 0xFFFE]
+NOISE_E = 432
+
+
+def _plan(e=E):
+    return planner.dci_plan(A, e)
+
+
+def _crc_leaf(plan, j):
+    return next(bit.leaf for bit in plan.info if bit.is_crc and bit.index == j)
+
+
+def _parity(payload, rnti):
+    """p_0 .. p_23 of a payload after RNTI scrambling, from py3gpp."""
+    with_ones = np.concatenate([np.ones(24, dtype=np.int64), np.asarray(payload, np.int64)])
+    return nrCRCEncode(with_ones, "24C", mask=rnti & 0xFFFF)[-24:, 0].astype(np.int64)
+
+
+def _checks(plan, result, rnti):
+    """A reported payload checks when the winner's CRC leaves hold its scrambled CRC."""
+    parity = _parity(result.payload, rnti[result.rnti_index])
+    winner = result.decided[result.selected_path]
+    return all(winner[bit.leaf] == parity[bit.index] for bit in plan.info if bit.is_crc)
+
+
+def _sent(rng, es_n0, rnti, strength=None):
+    payload = rng.integers(0, 2, A)
+    bits = stimulus.py3gpp_dci_encode(payload, rnti, E)
+    if strength is not None:
+        channel = np.where(bits == 0, strength, -strength)
+    else:
+        channel = stimulus.qpsk_awgn(bits, es_n0, rng)
+    llrs = stimulus.ingest(stimulus.quantize(channel)) if strength is None else channel
+    return payload, coding.rate_recover(np.asarray(llrs, dtype=np.int64), _plan().code)
+
+
+def _all_active(plan, paths, **kwargs):
+    dec = ListDecoder(plan, paths, **kwargs)
+    dec.active[:] = True
+    return dec
+
+
+# INDEPENDENT SC
+def _f(a, b):
+    return int(np.sign(a) * np.sign(b)) * min(abs(a), abs(b))
+
+
+def _sat(value):
+    return max(-127, min(127, value))
+
+
+def _sc(llrs, plan, rnti, gate):
+    """Leaf-by-leaf SC. CRC leaves follow the gated rule as written when gate is not None."""
+    kind = plan.leaf_kind
+    by_leaf = {bit.leaf: bit for bit in plan.info}
+    parity_state = {"payload": np.zeros(A, dtype=np.int64), "mask": (1 << len(rnti)) - 1}
+    u = np.zeros(plan.n, dtype=np.int64)
+
+    def leaf_decision(leaf, llr):
+        hd = int(llr < 0)
+        if kind[leaf] == planner.FROZEN:
+            return 0
+        bit = by_leaf[leaf]
+        if kind[leaf] == planner.PAYLOAD:
+            parity_state["payload"][bit.index] = hd
+            return hd
+        if gate is None:
+            return hd
+
+        # payload bits after p_j never reach it, so zeros stand in for them
+        wanted = [_parity(parity_state["payload"], r)[bit.index] for r in rnti]
+        listed = [r for r in range(len(rnti)) if parity_state["mask"] >> r & 1]
+        agree = [r for r in listed if wanted[r] == hd]
+        if agree:
+            if bit.index >= 8:
+                parity_state["mask"] = sum(1 << r for r in agree)
+            return hd
+        if abs(llr) < gate:
+            return 1 - hd
+        raise StopIteration(leaf)
+
+    def node(alpha, first):
+        if len(alpha) == 1:
+            u[first] = leaf_decision(first, alpha[0])
+            return [int(u[first])]
+        half = len(alpha) // 2
+        left = node([_f(alpha[i], alpha[i + half]) for i in range(half)], first)
+        right = node([_sat(alpha[i + half] + (-alpha[i] if left[i] else alpha[i]))
+                      for i in range(half)], first + half)
+        return [left[i] ^ right[i] for i in range(half)] + right
+
+    try:
+        node([int(v) for v in llrs], 0)
+    except StopIteration as stop:
+        return False, None, stop.args[0], 0
+    return True, u, plan.n, parity_state["mask"]
+
+
+def _payload_of(plan, u):
+    payload = np.zeros(A, dtype=np.int64)
+    for bit in plan.info:
+        if not bit.is_crc:
+            payload[bit.index] = u[bit.leaf]
+    return payload
+
+
+def _sc_crc_passes(plan, u, rnti):
+    payload = _payload_of(plan, u)
+    crc_leaves = {bit.index: bit.leaf for bit in plan.info if bit.is_crc}
+    received = np.array([u[crc_leaves[j]] for j in range(24)])
+    return any(np.array_equal(received, _parity(payload, r)) for r in rnti)
+
+
+# FALSE DETECTIONS
+def test_noise_false_detections_four_rntis():
+    # Expect none in 300 candidates from the specification's estimate of 7.5e-5
+    plan = _plan(NOISE_E)
+    detections = 0
+    for frame in range(300):
+        rng = np.random.default_rng([2718, frame])
+        channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
+        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+        result = decoder.decode(plan, llrs, 8, RNTIS, threshold=490, crc_gate=8,
+                                threshold_ramp=12)
+        if result.detected:
+            detections += 1
+            assert _checks(plan, result, RNTIS)
+        else:
+            assert result.et_index < plan.n
+    assert detections == 0
+
+
+@pytest.mark.xfail(strict=True, reason="CRC_GATE of 128 or more never kills, so with the "
+                   "threshold off every noise-only candidate is reported with a random payload, "
+                   "and the descriptor accepts any CRC_GATE")
+def test_wide_gate_noise_not_detected():
+    plan = _plan(NOISE_E)
+    for frame in range(4):
+        rng = np.random.default_rng([2719, frame])
+        channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
+        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+        result = decoder.decode(plan, llrs, 8, RNTIS, crc_gate=128)
+        assert not result.detected
+
+
+# MASKED CRC BITS
+@pytest.mark.parametrize("gate,survives", [(0, False), (5, False), (6, True), (8, True)])
+def test_rntis_split_then_last_disagrees(gate, survives):
+    plan = _plan()
+    rnti = [0x8000, 0x4000]  # split at p_8, swap at p_9
+    wanted = _parity(np.zeros(A, dtype=np.int64), 0)
+    dec = _all_active(plan, 2, rnti=rnti, crc_gate=gate)
+
+    # p_8: each hard decision matches one RNTI, whatever the magnitude
+    hd = np.array([wanted[8] ^ 1, wanted[8]])
+    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 8), 8,
+              np.where(hd == 1, -100, 100))
+    assert list(dec.active) == [True, True]
+    assert list(dec.mask) == [0b01, 0b10]
+    assert list(dec.metric) == [0, 0] and dec.offset == 0
+
+    # p_9: both paths see the bit their own RNTI rejects, at abs(lambda) 5
+    reject = np.array([wanted[9] ^ 1, wanted[9]])
+    lambdas = np.where(reject == 1, -5, 5)
+    if not survives:
+        with pytest.raises(decoder._Terminated):
+            dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 9), 9, lambdas)
+        assert not dec.active.any()
+        return
+    bits = dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 9), 9, lambdas)
+    assert list(dec.active) == [True, True]
+    assert list(bits) == list(1 - reject)
+    assert list(dec.mask) == [0b01, 0b10]
+    assert dec.offset == 5 and list(dec.metric) == [0, 0]
+
+
+@pytest.mark.parametrize("gate", [0, 8])
+def test_listed_rntis_split_in_decode(gate):
+    rng = np.random.default_rng(41)
+    payload, llrs = _sent(rng, None, 0x4B1D, strength=40)
+    plan = _plan()
+
+    # 0xCB1D leaves at p_8, 0x4B1D is reported from index 1
+    result = decoder.decode(plan, llrs, 8, [0xCB1D, 0x4B1D], crc_gate=gate)
+    assert result.detected and result.rnti_index == 1
+    assert np.array_equal(result.payload, payload)
+    assert _checks(plan, result, [0xCB1D, 0x4B1D])
+
+
+# KILL AT THE LAST CRC BIT
+@pytest.mark.parametrize("rnti", [[0x4B1C], [0xCB1D, 0x4B1C], [0x4B1C, 0xCB1D, 0x0B1D]])
+def test_kill_at_last_crc_bit(rnti):
+    rng = np.random.default_rng(42)
+    _, llrs = _sent(rng, None, 0x4B1D, strength=40)
+    plan = _plan()
+    assert _crc_leaf(plan, 23) == plan.n - 1
+    result = decoder.decode(plan, llrs, 8, rnti, threshold=560, crc_gate=8, threshold_ramp=12)
+    assert not result.detected
+    assert result.et_index == plan.n - 1
+    assert result.payload_int == 0 and result.metric == 0 and result.rnti_index == 0
+    assert result.path_metrics == [METRIC_NONE] * 8
+
+
+def test_last_crc_bit_listed_rnti_survives():
+    rng = np.random.default_rng(42)
+    payload, llrs = _sent(rng, None, 0x4B1D, strength=40)
+    plan = _plan()
+    result = decoder.decode(plan, llrs, 8, [0x4B1C, 0xCB1D, 0x4B1D], threshold=560,
+                            crc_gate=8, threshold_ramp=12)
+    assert result.detected and result.et_index == plan.n
+    assert result.rnti_index == 2 and np.array_equal(result.payload, payload)
+
+
+def _transform(u):
+    x = np.array(u, dtype=np.int64) % 2
+    step = 1
+    while step < len(x):
+        for first in range(0, len(x), 2 * step):
+            x[first:first + step] ^= x[first + step:first + 2 * step]
+        step *= 2
+    return x
+
+
+def _wrong_p2_codeword():
+    rng = np.random.default_rng(44)
+    _, llrs = _sent(rng, None, RNTIS[0], strength=40)
+    plan = _plan()
+    sent, u, _, _ = _sc(llrs, plan, RNTIS[:1], None)
+    assert sent and np.array_equal(_transform(u), (llrs < 0).astype(np.int64))
+
+    # p_2 inverted in the codeword, so the REP at u488 sees abs(lambda) far above the gate
+    u[489] ^= 1
+    return plan, u, np.where(_transform(u) == 0, 40, -40)
+
+
+def test_rep_crc_bit_kill_at_l1():
+    plan, _, received = _wrong_p2_codeword()
+    result = decoder.decode(plan, received, 1, RNTIS[:1], threshold=560, crc_gate=8,
+                            threshold_ramp=12)
+    assert not result.detected and result.et_index == 489
+
+
+def test_rep_crc_bit_wrong_list_result_checks():
+    plan, u, received = _wrong_p2_codeword()
+    result = decoder.decode(plan, received, 8, RNTIS[:1], threshold=560, crc_gate=8,
+                            threshold_ramp=12)
+    if result.detected:
+        assert _checks(plan, result, RNTIS[:1])
+        assert not np.array_equal(result.decided[result.selected_path], u)
+    else:
+        assert result.et_index >= 489
+
+
+# THRESHOLD PROFILE
+@pytest.mark.parametrize("leaf,absolute,alive", [
+    (511, 490, True), (511, 491, False),  # limit 7840, exactly THRESHOLD
+    (500, 481, True), (500, 482, False),  # limit 7708, not a multiple of 16
+    (0, 106, True), (0, 107, False),  # limit 1708
+])
+def test_recommended_limit(leaf, absolute, alive):
+    plan = _plan()
+    dec = _all_active(plan, 2, threshold=490, threshold_ramp=12)
+    dec.offset = 50
+    dec.metric[:] = [absolute - 50, 0]
+    dec.plain(np.zeros(2, dtype=np.int64), leaf)
+    assert dec.active[0] == alive
+
+
+def test_negative_limit_at_start():
+    rng = np.random.default_rng(43)
+    payload, llrs = _sent(rng, None, 0x4B1D, strength=40)
+    plan = _plan()
+
+    # limit(127) = 1600 - 12 * 384 is negative, so a clean codeword stops at once
+    result = decoder.decode(plan, llrs, 8, [0x4B1D], threshold=100, crc_gate=8,
+                            threshold_ramp=12)
+    assert not result.detected and result.et_index == plan.nodes[0].last_leaf == 127
+    clean = decoder.decode(plan, llrs, 8, [0x4B1D], threshold=560, crc_gate=8,
+                           threshold_ramp=12)
+    assert clean.detected and np.array_equal(clean.payload, payload)
+
+
+def test_gated_flip_saturates_metric():
+    plan = _plan()
+    dec = _all_active(plan, 2, rnti=[0], crc_gate=8)
+    wanted = _parity(np.zeros(A, dtype=np.int64), 0)[0]
+    dec.metric[:] = [METRIC_MAX - 3, 0]
+    llr = 5 if wanted else -5
+    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([llr, llr]))
+    assert list(dec.active) == [True, True]
+    assert dec.metric[0] == METRIC_MAX - 5 and dec.offset == 5
+
+
+# LIST SIZE 1
+@pytest.mark.parametrize("gate", [0, 8])
+def test_list1_against_independent_sc(gate):
+    rng = np.random.default_rng(3000 + gate)
+    plan = _plan()
+    detections = 0
+    for trial in range(24):
+        rnti = RNTIS[:1 + trial % 4]
+        _, llrs = _sent(rng, float(rng.uniform(-6.5, -3.0)), rnti[-1])
+        result = decoder.decode(plan, llrs, 1, rnti, crc_gate=gate)
+        detected, u, stop, mask = _sc(llrs, plan, rnti, gate)
+        assert result.detected == detected and result.et_index == stop
+        if not detected:
+            continue
+        detections += 1
+        assert np.array_equal(result.decided[0], u)
+        assert result.rnti_index == (mask & -mask).bit_length() - 1
+        assert _checks(plan, result, rnti)
+        if gate == 0:
+            _, plain, _, _ = _sc(llrs, plan, rnti, None)
+            assert np.array_equal(plain, u)
+    assert detections > 0
+
+
+@pytest.mark.xfail(strict=True, reason="with CRC_GATE above 0 an L = 1 path takes the expected "
+                   "CRC bit against its hard decision and goes on, where SC decides the hard "
+                   "decision and fails the CRC, while the specification states that L = 1 "
+                   "decides exactly as SC")
+def test_list1_crc_leaf_decides_as_sc():
+    plan = _plan()
+    dec = ListDecoder(plan, 1, rnti=RNTIS[:1], crc_gate=8)
+    wanted = _parity(np.zeros(A, dtype=np.int64), RNTIS[0])[0]
+    llr = 3 if wanted else -3
+    bits = dec.plain(np.zeros(1, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([llr]))
+    assert bits[0] == int(llr < 0)
+
+
+@pytest.mark.xfail(strict=True, reason="with CRC_GATE 8 an L = 1 decode of this frame reports "
+                   "the sent payload, while SC with the CRC check does not detect it")
+def test_list1_frame_decides_as_sc():
+    rng = np.random.default_rng([3300, 137])
+    payload, llrs = _sent(rng, float(rng.uniform(-9, -5)), RNTIS[0])
+    plan = _plan()
+    result = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=8)
+    _, plain, _, _ = _sc(llrs, plan, RNTIS[:1], None)
+    assert result.detected and np.array_equal(result.payload, payload)
+    assert _checks(plan, result, RNTIS[:1])
+    assert np.array_equal(result.decided[0], plain) and _sc_crc_passes(plan, plain, RNTIS[:1])
+
+
+# SURVIVORS AFTER A GATED FLIP
+def test_flipped_survivors_report_checking_payloads():
+    plan = _plan(NOISE_E)
+    for frame in range(12):
+        rng = np.random.default_rng([2720, frame])
+        channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
+        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+        result = decoder.decode(plan, llrs, 8, RNTIS, crc_gate=128)
+        assert result.detected and _checks(plan, result, RNTIS)
+        for path in range(8):
+            if result.path_metrics[path] == METRIC_NONE:
+                continue
+            u = result.decided[path]
+            assert any(np.array_equal(
+                [u[bit.leaf] for bit in sorted(plan.info, key=lambda b: b.index) if bit.is_crc],
+                _parity(_payload_of(plan, u), r)) for r in RNTIS)
+
+
+def test_rep_crc_leaf_gate_at_l1():
+    # The REP at u488 ends in p_2, and its lambda is the g of both leaves
+    plan = _plan()
+    rep = next(node for node in plan.nodes if node.rep_crc)
+    assert (rep.leaf, rep.size, _crc_leaf(plan, 2)) == (488, 2, 489)
+    rng = np.random.default_rng(3200)
+    seen = 0
+    for trial in range(30):
+        _, llrs = _sent(rng, float(rng.uniform(-8.0, -5.0)), RNTIS[0])
+        result = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=127, threshold=THRESHOLD_OFF)
+        detected, u, _, _ = _sc(llrs, plan, RNTIS[:1], 127)
+        assert result.detected == detected
+        if detected:
+            assert np.array_equal(result.decided[0], u)
+            seen += 1
+    assert seen > 0
