@@ -185,3 +185,119 @@ test names under ``dv/``.
        the release.
      - host ``engine_soft_reset`` (edge timing of clamp and reset); top
        ``test_top_engine_reset``
+
+Review of the CRC and early-termination rule
+--------------------------------------------
+
+The gated CRC rule and the threshold profile were reviewed after they were
+written into the specification, by a reviewer who had no part in choosing
+them. We worked the cases below through the model at the recommended values
+(THRESHOLD 490 or 560, CRC_GATE 8, THRESHOLD_RAMP 12) unless a row says
+otherwise. Expected CRCs come from py3gpp and expected decisions from a
+separate leaf-by-leaf SC written for the review. Two faults could be shown (E1
+and E2). Every other case held, and the last rows list them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 32
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - E1
+     - CRC_GATE of 128 or more never kills, and the descriptor accepts any
+       value. With THRESHOLD 0xFFFFFF and THRESHOLD_RAMP 0, each of four
+       noise-only AL4 candidates (four RNTIs, L = 8) is reported with a
+       random payload whose CRC checks, which is the fault of DR1 again.
+     - minor
+     - Validation rejects a CRC_GATE above 127 with an error code. The
+       interface states that the gate lets a noise path pass a CRC bit with
+       a probability above 1/2, so a value other than the recommended one
+       needs its own false-detection run.
+     - ``test_wide_gate_noise_not_detected`` (model, expected failure)
+   * - E2
+     - At L = 1 with CRC_GATE above 0, a CRC bit whose hard decision
+       disagrees below the gate takes the expected bit and the decode goes
+       on, where SC keeps the hard decision. Of 6,000 AL8 frames between -9
+       and -5 dB, 33 were reported with the sent payload at CRC_GATE 8 and
+       not detected at CRC_GATE 0 (SC with the CRC check). The requirements
+       and the specification both say that L = 1 decides as SC.
+     - minor
+     - The payload is correct and checks, so only the text is at fault. The
+       specification should state that L = 1 equals SC only at CRC_GATE = 0
+       and the deviation should be listed among the known issues, or
+       descriptors with L = 1 should carry CRC_GATE = 0.
+     - ``test_list1_crc_leaf_decides_as_sc``,
+       ``test_list1_frame_decides_as_sc`` (model, expected failures)
+   * - E3
+     - False detections of noise-only AL4 candidates at -4.25 dB with four
+       RNTIs and L = 8, fixed seeds apart from the BLER run. At (490, 8, 12)
+       none of 40,000 candidates was detected (mean et_index / N 0.881). The
+       specification's estimate of 7.5e-5 predicts 3, and 0 of 40,000
+       bounds the rate below 7.5e-5 (95 %), so the run agrees with the
+       estimate. Without the threshold
+       (THRESHOLD 0xFFFFFF, no ramp, CRC_GATE 8) 1 of 30,000 was detected,
+       where the estimate without its factor of 0.526 for reaching p_0
+       predicts about 4.
+     - none
+     - The rule held. The floating-point CA-SCL estimate of 1.9e-6 is too
+       small for a run of this size to resolve, and the specification
+       already states the gap.
+     - ``test_noise_false_detections_four_rntis`` (300 candidates); the
+       40,000-candidate run was outside the make targets
+   * - E4
+     - Two RNTIs that split at p_8 (0x8000 and 0x4000) and a second bit
+       that the remaining RNTI rejects at abs(lambda) 5. CRC_GATE 0 and 5
+       kill both paths, 6 and 8 take the expected bit at a cost of 5 with
+       the mask unchanged. In a decode, an RNTI that leaves at p_8 is not
+       reported.
+     - none
+     - The rule held.
+     - ``test_rntis_split_then_last_disagrees``,
+       ``test_listed_rntis_split_in_decode``
+   * - E5
+     - A clean AL8 codeword sent with RNTI 0x4B1D and decoded with RNTIs
+       that fail only at p_23 (u511). The task is not detected with
+       et_index 511, payload 0 and every path metric 0xFFFFFF. With 0x4B1D
+       listed third the sent payload is reported with index 2.
+     - none
+     - The rule held.
+     - ``test_kill_at_last_crc_bit``, ``test_last_crc_bit_listed_rnti_survives``
+   * - E6
+     - Threshold limits at (490, 12) with an offset of 50. At leaf 511 the
+       limit is 7,840 sixteenths (490 kept, 491 killed), at leaf 500 it is
+       7,708 (481 kept, 482 killed) and at leaf 0 it is 1,708 (106 kept, 107
+       killed). At THRESHOLD 100 the limit of the first pass is negative, so
+       a clean codeword stops at leaf 127.
+     - none
+     - The rule held.
+     - ``test_recommended_limit``, ``test_negative_limit_at_start``
+   * - E7
+     - L = 1 against the separate SC with the rule as written, 24 AL8 frames
+       at CRC_GATE 0 and 8 with one to four RNTIs. Decisions, et_index and
+       RNTI index agree, at CRC_GATE 0 the decisions equal plain SC, and
+       every reported payload checks with the reported RNTI.
+     - none
+     - The rule held.
+     - ``test_list1_against_independent_sc``
+   * - E8
+     - Paths that took expected bits. With CRC_GATE 128 on 12 noise-only
+       candidates every surviving path of L = 8 holds CRC leaves equal to
+       the CRC of its own payload for a listed RNTI. A gated flip on a
+       metric of 0xFFFC saturates at 0xFFFF before normalization.
+     - none
+     - The rule held.
+     - ``test_flipped_survivors_report_checking_payloads``,
+       ``test_gated_flip_saturates_metric``
+   * - E9
+     - The REP at u488 whose last leaf is p_2. A codeword with p_2 inverted
+       is killed at L = 1 with et_index 489, and at L = 8 the reported
+       payload is another codeword whose CRC checks. At CRC_GATE 127 the L =
+       1 decisions equal the separate SC on 30 frames.
+     - none
+     - The rule held.
+     - ``test_rep_crc_bit_kill_at_l1``,
+       ``test_rep_crc_bit_wrong_list_result_checks``,
+       ``test_rep_crc_leaf_gate_at_l1``

@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 from py3gpp.nrCRCEncode import nrCRCEncode
 
-from gsk_model import coding, decoder, planner, stimulus
+from gsk_model import coding, decoder, planner, reference, stimulus
 from gsk_model.decoder import METRIC_MAX, METRIC_NONE, THRESHOLD_OFF, ListDecoder
 
 A = 40
@@ -150,6 +150,32 @@ def test_wide_gate_noise_not_detected():
         llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
         result = decoder.decode(plan, llrs, 8, RNTIS, crc_gate=128)
         assert not result.detected
+
+
+def _noise_candidate(frame):
+    plan = _plan(NOISE_E)
+    rng = np.random.default_rng([2718, frame])
+    channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
+    return plan, coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code), \
+        coding.rate_recover_float(channel, plan.code)
+
+
+def test_noise_candidate_at_al4_values():
+    plan, llrs, exact = _noise_candidate(3722)
+    result = decoder.decode(plan, llrs, 8, RNTIS, threshold=490, crc_gate=8, threshold_ramp=12)
+    assert not result.detected
+    hard = decoder.decode(plan, llrs, 8, RNTIS)
+    assert not hard.detected
+    assert not reference.float_scl(exact, plan, 8, RNTIS)[0]
+
+
+@pytest.mark.xfail(strict=True, reason="at the values recommended for mixed AL4 and AL8 jobs "
+                   "this AL4 noise-only candidate is reported with a random payload at metric "
+                   "540, which the AL4 values and the hard rule do not report")
+def test_noise_candidate_at_mixed_level_values():
+    plan, llrs, _ = _noise_candidate(3722)
+    result = decoder.decode(plan, llrs, 8, RNTIS, threshold=560, crc_gate=8, threshold_ramp=12)
+    assert not result.detected
 
 
 # MASKED CRC BITS
