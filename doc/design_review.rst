@@ -194,8 +194,10 @@ written into the specification, by a reviewer who had no part in choosing
 them. We worked the cases below through the model at the recommended values
 (THRESHOLD 490 or 560, CRC_GATE 8, THRESHOLD_RAMP 12) unless a row says
 otherwise. Expected CRCs come from py3gpp and expected decisions from a
-separate leaf-by-leaf SC written for the review. Two faults could be shown (E1
-and E2). Every other case held, and the last rows list them.
+separate leaf-by-leaf SC written for the review. Four faults could be shown
+(E1 to E4). Every other case held, and the last rows list them. Cycle
+fractions come from the budget model of the specification, and the
+noise-only runs use fixed seeds apart from the BLER run.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +209,24 @@ and E2). Every other case held, and the last rows list them.
      - fix or reason for none
      - covering test or run
    * - E1
+     - The noise-only cycle target is met only by AL4 candidates at the AL4
+       values. AL4 noise-only candidates at -4.25 dB in a job that mixes AL4
+       and AL8, decoded at the recommended (560, 8, 12), reach et_index / N
+       0.962 and budget 0.812 (large) and 0.832 (small) of a full decode
+       over 2,000 candidates. AL8 noise-only candidates near the AL8
+       crossing (-7.0 dB) at the same values budget 0.604 and 0.645. The
+       specification measures AL4 noise only.
+     - serious
+     - Jobs are split by aggregation level and the mixed-level
+       recommendation is withdrawn, or THRESHOLD and THRESHOLD_RAMP are
+       chosen per level in the candidate table. ``make bler`` adds AL8
+       noise-only candidates near the AL8 crossing, and the target is listed
+       among the known issues until AL8 meets it.
+     - ``test_noise_cycles_al4_in_mixed_job``, ``test_noise_cycles_al8_values``
+       (model, expected failures, 200 candidates each), and
+       ``test_noise_cycles_al4_values``; the 2,000-candidate runs were
+       outside the make targets
+   * - E2
      - CRC_GATE of 128 or more never kills, and the descriptor accepts any
        value. With THRESHOLD 0xFFFFFF and THRESHOLD_RAMP 0, each of four
        noise-only AL4 candidates (four RNTIs, L = 8) is reported with a
@@ -217,7 +237,7 @@ and E2). Every other case held, and the last rows list them.
        a probability above 1/2, so a value other than the recommended one
        needs its own false-detection run.
      - ``test_wide_gate_noise_not_detected`` (model, expected failure)
-   * - E2
+   * - E3
      - At L = 1 with CRC_GATE above 0, a CRC bit whose hard decision
        disagrees below the gate takes the expected bit and the decode goes
        on, where SC keeps the hard decision. Of 6,000 AL8 frames between -9
@@ -231,14 +251,27 @@ and E2). Every other case held, and the last rows list them.
        descriptors with L = 1 should carry CRC_GATE = 0.
      - ``test_list1_crc_leaf_decides_as_sc``,
        ``test_list1_frame_decides_as_sc`` (model, expected failures)
-   * - E3
+   * - E4
+     - The AL4 noise-only candidate of seed (2718, 3722) at -4.25 dB with
+       four RNTIs is reported with a random payload at metric 540 at the
+       mixed-level values (560, 8, 12). The AL4 values, the hard rule and
+       the floating-point CA-SCL do not report it. It was the only detection
+       in 40,000 candidates at these values (mean et_index / N 0.962).
+     - minor
+     - No change to the rule. One detection in 40,000 is below the AL4
+       estimate of 7.5e-5, but the specification should give the
+       false-detection figure of every recommended setting, and the fix of
+       E1 removes the case.
+     - ``test_noise_candidate_at_mixed_level_values`` (model, expected
+       failure), ``test_noise_candidate_at_al4_values``
+   * - E5
      - False detections of noise-only AL4 candidates at -4.25 dB with four
        RNTIs and L = 8, fixed seeds apart from the BLER run. At (490, 8, 12)
        none of 40,000 candidates was detected (mean et_index / N 0.881). The
        specification's estimate of 7.5e-5 predicts 3, and 0 of 40,000
        bounds the rate below 7.5e-5 (95 %), so the run agrees with the
-       estimate. Without the threshold
-       (THRESHOLD 0xFFFFFF, no ramp, CRC_GATE 8) 1 of 30,000 was detected,
+       estimate. Without the threshold (THRESHOLD 0xFFFFFF, no ramp,
+       CRC_GATE 8) 1 of 30,000 was detected,
        where the estimate without its factor of 0.526 for reaching p_0
        predicts about 4.
      - none
@@ -247,7 +280,7 @@ and E2). Every other case held, and the last rows list them.
        already states the gap.
      - ``test_noise_false_detections_four_rntis`` (300 candidates); the
        40,000-candidate run was outside the make targets
-   * - E4
+   * - E6
      - Two RNTIs that split at p_8 (0x8000 and 0x4000) and a second bit
        that the remaining RNTI rejects at abs(lambda) 5. CRC_GATE 0 and 5
        kill both paths, 6 and 8 take the expected bit at a cost of 5 with
@@ -257,7 +290,7 @@ and E2). Every other case held, and the last rows list them.
      - The rule held.
      - ``test_rntis_split_then_last_disagrees``,
        ``test_listed_rntis_split_in_decode``
-   * - E5
+   * - E7
      - A clean AL8 codeword sent with RNTI 0x4B1D and decoded with RNTIs
        that fail only at p_23 (u511). The task is not detected with
        et_index 511, payload 0 and every path metric 0xFFFFFF. With 0x4B1D
@@ -265,7 +298,7 @@ and E2). Every other case held, and the last rows list them.
      - none
      - The rule held.
      - ``test_kill_at_last_crc_bit``, ``test_last_crc_bit_listed_rnti_survives``
-   * - E6
+   * - E8
      - Threshold limits at (490, 12) with an offset of 50. At leaf 511 the
        limit is 7,840 sixteenths (490 kept, 491 killed), at leaf 500 it is
        7,708 (481 kept, 482 killed) and at leaf 0 it is 1,708 (106 kept, 107
@@ -274,7 +307,7 @@ and E2). Every other case held, and the last rows list them.
      - none
      - The rule held.
      - ``test_recommended_limit``, ``test_negative_limit_at_start``
-   * - E7
+   * - E9
      - L = 1 against the separate SC with the rule as written, 24 AL8 frames
        at CRC_GATE 0 and 8 with one to four RNTIs. Decisions, et_index and
        RNTI index agree, at CRC_GATE 0 the decisions equal plain SC, and
@@ -282,7 +315,7 @@ and E2). Every other case held, and the last rows list them.
      - none
      - The rule held.
      - ``test_list1_against_independent_sc``
-   * - E8
+   * - E10
      - Paths that took expected bits. With CRC_GATE 128 on 12 noise-only
        candidates every surviving path of L = 8 holds CRC leaves equal to
        the CRC of its own payload for a listed RNTI. A gated flip on a
@@ -291,7 +324,7 @@ and E2). Every other case held, and the last rows list them.
      - The rule held.
      - ``test_flipped_survivors_report_checking_payloads``,
        ``test_gated_flip_saturates_metric``
-   * - E9
+   * - E11
      - The REP at u488 whose last leaf is p_2. A codeword with p_2 inverted
        is killed at L = 1 with et_index 489, and at L = 8 the reported
        payload is another codeword whose CRC checks. At CRC_GATE 127 the L =

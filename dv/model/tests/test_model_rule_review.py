@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 from py3gpp.nrCRCEncode import nrCRCEncode
 
-from gsk_model import coding, decoder, planner, reference, stimulus
+from gsk_model import budget, coding, decoder, planner, reference, stimulus
 from gsk_model.decoder import METRIC_MAX, METRIC_NONE, THRESHOLD_OFF, ListDecoder
 
 A = 40
@@ -176,6 +176,38 @@ def test_noise_candidate_at_mixed_level_values():
     plan, llrs, _ = _noise_candidate(3722)
     result = decoder.decode(plan, llrs, 8, RNTIS, threshold=560, crc_gate=8, threshold_ramp=12)
     assert not result.detected
+
+
+def _noise_cycle_fraction(e, es_n0, threshold, build):
+    plan = _plan(e)
+    fractions = []
+    for frame in range(200):
+        rng = np.random.default_rng([2721, frame])
+        channel = stimulus.noise_llrs(e, es_n0, rng)
+        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+        result = decoder.decode(plan, llrs, 8, RNTIS, threshold=threshold, crc_gate=8,
+                                threshold_ramp=12)
+        fractions.append(budget.cycle_fraction(plan, build, result.et_index))
+    return float(np.mean(fractions))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al4_values(build):
+    assert _noise_cycle_fraction(NOISE_E, -4.25, 490, build) <= 0.60
+
+
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates of a mixed job, decoded at the "
+                   "recommended (560, 8, 12), budget about 0.82 of a full decode")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al4_in_mixed_job(build):
+    assert _noise_cycle_fraction(NOISE_E, -4.25, 560, build) <= 0.60
+
+
+@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates near the AL8 crossing (-7.0 dB) "
+                   "budget about 0.62 (large) and 0.66 (small) of a full decode at (560, 8, 12)")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al8_values(build):
+    assert _noise_cycle_fraction(E, -7.0, 560, build) <= 0.60
 
 
 # MASKED CRC BITS
