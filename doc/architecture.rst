@@ -72,7 +72,7 @@ diagram in the README is one of these bundles.
      - ``gsk_task_t``, plan and channel-slot writes, cancels
      - ``gsk_task_result_t``
    * - polar encoder and rate matcher
-     - ``gsk_encoder``
+     - ``gsk_enc``
      - encode jobs, payload through the DMA client port
      - ``m_axis_cw``
    * - DMA engine
