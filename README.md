@@ -138,11 +138,13 @@ it. These passed on the tree before the encoder and the CRC rule fields were
 added. Since then only the bounded check of the path manager (depth 20) has
 been run, and it passed.
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 25.5 minutes on
-8 cores: `make lint test elab` 13 minutes (452 tests passed) and `make
-mutants` 12.5 minutes, most of it one eqy proof of a waived mutant. It used
-7,550 s of CPU time in all, so a 2-core machine needs at least an hour. The
-run with two pytest workers has not been timed.
+CI (`.ci/run` on a clean clone with an empty HOME) took 22.5 minutes on
+8 cores: `make lint test elab` 9.5 minutes (480 tests passed, 8 expected
+failures from the review of the CRC rule) and `make mutants` 13 minutes, most
+of it one eqy proof of a waived mutant (28 of 30 killed, proved equivalent or
+waived, 2 known survivors). It used 7,470 s of CPU time in all, so a 2-core
+machine needs at least an hour. The run with two pytest workers has not been
+timed.
 
 ## Known issues
 
@@ -196,7 +198,7 @@ run with two pytest workers has not been timed.
 - The recovery-controller bench keeps every signal public, because with only
   its ports public an assertion (`watchdog_only_for_active_a`) fires before
   reset from a random initial state.
-- CI takes about 25 minutes on 8 cores, against the ten minutes aimed at.
+- CI takes about 22 minutes on 8 cores, against the ten minutes aimed at.
   The mutant target waits on the eqy proofs of the waived rows, and the
   top-level builds of both builds dominate the tests.
 - Coverage is not measured yet, `make formal` is not part of CI, and no layout
