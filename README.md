@@ -167,9 +167,12 @@ timed.
   values. In the budget model, AL4 noise-only candidates in a job that mixes
   AL4 and AL8 (decoded at the AL8 values) stop at 0.81 of a full decode on
   the large build, and AL8 noise-only candidates near their BLER 1e-2 point
-  at 0.60 (large) and 0.65 (small), against 0.60 (design review E1). One job
-  per aggregation level, with AL8 values of their own, is the fix not yet
-  made.
+  at 0.60 (large) and 0.65 (small), against 0.60 (design review E1). At the
+  mixed-level values one of 40,000 AL4 noise-only candidates was reported
+  with a random payload that checks (E4). One job per aggregation level, with
+  AL8 values of their own, is the fix not yet made.
+- The review's eight failing model cases for E1 to E4 stay in
+  `dv/model/tests/test_model_rule_review.py` as expected failures.
 - `CRC_GATE` above 127 never kills at a CRC bit, so with the threshold off a
   noise-only candidate can be reported with a random payload whose CRC
   checks. The descriptor accepts such a gate (design review E2).
