@@ -509,7 +509,10 @@ class test_top_encode_first_cycle(EncodeTest):
         await ClockCycles(dut.clk_i, 4)
         bench.rings = {}
         early = []
-        watcher = cocotb.start_soon(self._watch_reset(early))
+        # A codeword beat counts whether or not tready is high.
+        pairs = [("s_axil_awvalid", "s_axil_awready"), ("s_axil_wvalid", "s_axil_wready"),
+                 ("s_axil_arvalid", "s_axil_arready"), ("m_axis_cw_tvalid", "m_axis_cw_tvalid")]
+        watcher = cocotb.start_soon(self._watch_early(early, pairs))
         setup = cocotb.start_soon(bench.setup_ring(0))
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
@@ -527,16 +530,3 @@ class test_top_encode_first_cycle(EncodeTest):
             self.check_encode_record(spec, record)
         await self.wait_packet(spec.tag)
         self.check_packets([spec])
-
-    async def _watch_reset(self, early):
-        dut = cocotb.top
-        pairs = [("s_axil_awvalid", "s_axil_awready"), ("s_axil_wvalid", "s_axil_wready"),
-                 ("s_axil_arvalid", "s_axil_arready"), ("m_axis_cw_tvalid", "m_axis_cw_tvalid")]
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(dut.rst_ni.value):
-                continue
-            for valid, ready in pairs:
-                if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
-                    early.append(valid)

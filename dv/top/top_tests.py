@@ -71,6 +71,21 @@ class TopTest(uvm_test):
         assert not self.failures, f"{len(self.failures)} failing checks"
 
     # HELPERS
+    EARLY_PAIRS = [("s_axil_arvalid", "s_axil_arready"), ("s_axil_awvalid", "s_axil_awready"),
+                   ("s_axil_wvalid", "s_axil_wready"), ("s_axis_llr_tvalid", "s_axis_llr_tready")]
+
+    async def _watch_early(self, early, pairs=EARLY_PAIRS):
+        """Records every handshake of the given (valid, ready) pairs seen while rst_ni is low."""
+        dut = cocotb.top
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.rst_ni.value):
+                continue
+            for valid, ready in pairs:
+                if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
+                    early.append(valid)
+
     def next_tag(self):
         self.tag += 1
         return self.tag
@@ -570,19 +585,6 @@ class test_top_first_cycle_access(TopTest):
         spec.predict(llrs)
         await PostJobsSequence("post", bench, [(0, spec)]).start()
         await CheckJobsSequence("check", bench, [(0, spec)], self.failures, LIMIT).start()
-
-    async def _watch_early(self, early):
-        dut = cocotb.top
-        pairs = [("s_axil_arvalid", "s_axil_arready"), ("s_axil_awvalid", "s_axil_awready"),
-                 ("s_axil_wvalid", "s_axil_wready"), ("s_axis_llr_tvalid", "s_axis_llr_tready")]
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(dut.rst_ni.value):
-                continue
-            for valid, ready in pairs:
-                if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
-                    early.append(valid)
 
 
 @pyuvm.test()
