@@ -681,8 +681,14 @@ The bit the path takes is its decision for the leaf. It goes into the partial
 sums (and the REP codeword), so the rest of the decode sees it. A survivor's
 decided CRC bits therefore always equal the CRC of its decided payload for
 some RNTI of its mask. CRC_GATE = 0 gives the hard rule, under which every
-mismatch kills. A gate above 127 never kills, since abs(lambda) is at most
-127.
+mismatch kills. A gate above 127 would never kill, since abs(lambda) is at
+most 127, and the host rejects it.
+
+At L = 1 the core takes CRC_GATE as 0. Under the hard rule a path that
+mismatches a CRC bit is one whose final CRC check would fail, so the single
+path stops there with the same outcome as SC decoding with the CRC checked at
+the end. A gated path would instead take the expected bit and decide the rest
+of the code differently from SC.
 
 CRC bits are never forked. A fork at a CRC bit would let one fork of every
 parent match, so a noise-only candidate would pass all 24 checks. The gate
@@ -789,6 +795,11 @@ occasion counter equals the job's occasion and its CCEs are valid.
   a task goes to the core that holds the recovered LLRs while it has a free
   slot. A region's release clears every slot tag that names it. A plan slot
   is keyed by (N, K, A, E, mode), and an equal key skips planning.
+- **Threshold profile.** Each task leaves the scheduler with its job's
+  THRESHOLD and THRESHOLD_RAMP, or with THRESHOLD_HIGH and
+  THRESHOLD_RAMP_HIGH when HIGH_LEVEL is not 0 and the candidate's level is
+  at or above it. The choice is made when the task is sent to a core, from
+  the level already held in its channel key.
 - **Rings.** The urgent ring is served first at task boundaries. Up to two
   decode jobs per ring are active at once, so the next job fills the cores
   while the previous one drains.

@@ -966,7 +966,7 @@ Decode descriptor
    * - 7
      - [7:0]
      - CRC_GATE
-     - any, unsigned, gate on abs(lambda) at a mismatching CRC bit
+     - 0 to 127, gate on abs(lambda) at a mismatching CRC bit
    * - 7
      - [31:16]
      - THRESHOLD_RAMP
@@ -979,6 +979,18 @@ Decode descriptor
      - [31:0], [31:0]
      - RESULT_ADDR
      - 64-byte aligned, below 2^40
+   * - 12
+     - [23:0]
+     - THRESHOLD_HIGH
+     - any, THRESHOLD of the candidates at or above HIGH_LEVEL
+   * - 13
+     - [7:0]
+     - HIGH_LEVEL
+     - 0, 1, 2, 4, 8 or 16
+   * - 13
+     - [31:16]
+     - THRESHOLD_RAMP_HIGH
+     - any, THRESHOLD_RAMP of the candidates at or above HIGH_LEVEL
 
 THRESHOLD, CRC_GATE and THRESHOLD_RAMP set the early-termination rule of every
 task of the job, as the microarchitecture specification defines it (CRC rule,
@@ -986,28 +998,49 @@ fork pass and other passes). CRC_GATE = 0 and THRESHOLD_RAMP = 0 give the hard
 CRC rule with one flat threshold. Bits [15:8] of word 7 are reserved and
 ignored.
 
+A job can give a second threshold profile to its higher aggregation levels.
+When HIGH_LEVEL is not 0, every task of a candidate whose AGG_LEVEL is at or
+above HIGH_LEVEL runs with THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH in place of
+THRESHOLD and THRESHOLD_RAMP. CRC_GATE is shared by both profiles. With
+HIGH_LEVEL = 0 words 12 and 13 are ignored, and with HIGH_LEVEL = 1 every
+candidate takes the second profile. A HIGH_LEVEL other than 0, 1, 2, 4, 8 or 16
+is rejected with BAD_TERMINATION.
+
+A CRC_GATE above 127 is rejected with BAD_TERMINATION, because abs(lambda) is
+at most 127 and such a gate would never kill at a CRC bit. Any gate above 0
+lets a noise path through a mismatching CRC bit, so each CRC bit stops it with
+a probability below 1/2. A gate other than the recommended one therefore needs
+its own false-detection run. At LIST_SIZE 1 the decoder takes CRC_GATE as 0,
+so that an L = 1 decode equals SC decoding with the CRC checked at the end.
+
 .. list-table:: Recommended descriptor values (LLR scale of 4 per unit of exact LLR)
    :header-rows: 1
 
    * - candidates of the job
-     - THRESHOLD
+     - THRESHOLD, THRESHOLD_RAMP
      - CRC_GATE
-     - THRESHOLD_RAMP
+     - HIGH_LEVEL
+     - THRESHOLD_HIGH, THRESHOLD_RAMP_HIGH
    * - aggregation level 4 only
-     - 490
+     - 490, 12
      - 8
-     - 12
-   * - aggregation level 8, or levels 4 and 8 mixed
-     - 560
+     - 0
+     - ignored
+   * - aggregation level 8 only
+     - 560, 12
      - 8
-     - 12
+     - 0
+     - ignored
+   * - levels 4 and 8 mixed
+     - 490, 12
+     - 8
+     - 8
+     - 560, 12
 
 These values were chosen for N = 512 and K = 64, and ``make bler`` measures
 them (the figures are in the microarchitecture specification). They scale with
-the LLR scale of the demapper. The AL8 limit lies above the AL4 limit at every
-leaf, so it kills fewer correct AL4 paths but stops AL4 noise later. Other
-aggregation levels and code lengths were not evaluated, and a job can be split
-into one job per level to use the values of each.
+the LLR scale of the demapper. Other aggregation levels and code lengths were
+not evaluated.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 
@@ -1205,7 +1238,8 @@ Job record
 
 Words 4 to 15 are written as 0. For a validation error INFO holds the word
 index of the failing descriptor field in [7:0] and, for a candidate-table
-error, the candidate index in [15:8]. For an encode job that ends with OK or
+error, the candidate index in [15:8]. A BAD_TERMINATION record names word 7
+when CRC_GATE fails and word 13 otherwise. For an encode job that ends with OK or
 PAYLOAD_READ_ERROR, INFO[15:0] holds CYCLES and INFO[31:16] is 0. CYCLES
 counts the clock cycles from the encoder taking the job to the first cycle
 of its completion towards the job tracker, and saturates at 65,535. An
@@ -1263,7 +1297,7 @@ When DETECTED is clear the payload, RNTI_INDEX, METRIC and SELECTED_PATH are
 Status and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A validation error (0x10 to 0x21) means that no task of the job ran.
+A validation error (0x10 to 0x22) means that no task of the job ran.
 
 .. list-table::
    :header-rows: 1
@@ -1368,6 +1402,10 @@ A validation error (0x10 to 0x21) means that no task of the job ran.
      - BAD_K_E
      - job
      - K + n_PC above E for some payload size and candidate
+   * - 0x22
+     - BAD_TERMINATION
+     - job
+     - CRC_GATE above 127, or HIGH_LEVEL not 0, 1, 2, 4, 8 or 16
    * - 0x28
      - DESC_READ_ERROR
      - job
@@ -1405,7 +1443,8 @@ A validation error (0x10 to 0x21) means that no task of the job ran.
      - job
      - the job names an occasion older than its region's counter
 
-When several checks fail, the lowest code is reported. The candidate table
+When several checks fail, the lowest code is reported. BAD_TERMINATION is a
+check of the descriptor alone, like the codes up to 0x1D. The candidate table
 is read only when the descriptor itself passes, and INFO then names the lowest
 candidate index that fails the reported check. An error response on the table
 read outranks every check of the table. A DESC_READ_ERROR record has
