@@ -75,7 +75,9 @@ class ListDecoder:
         self.plan = plan
         self.size = list_size
         self.threshold = int(threshold)
-        self.crc_gate = int(crc_gate)
+
+        # one path runs the hard CRC rule, so that L = 1 decides exactly as SC
+        self.crc_gate = int(crc_gate) if list_size > 1 else 0
         self.ramp = int(threshold_ramp)
         self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
         if rnti_valid is None:

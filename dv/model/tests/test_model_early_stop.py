@@ -219,7 +219,19 @@ def test_list1_matches_gated_sc(gate):
     for trial in range(16):
         rnti = [int(r) for r in rng.integers(0, 1 << 16, 1 + trial % 4)]
         plan, llrs = _frame(rng, trial % 3 == 0, float(rng.uniform(-2, 4)), rnti[-1])
+
+        # decode() takes the gate as 0 at L = 1
         result = decoder.decode(plan, llrs, 1, rnti, crc_gate=gate)
+        detected, u, stop, mask = reference.sc_gated(llrs, plan, rnti, 0)
+        assert result.detected == detected and result.et_index == stop
+        if detected:
+            assert np.array_equal(result.decided[0], u)
+            assert result.rnti_index == (mask & -mask).bit_length() - 1
+
+        # the gated rule itself, run with one path by setting the gate after construction
+        one_path = ListDecoder(plan, 1, rnti)
+        one_path.crc_gate = gate
+        result = one_path.run(llrs)
         detected, u, stop, mask = reference.sc_gated(llrs, plan, rnti, gate)
         assert result.detected == detected and result.et_index == stop
         if detected:

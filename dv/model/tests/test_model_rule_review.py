@@ -359,6 +359,16 @@ def test_gated_flip_saturates_metric():
 
 
 # LIST SIZE 1
+def _one_path_gated(plan, rnti, gate):
+    """One-path decoder that still runs the gated rule, to check its arithmetic against _sc.
+
+    decode() and the core take the gate as 0 at L = 1, so the gate is set after construction.
+    """
+    dec = ListDecoder(plan, 1, rnti=rnti)
+    dec.crc_gate = gate
+    return dec
+
+
 @pytest.mark.parametrize("gate", [0, 8])
 def test_list1_against_independent_sc(gate):
     rng = np.random.default_rng(3000 + gate)
@@ -368,44 +378,54 @@ def test_list1_against_independent_sc(gate):
         rnti = RNTIS[:1 + trial % 4]
         _, llrs = _sent(rng, float(rng.uniform(-6.5, -3.0)), rnti[-1])
         result = decoder.decode(plan, llrs, 1, rnti, crc_gate=gate)
-        detected, u, stop, mask = _sc(llrs, plan, rnti, gate)
+        detected, u, stop, mask = _sc(llrs, plan, rnti, 0)
         assert result.detected == detected and result.et_index == stop
+        gated = _one_path_gated(plan, rnti, gate).run(llrs)
+        gated_detected, _, gated_stop, _ = _sc(llrs, plan, rnti, gate)
+        assert gated.detected == gated_detected and gated.et_index == gated_stop
         if not detected:
             continue
         detections += 1
         assert np.array_equal(result.decided[0], u)
         assert result.rnti_index == (mask & -mask).bit_length() - 1
         assert _checks(plan, result, rnti)
-        if gate == 0:
-            _, plain, _, _ = _sc(llrs, plan, rnti, None)
-            assert np.array_equal(plain, u)
+        _, plain, _, _ = _sc(llrs, plan, rnti, None)
+        assert np.array_equal(plain, u)
     assert detections > 0
 
 
-@pytest.mark.xfail(strict=True, reason="with CRC_GATE above 0 an L = 1 path takes the expected "
-                   "CRC bit against its hard decision and goes on, where SC decides the hard "
-                   "decision and fails the CRC, while the specification states that L = 1 "
-                   "decides exactly as SC")
+class _CrcBits(ListDecoder):
+    def _crc_check(self, j, llr):
+        self.taken = super()._crc_check(j, llr)
+        return self.taken
+
+
 def test_list1_crc_leaf_decides_as_sc():
+    # The single path keeps its hard decision, which fails the CRC, so it stops at p_0
     plan = _plan()
-    dec = ListDecoder(plan, 1, rnti=RNTIS[:1], crc_gate=8)
+    dec = _CrcBits(plan, 1, rnti=RNTIS[:1], crc_gate=8)
     wanted = _parity(np.zeros(A, dtype=np.int64), RNTIS[0])[0]
     llr = 3 if wanted else -3
-    bits = dec.plain(np.zeros(1, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([llr]))
-    assert bits[0] == int(llr < 0)
+    with pytest.raises(decoder._Terminated):
+        dec.plain(np.zeros(1, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([llr]))
+    assert dec.taken[0] == int(llr < 0)
+    assert not dec.active.any() and dec.offset == 0
 
 
-@pytest.mark.xfail(strict=True, reason="with CRC_GATE 8 an L = 1 decode of this frame reports "
-                   "the sent payload, while SC with the CRC check does not detect it")
 def test_list1_frame_decides_as_sc():
+    # Gated, this frame gave the sent payload. SC decides the payload right and a CRC bit wrong.
     rng = np.random.default_rng([3300, 137])
     payload, llrs = _sent(rng, float(rng.uniform(-9, -5)), RNTIS[0])
     plan = _plan()
     result = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=8)
     _, plain, _, _ = _sc(llrs, plan, RNTIS[:1], None)
-    assert result.detected and np.array_equal(result.payload, payload)
-    assert _checks(plan, result, RNTIS[:1])
-    assert np.array_equal(result.decided[0], plain) and _sc_crc_passes(plan, plain, RNTIS[:1])
+    assert np.array_equal(_payload_of(plan, plain), payload)
+    assert not _sc_crc_passes(plan, plain, RNTIS[:1])
+    first_failure, _ = reference.crc_first_failure(plan, plain, RNTIS[:1])
+    assert not result.detected and result.et_index == first_failure
+    gated = _one_path_gated(plan, RNTIS[:1], 8).run(llrs)
+    assert gated.detected and np.array_equal(gated.payload, payload)
+    assert _checks(plan, gated, RNTIS[:1])
 
 
 # SURVIVORS AFTER A GATED FLIP
@@ -435,10 +455,15 @@ def test_rep_crc_leaf_gate_at_l1():
     seen = 0
     for trial in range(30):
         _, llrs = _sent(rng, float(rng.uniform(-8.0, -5.0)), RNTIS[0])
-        result = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=127, threshold=THRESHOLD_OFF)
+        gated = _one_path_gated(plan, RNTIS[:1], 127)
+        gated.threshold = THRESHOLD_OFF
+        result = gated.run(llrs)
         detected, u, _, _ = _sc(llrs, plan, RNTIS[:1], 127)
         assert result.detected == detected
         if detected:
             assert np.array_equal(result.decided[0], u)
             seen += 1
+        hard = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=127, threshold=THRESHOLD_OFF)
+        hard_detected, _, hard_stop, _ = _sc(llrs, plan, RNTIS[:1], 0)
+        assert hard.detected == hard_detected and hard.et_index == hard_stop
     assert seen > 0
