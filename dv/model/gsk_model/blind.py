@@ -1,3 +1,4 @@
+from collections import namedtuple
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -5,9 +6,27 @@ import numpy as np
 from . import coding
 from . import coreset
 from . import planner
-from .decoder import MAX_PATHS, THRESHOLD_OFF, decode
+from .decoder import INT_MAX, MAX_PATHS, THRESHOLD_OFF, decode
 
 STATUS_OK = 0x00
+
+AGG_LEVELS = (1, 2, 4, 8, 16)
+HIGH_LEVELS = (0,) + AGG_LEVELS
+CAND_MAX = 64
+SIZE_MAX = 4
+A_MIN = 12
+A_MAX = 140
+CRC_BITS = 24
+
+# Validation codes of a decode job that the job itself decides, lowest first. Opcode, region,
+# alignment and address checks need the descriptor image and the region registers.
+DESCRIPTOR_CHECKS = {"BAD_CAND_COUNT": 0x12, "BAD_SIZE_COUNT": 0x13, "BAD_PAYLOAD_SIZE": 0x14,
+                     "BAD_N_MAX": 0x15, "BAD_LIST_SIZE": 0x16, "BAD_RNTI_MASK": 0x17,
+                     "BAD_TERMINATION": 0x22}
+TABLE_CHECKS = {"BAD_AGG_LEVEL": 0x1E, "BAD_CCE_RANGE": 0x1F, "BAD_CCE_ALIGN": 0x20,
+                "BAD_K_E": 0x21}
+
+Rejection = namedtuple("Rejection", "name code info")
 
 
 @dataclass(frozen=True)
@@ -32,11 +51,73 @@ class DecodeJob:
     n_max_log2: int = 9
     crc_gate: int = 0
     threshold_ramp: int = 0  # sixteenths of a metric unit per leaf
+    threshold_high: int = THRESHOLD_OFF
+    high_level: int = 0  # 0 keeps one profile for every candidate
+    threshold_ramp_high: int = 0
 
     def valid_mask(self):
         if self.rnti_valid is None:
             return (1 << len(self.rnti)) - 1
         return self.rnti_valid
+
+    def profile(self, aggregation):
+        """(THRESHOLD, THRESHOLD_RAMP) of every task of a candidate at this level."""
+        if self.high_level and aggregation >= self.high_level:
+            return self.threshold_high, self.threshold_ramp_high
+        return self.threshold, self.threshold_ramp
+
+    def descriptor_failures(self, list_max=MAX_PATHS, n_max_log2_max=10):
+        """Every descriptor check that fails, as (name, word that INFO names)."""
+        out = []
+        if not 1 <= len(self.candidates) <= CAND_MAX:
+            out.append(("BAD_CAND_COUNT", 1))
+        if not 1 <= len(self.sizes) <= SIZE_MAX:
+            out.append(("BAD_SIZE_COUNT", 1))
+        if any(not A_MIN <= a <= A_MAX for a in self.sizes[:SIZE_MAX]):
+            out.append(("BAD_PAYLOAD_SIZE", 4))
+        if self.n_max_log2 not in (9, 10) or self.n_max_log2 > n_max_log2_max:
+            out.append(("BAD_N_MAX", 2))
+        if self.list_size not in (1, 2, 4, 8) or self.list_size > list_max:
+            out.append(("BAD_LIST_SIZE", 2))
+        if self.valid_mask() & 0xF == 0:
+            out.append(("BAD_RNTI_MASK", 2))
+        if self.crc_gate > INT_MAX:
+            out.append(("BAD_TERMINATION", 7))
+        elif self.high_level not in HIGH_LEVELS:
+            out.append(("BAD_TERMINATION", 13))
+        return out
+
+    def table_failures(self):
+        """Every candidate-table check that fails, as (name, candidate index)."""
+        out = []
+        for index, candidate in enumerate(self.candidates):
+            level = candidate.aggregation
+            if level not in AGG_LEVELS:
+                out.append(("BAD_AGG_LEVEL", index))
+            if candidate.start_cce + level > self.region.cce_count:
+                out.append(("BAD_CCE_RANGE", index))
+            if level and candidate.start_cce % level:
+                out.append(("BAD_CCE_ALIGN", index))
+            if any(a + CRC_BITS > coreset.LLR_PER_CCE * level for a in self.sizes):
+                out.append(("BAD_K_E", index))
+        return out
+
+    def check(self, list_max=MAX_PATHS, n_max_log2_max=10):
+        """Rejection of the job (name, code, INFO), or None when its tasks run.
+
+        The table is checked only when the descriptor passes. The lowest code is reported,
+        and a table error names the lowest failing candidate in INFO[15:8].
+        """
+        found = dict(self.descriptor_failures(list_max, n_max_log2_max))
+        if found:
+            name = min(found, key=DESCRIPTOR_CHECKS.get)
+            return Rejection(name, DESCRIPTOR_CHECKS[name], found[name])
+        failures = self.table_failures()
+        if not failures:
+            return None
+        name = min((name for name, _ in failures), key=TABLE_CHECKS.get)
+        index = min(index for failed, index in failures if failed == name)
+        return Rejection(name, TABLE_CHECKS[name], index << 8)
 
 
 @dataclass
@@ -85,8 +166,9 @@ def decode_task(job, candidate, size_index, channel_llrs):
     """One task: rate recovery and CA-SCL decoding of a candidate for one payload size."""
     plan = planner.dci_plan(job.sizes[size_index], candidate.e, job.n_max_log2)
     recovered = coding.rate_recover(channel_llrs, plan.code)
-    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), job.threshold,
-                  crc_gate=job.crc_gate, threshold_ramp=job.threshold_ramp)
+    threshold, ramp = job.profile(candidate.aggregation)
+    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), threshold,
+                  crc_gate=job.crc_gate, threshold_ramp=ramp)
 
 
 def decode_candidate(job, candidate, cce_llrs):

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from gsk_model import blind, budget, coding, encoder, planner, stimulus
+from gsk_model import blind, budget, coding, decoder, encoder, planner, stimulus
 from gsk_model.blind import Candidate, DecodeJob
 from gsk_model.coreset import Region
 from gsk_model.decoder import METRIC_NONE
@@ -98,3 +98,107 @@ def test_dci_plans_obey_the_crc_order(a, al):
     assert all(node.kind not in ("rate1", "spc") or
                not (plan.leaf_kind[node.leaf:node.leaf + node.size] == planner.CRC).any()
                for node in nodes)
+
+
+# THRESHOLD PROFILES
+@pytest.mark.parametrize("high_level", [0, 1, 2, 4, 8, 16])
+def test_profile_by_level(high_level):
+    job = DecodeJob(Region(cce_count=16), [Candidate(0, 1)], [40], [1], threshold=300,
+                    threshold_ramp=5, threshold_high=700, high_level=high_level,
+                    threshold_ramp_high=9)
+    for level in (1, 2, 4, 8, 16):
+        high = high_level != 0 and level >= high_level
+        assert job.profile(level) == ((700, 9) if high else (300, 5))
+
+
+def _mixed_streams(region, rng):
+    """A strong AL4 codeword at CCE 0 and a strong AL8 codeword at CCE 8."""
+    payloads = {4: rng.integers(0, 2, 40), 8: rng.integers(0, 2, 40)}
+    streams = stimulus.candidate_streams(region, 0, 4, _strong(coding.dci_encode(payloads[4],
+                                                                              0x77, 432)))
+    streams = stimulus.candidate_streams(region, 8, 8, _strong(coding.dci_encode(payloads[8],
+                                                                              0x77, 864)),
+                                         streams)
+    return payloads, streams
+
+
+@pytest.mark.parametrize("high_level,detected", [
+    (0, (False, False)), (1, (True, True)), (4, (True, True)), (8, (False, True)),
+    (16, (False, False)),
+])
+def test_mixed_job_decodes_each_level_with_its_profile(high_level, detected):
+    # THRESHOLD 100 with a ramp of 12 leaves a negative limit at the first node
+    region = Region(cce_count=16)
+    payloads, streams = _mixed_streams(region, np.random.default_rng(12))
+    candidates = [Candidate(0, 4), Candidate(8, 8)]
+    job = DecodeJob(region, candidates, [40], [0x77], threshold=100, crc_gate=8,
+                    threshold_ramp=12, threshold_high=560, high_level=high_level,
+                    threshold_ramp_high=12)
+    assert job.check() is None
+    records = blind.run_job(job, streams)
+    assert tuple(record.detected for record in records) == detected
+    for candidate, record in zip(candidates, records):
+        threshold, ramp = job.profile(candidate.aggregation)
+        plan = planner.dci_plan(40, candidate.e)
+        llrs = coding.rate_recover(blind.candidate_llrs(region, candidate, streams), plan.code)
+        alone = decoder.decode(plan, llrs, 8, [0x77], threshold=threshold, crc_gate=8,
+                               threshold_ramp=ramp)
+        assert record.tasks[0].et_index == alone.et_index
+        assert record.tasks[0].path_metrics == alone.path_metrics
+        if record.detected:
+            assert list(record.payload) == list(payloads[candidate.aggregation])
+        else:
+            assert record.et_index == plan.nodes[0].last_leaf
+
+
+# VALIDATION
+def _job(**fields):
+    base = dict(region=Region(cce_count=16), candidates=[Candidate(0, 4), Candidate(8, 8)],
+                sizes=[40], rnti=[0x77], crc_gate=8)
+    base.update(fields)
+    return DecodeJob(**base)
+
+
+@pytest.mark.parametrize("gate,high_level,info", [
+    (127, 0, None), (127, 16, None), (0, 1, None), (128, 0, 7), (200, 8, 7), (255, 3, 7),
+    (8, 3, 13), (8, 5, 13), (8, 32, 13), (8, 255, 13),
+])
+def test_termination_fields(gate, high_level, info):
+    rejection = _job(crc_gate=gate, high_level=high_level).check()
+    if info is None:
+        assert rejection is None
+    else:
+        assert rejection == ("BAD_TERMINATION", 0x22, info)
+
+
+def test_termination_is_a_descriptor_check():
+    # a bad table is never read when the descriptor fails
+    table = [Candidate(0, 4), Candidate(2, 3)]
+    assert _job(candidates=table).check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)
+    assert _job(candidates=table, crc_gate=128).check() == ("BAD_TERMINATION", 0x22, 7)
+
+    # lower descriptor codes win
+    assert _job(list_size=3, crc_gate=128).check() == ("BAD_LIST_SIZE", 0x16, 2)
+    assert _job(rnti_valid=0, high_level=7).check() == ("BAD_RNTI_MASK", 0x17, 2)
+
+
+@pytest.mark.parametrize("fields,expected", [
+    (dict(sizes=[]), ("BAD_SIZE_COUNT", 0x13, 1)),
+    (dict(sizes=[40, 141]), ("BAD_PAYLOAD_SIZE", 0x14, 4)),
+    (dict(n_max_log2=8), ("BAD_N_MAX", 0x15, 2)),
+    (dict(candidates=[]), ("BAD_CAND_COUNT", 0x12, 1)),
+    (dict(candidates=[Candidate(0, 1)] * 65), ("BAD_CAND_COUNT", 0x12, 1)),
+    (dict(candidates=[Candidate(0, 4), Candidate(16, 1)]), ("BAD_CCE_RANGE", 0x1F, 1 << 8)),
+    (dict(candidates=[Candidate(0, 1), Candidate(4, 4), Candidate(2, 4)]),
+     ("BAD_CCE_ALIGN", 0x20, 2 << 8)),
+    (dict(candidates=[Candidate(1, 1), Candidate(0, 1)], sizes=[100]),
+     ("BAD_K_E", 0x21, 0)),
+])
+def test_other_checks(fields, expected):
+    assert _job(**fields).check() == expected
+
+
+def test_build_limits():
+    assert _job(list_size=8).check(list_max=4) == ("BAD_LIST_SIZE", 0x16, 2)
+    assert _job(n_max_log2=10).check(n_max_log2_max=9) == ("BAD_N_MAX", 0x15, 2)
+    assert _job(list_size=4, n_max_log2=10).check(list_max=4) is None
