@@ -1,9 +1,17 @@
+import sys
+from pathlib import Path
+
 import numpy as np
 import pytest
 from py3gpp.nrCRCEncode import nrCRCEncode
 
-from gsk_model import budget, coding, decoder, planner, reference, stimulus
+from gsk_model import blind, budget, coding, decoder, planner, reference, stimulus
+from gsk_model.blind import Candidate, DecodeJob
+from gsk_model.coreset import Region
 from gsk_model.decoder import METRIC_MAX, METRIC_NONE, THRESHOLD_OFF, ListDecoder
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
+from run_bler import RECOMMENDED  # noqa: E402
 
 A = 40
 E = 864  # AL8, repetition, so py3gpp encodes the whole chain
@@ -41,6 +49,10 @@ def _sent(rng, es_n0, rnti, strength=None):
         channel = stimulus.qpsk_awgn(bits, es_n0, rng)
     llrs = stimulus.ingest(stimulus.quantize(channel)) if strength is None else channel
     return payload, coding.rate_recover(np.asarray(llrs, dtype=np.int64), _plan().code)
+
+
+def _values(level):
+    return RECOMMENDED[level]._asdict()
 
 
 def _all_active(plan, paths, **kwargs):
@@ -129,8 +141,7 @@ def test_noise_false_detections_four_rntis():
         rng = np.random.default_rng([2718, frame])
         channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
         llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
-        result = decoder.decode(plan, llrs, 8, RNTIS, threshold=490, crc_gate=8,
-                                threshold_ramp=12)
+        result = decoder.decode(plan, llrs, 8, RNTIS, **_values(4))
         if result.detected:
             detections += 1
             assert _checks(plan, result, RNTIS)
@@ -139,17 +150,22 @@ def test_noise_false_detections_four_rntis():
     assert detections == 0
 
 
-@pytest.mark.xfail(strict=True, reason="CRC_GATE of 128 or more never kills, so with the "
-                   "threshold off every noise-only candidate is reported with a random payload, "
-                   "and the descriptor accepts any CRC_GATE")
+def _mixed_job(candidates, gate=None):
+    """Decode job of mixed AL4 and AL8 candidates at the recommended mixed-job values."""
+    low, high = RECOMMENDED[4], RECOMMENDED[8]
+    assert low.crc_gate == high.crc_gate
+    return DecodeJob(Region(cce_count=16), candidates, [A], RNTIS, threshold=low.threshold,
+                     crc_gate=low.crc_gate if gate is None else gate,
+                     threshold_ramp=low.threshold_ramp, threshold_high=high.threshold,
+                     high_level=8, threshold_ramp_high=high.threshold_ramp)
+
+
 def test_wide_gate_noise_not_detected():
-    plan = _plan(NOISE_E)
-    for frame in range(4):
-        rng = np.random.default_rng([2719, frame])
-        channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
-        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
-        result = decoder.decode(plan, llrs, 8, RNTIS, crc_gate=128)
-        assert not result.detected
+    # A gate of 128 or more never kills, so such a job is rejected and none of its tasks runs
+    candidates = [Candidate(0, 4), Candidate(8, 8)]
+    for gate in (128, 200, 255):
+        assert _mixed_job(candidates, gate).check() == ("BAD_TERMINATION", 0x22, 7)
+    assert _mixed_job(candidates, 127).check() is None
 
 
 def _noise_candidate(frame):
@@ -162,52 +178,66 @@ def _noise_candidate(frame):
 
 def test_noise_candidate_at_al4_values():
     plan, llrs, exact = _noise_candidate(3722)
-    result = decoder.decode(plan, llrs, 8, RNTIS, threshold=490, crc_gate=8, threshold_ramp=12)
+    result = decoder.decode(plan, llrs, 8, RNTIS, **_values(4))
     assert not result.detected
     hard = decoder.decode(plan, llrs, 8, RNTIS)
     assert not hard.detected
     assert not reference.float_scl(exact, plan, 8, RNTIS)[0]
 
 
-@pytest.mark.xfail(strict=True, reason="at the values recommended for mixed AL4 and AL8 jobs "
-                   "this AL4 noise-only candidate is reported with a random payload at metric "
-                   "540, which the AL4 values and the hard rule do not report")
 def test_noise_candidate_at_mixed_level_values():
+    # The AL4 candidate of a mixed job takes the AL4 profile
     plan, llrs, _ = _noise_candidate(3722)
-    result = decoder.decode(plan, llrs, 8, RNTIS, threshold=560, crc_gate=8, threshold_ramp=12)
-    assert not result.detected
+    channel = stimulus.noise_llrs(NOISE_E, -4.25, np.random.default_rng([2718, 3722]))
+    candidate = Candidate(0, 4)
+    job = _mixed_job([candidate, Candidate(8, 8)])
+    assert job.check() is None
+    streams = stimulus.candidate_streams(job.region, 0, 4, stimulus.quantize(channel))
+    record = blind.decode_candidate(job, candidate, streams)
+    assert not record.detected
+    alone = decoder.decode(plan, llrs, 8, RNTIS, **_values(4))
+    assert record.tasks[0].et_index == alone.et_index
 
 
-def _noise_cycle_fraction(e, es_n0, threshold, build):
+def _noise_cycle_fraction(level, es_n0, build, mixed=True):
+    """Mean budgeted cycle fraction of noise-only candidates at one level, decoded as part of a
+    mixed AL4 and AL8 job or of a job of that level alone."""
+    e = 108 * level
     plan = _plan(e)
+    candidate = Candidate(0, level)
+    if mixed:
+        job = _mixed_job([candidate, Candidate(8, 8) if level == 4 else Candidate(8, 4)])
+    else:
+        setting = RECOMMENDED[level]
+        job = DecodeJob(Region(cce_count=16), [candidate], [A], RNTIS,
+                        threshold=setting.threshold, crc_gate=setting.crc_gate,
+                        threshold_ramp=setting.threshold_ramp)
+    assert job.check() is None
     fractions = []
     for frame in range(200):
         rng = np.random.default_rng([2721, frame])
         channel = stimulus.noise_llrs(e, es_n0, rng)
-        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
-        result = decoder.decode(plan, llrs, 8, RNTIS, threshold=threshold, crc_gate=8,
-                                threshold_ramp=12)
-        fractions.append(budget.cycle_fraction(plan, build, result.et_index))
+        streams = stimulus.candidate_streams(job.region, 0, level, stimulus.quantize(channel))
+        record = blind.decode_candidate(job, candidate, streams)
+        fractions.append(budget.cycle_fraction(plan, build, record.et_index))
     return float(np.mean(fractions))
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_values(build):
-    assert _noise_cycle_fraction(NOISE_E, -4.25, 490, build) <= 0.60
+    assert _noise_cycle_fraction(4, -4.25, build, mixed=False) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates of a mixed job, decoded at the "
-                   "recommended (560, 8, 12), budget about 0.82 of a full decode")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_in_mixed_job(build):
-    assert _noise_cycle_fraction(NOISE_E, -4.25, 560, build) <= 0.60
+    assert _noise_cycle_fraction(4, -4.25, build) <= 0.60
 
 
 @pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates near the AL8 crossing (-7.0 dB) "
                    "budget about 0.62 (large) and 0.66 (small) of a full decode at (560, 8, 12)")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al8_values(build):
-    assert _noise_cycle_fraction(E, -7.0, 560, build) <= 0.60
+    assert _noise_cycle_fraction(8, -7.0, build) <= 0.60
 
 
 # MASKED CRC BITS
