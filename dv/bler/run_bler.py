@@ -20,8 +20,9 @@ EXTRA_RNTIS = [0x0001, 0x1234, 0xFFFE]
 SCALE = 4.0  # 8-bit LLR units per unit of exact LLR
 TARGET_BLER = 1e-2
 GRIDS = {4: [-4.5, -4.25, -4.0, -3.75], 8: [-7.5, -7.25, -7.0, -6.75, -6.5]}
-NOISE_LEVEL = 4
-NOISE_ES_N0 = -4.25  # near the AL4 crossing, at the total power of signal plus noise
+NOISE_POINTS = {4: -4.25, 8: -7.0}  # near each crossing, at the total power of signal plus noise
+NOISE_SEEDS = {4: 99, 8: 98}
+NOISE_ES_N0 = NOISE_POINTS[4]
 CACHE = REPO / "build" / "bler"
 
 Setting = namedtuple("Setting", "threshold crc_gate threshold_ramp")
@@ -62,10 +63,10 @@ def signal_frame(job):
 def noise_frame(job):
     """Per setting and RNTI count: et_index and detection. Then the CRC checks and mismatch
     magnitudes of a decode that never kills, and the float detection if asked."""
-    seed, settings, with_float = job
+    level, seed, settings, with_float = job
     rng = np.random.default_rng(seed)
-    plan = _plan(NOISE_LEVEL)
-    llrs = stimulus.noise_llrs(plan.code.e, NOISE_ES_N0, rng)
+    plan = _plan(level)
+    llrs = stimulus.noise_llrs(plan.code.e, NOISE_POINTS[level], rng)
     recovered = coding.rate_recover(stimulus.ingest(stimulus.quantize(llrs, SCALE)), plan.code)
     out = []
     for setting in settings:
@@ -106,19 +107,50 @@ def _cached(pool, name, jobs, run):
     return [fixed for fixed, _ in results], [cache[index] for index in range(len(jobs))]
 
 
-def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print):
-    """BLER crossings and noise-only figures for candidate settings (each a level -> Setting)."""
-    figures = [dict(bler={}, crossing={}, gap={}) for _ in candidates]
+def _noise_figures(level, noise, candidates, figures):
+    plan = _plan(level)
+    first_crc = next(bit.leaf for bit in plan.info if bit.is_crc)
+    checks = np.sum([frame[-1][0] for frame in noise], axis=0)
+    mismatches = np.sum([frame[-1][1] for frame in noise], axis=0)
+    for k, (figure, candidate) in enumerate(zip(figures, candidates)):
+        # a noise path at p_j is killed when it mismatches with abs(lambda) >= gate
+        gate = candidate[level].crc_gate
+        kill = mismatches[:, gate:].sum(axis=1) / checks
+        for r, rntis in enumerate((1, 4)):
+            rows = [frame[2 * k + r] for frame in noise]
+            stops = [row[0] for row in rows]
+            # none seen reads as 3 in the count, the 95 % upper limit
+            reach = max(sum(stop >= first_crc for stop in stops), 3) / len(stops)
+            figure["noise"].setdefault(level, {})[rntis] = dict(
+                leaves=np.mean(stops) / plan.n,
+                large=np.mean([budget.cycle_fraction(plan, "large", s) for s in stops]),
+                small=np.mean([budget.cycle_fraction(plan, "small", s) for s in stops]),
+                detections=int(sum(row[1] for row in rows)), reach=reach,
+                kill=kill, bound=reach * LIST_SIZE * rntis * np.prod(1 - kill))
+
+
+def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print, noise_levels=None,
+             seed_tag=None):
+    """BLER crossings and noise-only figures for candidate settings (each a level -> Setting).
+
+    Noise-only candidates are run at every level of noise_levels (levels by default). A
+    seed_tag is appended to every seed, for runs on frames apart from the recommended run.
+    """
+    figures = [dict(bler={}, crossing={}, gap={}, noise={}) for _ in candidates]
     reference_crossing = {}
+    float_detections = {}
+    tag = [] if seed_tag is None else [seed_tag]
+    suffix = "" if seed_tag is None else f"_t{seed_tag}"
     with Pool(workers) as pool:
         for level in levels:
             grid = GRIDS[level]
             fixed_rates = []
             float_rates = []
             for point, es_n0 in enumerate(grid):
-                jobs = [(level, es_n0, [level, point, frame], [c[level] for c in candidates])
+                jobs = [(level, es_n0, [level, point, frame] + tag, [c[level] for c in candidates])
                         for frame in range(frames)]
-                fixed, exact = _cached(pool, f"float_al{level}_{es_n0:+.2f}", jobs, signal_frame)
+                fixed, exact = _cached(pool, f"float_al{level}_{es_n0:+.2f}{suffix}", jobs,
+                                       signal_frame)
                 fixed_rates.append(np.mean(fixed, axis=0))
                 float_rates.append(float(np.mean(exact)))
                 log(f"AL{level} {es_n0:+.2f} dB: float CA-SCL {float_rates[-1]:.4f}, fixed "
@@ -130,32 +162,16 @@ def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print):
                 figure["crossing"][level] = crossing(grid, rates)
                 figure["gap"][level] = figure["crossing"][level] - reference_crossing[level]
 
-        if noise_frames:
-            jobs = [([99, frame], [c[NOISE_LEVEL] for c in candidates])
+        if not noise_frames:
+            return figures, reference_crossing, float_detections
+        for level in levels if noise_levels is None else noise_levels:
+            es_n0 = NOISE_POINTS[level]
+            jobs = [(level, [NOISE_SEEDS[level], frame] + tag, [c[level] for c in candidates])
                     for frame in range(noise_frames)]
-            noise, exact = _cached(pool, f"float_noise_{NOISE_ES_N0:+.2f}", jobs, noise_frame)
-            plan = _plan(NOISE_LEVEL)
-            first_crc = next(bit.leaf for bit in plan.info if bit.is_crc)
-            checks = np.sum([frame[-1][0] for frame in noise], axis=0)
-            mismatches = np.sum([frame[-1][1] for frame in noise], axis=0)
-            for k, (figure, candidate) in enumerate(zip(figures, candidates)):
-                # a noise path at p_j is killed when it mismatches with abs(lambda) >= gate
-                gate = candidate[NOISE_LEVEL].crc_gate
-                kill = mismatches[:, gate:].sum(axis=1) / checks
-                for r, rntis in enumerate((1, 4)):
-                    rows = [frame[2 * k + r] for frame in noise]
-                    stops = [row[0] for row in rows]
-                    # none seen reads as 3 in the count, the 95 % upper limit
-                    reach = max(sum(stop >= first_crc for stop in stops), 3) / len(stops)
-                    figure[f"noise{rntis}"] = dict(
-                        leaves=np.mean(stops) / plan.n,
-                        large=np.mean([budget.cycle_fraction(plan, "large", s) for s in stops]),
-                        small=np.mean([budget.cycle_fraction(plan, "small", s) for s in stops]),
-                        detections=int(sum(row[1] for row in rows)), reach=reach,
-                        kill=kill, bound=reach * LIST_SIZE * rntis * np.prod(1 - kill))
-            float_detections = int(sum(exact))
-        else:
-            float_detections = None
+            noise, exact = _cached(pool, f"float_noise_al{level}_{es_n0:+.2f}{suffix}", jobs,
+                                   noise_frame)
+            _noise_figures(level, noise, candidates, figures)
+            float_detections[level] = int(sum(exact))
     return figures, reference_crossing, float_detections
 
 
@@ -163,18 +179,17 @@ def report(figure, levels, float_detections, noise_frames, log=print):
     for level in levels:
         log(f"AL{level}: Es/N0 at BLER 1e-2 {figure['crossing'][level]:.2f} dB, gap to float "
             f"CA-SCL {figure['gap'][level]:.2f} dB (target 0.30)")
-    if float_detections is None:
-        return
-    for rntis in (1, 4):
-        noise = figure[f"noise{rntis}"]
-        log(f"noise only, AL{NOISE_LEVEL}, {NOISE_ES_N0:+.2f} dB, {rntis} RNTI(s), "
-            f"{noise_frames} candidates: leaves {noise['leaves']:.3f}, budget cycles large "
-            f"{noise['large']:.3f} small {noise['small']:.3f} (target 0.60), false detections "
-            f"{noise['detections']}, reaching p_0 {noise['reach']:.3f}, mean CRC kill "
-            f"probability {np.mean(noise['kill']):.3f}, false-detection bound "
-            f"{noise['bound']:.2e}")
-    log(f"float CA-SCL, 4 RNTIs: false detections {float_detections} of {noise_frames}, bound "
-        f"{LIST_SIZE * 4 * 2.0 ** -24:.2e}")
+    for level, detections in float_detections.items():
+        for rntis in (1, 4):
+            noise = figure["noise"][level][rntis]
+            log(f"noise only, AL{level}, {NOISE_POINTS[level]:+.2f} dB, {rntis} RNTI(s), "
+                f"{noise_frames} candidates: leaves {noise['leaves']:.3f}, budget cycles large "
+                f"{noise['large']:.3f} small {noise['small']:.3f} (target 0.60), false "
+                f"detections {noise['detections']}, reaching p_0 {noise['reach']:.3f}, mean CRC "
+                f"kill probability {np.mean(noise['kill']):.3f}, false-detection bound "
+                f"{noise['bound']:.2e}")
+        log(f"float CA-SCL, AL{level}, 4 RNTIs: false detections {detections} of "
+            f"{noise_frames}, bound {LIST_SIZE * 4 * 2.0 ** -24:.2e}")
 
 
 def main():
