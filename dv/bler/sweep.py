@@ -26,6 +26,9 @@ def main():
     parser.add_argument("--levels", default="4,8", help="aggregation levels, '' for none")
     parser.add_argument("--noise-levels", default="4,8",
                         help="aggregation levels of the noise-only candidates, '' for none")
+    parser.add_argument("--points", default="",
+                        help="Es/N0 points in dB in place of the level's grid, for example "
+                        "'-7.5,-7.25,-7.0'")
     parser.add_argument("--seed-tag", type=int, default=None,
                         help="appended to every seed, for frames apart from the BLER run")
     parser.add_argument("--setting", action="append", type=parse,
@@ -36,6 +39,9 @@ def main():
         for gate in GATES for k in range(len(PROFILES[4]))]
     levels = _levels(args.levels)
     noise_levels = _levels(args.noise_levels)
+    if args.points:
+        for level in levels:
+            run_bler.GRIDS[level] = [float(point) for point in args.points.split(",")]
     figures, reference, float_detections = run_bler.evaluate(
         candidates, levels, args.frames, args.noise_frames, args.workers,
         noise_levels=noise_levels, seed_tag=args.seed_tag)
