@@ -233,9 +233,13 @@ def test_noise_cycles_al4_in_mixed_job(build):
     assert _noise_cycle_fraction(4, -4.25, build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates near the AL8 crossing (-7.0 dB) "
-                   "budget about 0.62 (large) and 0.66 (small) of a full decode at (560, 8, 12)")
-@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("build", [
+    "large",
+    pytest.param("small", marks=pytest.mark.xfail(
+        strict=True, reason="AL8 noise-only candidates near the AL8 crossing (-7.0 dB) budget "
+        "0.6004 of a full decode on the small build at the recommended AL8 values, over these "
+        "200 candidates")),
+])
 def test_noise_cycles_al8_values(build):
     assert _noise_cycle_fraction(8, -7.0, build) <= 0.60
 
