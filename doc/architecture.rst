@@ -927,19 +927,27 @@ correct decodes, which noise reaches only near the end. A limit that rises
 linearly along the leaves ends at the same THRESHOLD but lies lower over the
 frozen part, where most noise-only candidates now cross it.
 
-We chose the values in two steps, both at an LLR scale of 4:
+We chose the values in these steps, all at an LLR scale of 4:
 
 - We traced the winner's metric at every pass of correct decodes in the model
-  (3,460 at AL4 between -4.5 and -4.0 dB, 1,984 at AL8 at -7.25 and -7.0 dB,
-  on seeds apart from the BLER run). For each ramp we took the THRESHOLD that
-  about 999 in 1,000 winners meet at every pass, and kept the ramp with the
-  lowest noise-only cycle fraction at that THRESHOLD. A ramp of 12 sixteenths
-  per leaf with THRESHOLD 490 loses 3 of the 3,460 AL4 winners. At AL8 the
-  same ramp needs 545 for all 1,984 winners, and we use 560 to allow for the
-  lower end of the AL8 grid. AL8 LLRs are not punctured, so its metrics run
-  about 20 % higher. This step ran on model traces outside the
+  (3,460 at AL4 between -4.5 and -4.0 dB, on seeds apart from the BLER run).
+  For each ramp we took the THRESHOLD that about 999 in 1,000 winners meet at
+  every pass, and kept the ramp with the lowest noise-only cycle fraction at
+  that THRESHOLD. A ramp of 12 sixteenths per leaf with THRESHOLD 490 loses 3
+  of the 3,460 AL4 winners. This step ran on model traces outside the
   repository and no make target repeats it.
-- We then measured the settings in the table below with the BLER run.
+- We then measured the AL4 settings in the table below with the BLER run.
+- AL8 LLRs are not punctured, so AL8 metrics run about 20 % higher and AL8
+  takes a profile of its own. We swept THRESHOLD and THRESHOLD_RAMP at AL8
+  with ``dv/bler/sweep.py`` on frames apart from the BLER run (seed tag 1),
+  first the noise-only fraction at -7.0 dB alone and then the BLER near the
+  crossing for the settings that stop noise early enough.
+
+One profile cannot serve both levels. At the AL8 values, AL4 noise-only
+candidates stop late, and a threshold low enough for AL4 kills many correct
+AL8 paths (measured results below). A job that mixes AL4 and AL8
+candidates therefore sets HIGH_LEVEL = 8, and its AL8 candidates run with
+THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH.
 
 The gate trades BLER against false detections. A correct path whose hard
 decision at a CRC bit is wrong usually has a small abs(lambda), and below the
@@ -979,73 +987,107 @@ cached under ``build/bler``, so the fixed-point side can be rerun alone.
 
 Stream LLRs are 4 times the exact LLR, rounded and clipped to 8 bits. The
 code is A = 40, K = 64, N = 512, L = 8, with one RNTI, QPSK over AWGN and
-2,000 frames a point. The noise-only candidates are AL4 at Es/N0 = -4.25 dB
-(the total power of signal plus noise), 2,000 of them, decoded once with one
-RNTI and once with four. Their cycle fractions come from the budget model
-above. A further decode of each noise-only candidate, with CRC_GATE = 255 and
-no threshold, lets every path reach every CRC bit and gives the k_j of the
-false-detection estimate for any gate.
+2,000 frames a point. The noise-only candidates are 2,000 AL4 candidates at
+Es/N0 = -4.25 dB and 2,000 AL8 candidates at -7.0 dB (the total power of
+signal plus noise, near each level's crossing), each decoded once with one
+RNTI and once with four at its own level's values. Their cycle fractions
+come from the budget model above. A further decode of each noise-only
+candidate, with CRC_GATE = 255 and no threshold, lets every path reach every
+CRC bit and gives the k_j of the false-detection estimate for any gate.
+
+The figures below come from ``python3 dv/bler/run_bler.py --workers 3``,
+which is ``make bler`` with three worker processes in place of four (the
+seeds and the figures do not depend on the worker count). The run took
+1,341 s on a shared 8-core machine.
 
 .. list-table:: Recommended values, ``make bler``, 2,000 frames a point
    :header-rows: 1
 
    * - figure
      - AL4 (490, 8, 12)
-     - AL8 (560, 8, 12)
+     - AL8 (555, 8, 13)
    * - BLER of the floating-point CA-SCL, by Es/N0 point
      - 1.90, 0.55, 0.25, 0.25 % at -4.5 to -3.75 dB
      - 2.05, 0.75, 0.40, 0.15, 0.00 % at -7.5 to -6.5 dB
    * - BLER of the fixed-point model, by Es/N0 point
      - 2.35, 1.00, 0.90, 0.70 %
-     - 2.75, 1.25, 0.60, 0.90, 0.45 %
+     - 2.75, 1.50, 0.70, 1.20, 0.70 %
    * - Es/N0 at BLER 1e-2, floating point and fixed point
      - -4.37 dB, -4.25 dB
-     - -7.32 dB, -7.17 dB
+     - -7.32 dB, -7.12 dB
    * - gap (target at most 0.3 dB)
      - 0.12 dB
-     - 0.15 dB
+     - 0.20 dB
 
 The settings are written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). Both gaps meet
-the target, but the fixed-point curves flatten below 1 % instead of falling
-with the floating-point ones. At AL4 the model reaches exactly 1.00 % at
--4.25 dB and only 0.70 % at -3.75 dB, and at AL8 it rises from 0.60 % at -7.0
-dB to 0.90 % at -6.75 dB. The floor comes mostly from correct paths that the
-threshold profile kills. A decode of the first 1,000 frames of the -3.75 dB
-(AL4) and -6.75 dB (AL8) points without the threshold, run outside the make
-targets, had 3 and 2 errors against 5 and 6 with it. The metric of a correct
-path need not fall as Es/N0 rises, since the LLR scale grows with it. A point with one more error would move a crossing
-past the next grid point, so we read the gaps as met with little margin.
+the target at the first crossing of 1e-2, but the fixed-point curves flatten
+near 1 % instead of falling with the floating-point ones. At AL4 the model
+reaches exactly 1.00 % at -4.25 dB and only 0.70 % at -3.75 dB. At AL8 it
+falls to 0.70 % at -7.0 dB and rises again to 1.20 % at -6.75 dB, so the
+AL8 curve falls through 1e-2 a second time, between -6.75 and -6.5 dB. Taken
+at that last crossing (-6.66 dB) the AL8 gap would be 0.66 dB. The floor
+comes mostly from correct paths that the threshold profile kills. We decoded
+the same 2,000 frames of the -3.75 dB (AL4) and the -7.0 and -6.75 dB (AL8)
+points once more with CRC_GATE = 8 and without the threshold, by a script
+outside the repository. They had 7, 8 and 9 errors, against 14, 14 and 24
+with the recommended values. The metric of a correct path need not fall as
+Es/N0 rises, since the LLR scale grows with it. A point with
+one more error would move a crossing past the next grid point, so we read the
+gaps as met with little margin.
 
-.. list-table:: Noise-only AL4 candidates, ``make bler``, 2,000 candidates
+.. list-table:: Noise-only candidates, ``make bler``, 2,000 candidates a level
    :header-rows: 1
 
    * - figure
-     - one RNTI
-     - four RNTIs
+     - AL4, one RNTI
+     - AL4, four RNTIs
+     - AL8, one RNTI
+     - AL8, four RNTIs
    * - et_index / N
      - 0.881
      - 0.881
+     - 0.897
+     - 0.897
    * - budgeted cycles, large and small (target at most 0.60)
      - 0.488, 0.539
      - 0.488, 0.539
+     - 0.549, 0.595
+     - 0.550, 0.595
    * - candidates with a path alive at p_0
      - 52.6 %
      - 52.6 %
+     - 63.6 %
+     - 63.6 %
+   * - mean CRC kill probability k_j
+     - 0.395
+     - 0.395
+     - 0.393
+     - 0.393
    * - false detections counted
+     - 0
+     - 0
      - 0
      - 0
    * - false-detection estimate
      - 1.9e-5
      - 7.5e-5
-   * - floating-point CA-SCL, false detections counted and estimate
+     - 2.4e-5
+     - 9.6e-5
+   * - floating-point CA-SCL, four RNTIs, false detections counted and estimate
+     -
+     - 0, 1.9e-6
      -
      - 0, 1.9e-6
 
-The mean CRC kill probability k_j of a noise path at CRC_GATE = 8 is 0.395,
-against 0.5 for the hard rule. The estimate is therefore about 40 times the
-floating-point decoder's. Both counts are 0 in 2,000 candidates, which bounds
-neither rate below about 1.5e-3 (95 %). The core-level test measures the real
-cycles on 24 candidates a row (test plan, ``test_noise_fraction``).
+At CRC_GATE = 8 the kill probability k_j of a noise path stays below the 0.5
+of the hard rule, so the estimates are 40 to 50 times the floating-point
+decoder's. Every count is 0 in
+2,000 candidates, which bounds no rate below about 1.5e-3 (95 %). The AL8
+noise-only fraction on the small build is 0.595, only 0.005 inside the
+target, and the 200 AL8 noise-only candidates of the model test
+``test_noise_cycles_al8_values`` (other seeds) budget 0.6004 on the small
+build, just above it. The core-level test measures the real cycles on 24
+candidates a row (test plan, ``test_noise_fraction``).
 
 .. list-table:: Settings tried, (THRESHOLD, CRC_GATE, THRESHOLD_RAMP) at AL4 and AL8
    :header-rows: 1
@@ -1054,8 +1096,8 @@ cycles on 24 candidates a row (test plan, ``test_noise_fraction``).
      - frames a point, noise-only candidates
      - AL4 gap
      - AL8 gap
-     - budgeted cycles, large and small, one RNTI (four RNTIs)
-     - false detections, four RNTIs
+     - AL4 noise-only budgeted cycles, large and small, one RNTI (four RNTIs)
+     - AL4 false detections, four RNTIs
    * - (512, 0, 0), (640, 0, 0), the former rule
      - 500, 500
      - 0.33 dB
@@ -1104,10 +1146,10 @@ cycles on 24 candidates a row (test plan, ``test_noise_fraction``).
      - not run
      - 0.504, 0.553 (same)
      - 0
-   * - (490, 8, 12), (560, 8, 12), recommended
+   * - (490, 8, 12), (555, 8, 13), recommended
      - 2,000, 2,000
      - 0.12 dB
-     - 0.15 dB
+     - 0.20 dB
      - 0.488, 0.539 (same)
      - 0
 
@@ -1122,3 +1164,164 @@ its first point (AL4, -4.5 dB), where the BLER was 2.70 % with CRC_GATE = 4,
 THRESHOLD 490 except the former rule (512, no ramp), against 1.90 % for the
 floating-point decoder. We chose CRC_GATE = 8 over 4 for the BLER margin and
 accept the higher false-detection estimate.
+
+We swept the AL8 values with CRC_GATE kept at 8 and the AL4 values kept at
+(490, 8, 12). Every row below ran on frames apart from the BLER run (seed tag
+1): 400 AL8 noise-only candidates at -7.0 dB, and for the BLER 2,000 frames at
+-7.5, -7.25 and -7.0 dB, where the floating-point CA-SCL crosses 1e-2 at
+-7.35 dB. A gap above 0.35 dB shows as the fixed-point BLER at -7.0 dB, since
+the curve had not crossed by then. No noise-only candidate was falsely
+detected in any row, with one RNTI or with four.
+
+.. list-table:: AL8 settings tried, (THRESHOLD, CRC_GATE, THRESHOLD_RAMP)
+   :header-rows: 1
+
+   * - AL8 setting
+     - AL8 gap, or BLER where it had not crossed
+     - budgeted cycles, large and small, one RNTI (four RNTIs)
+     - false-detection estimate, four RNTIs
+   * - (520, 8, 12)
+     - 3.55 % at -7.0 dB
+     - 0.351, 0.412 (same)
+     - 2.2e-5
+   * - (530, 8, 12)
+     - 2.45 % at -7.0 dB
+     - 0.395, 0.454 (same)
+     - 4.0e-5
+   * - (540, 8, 12)
+     - 1.80 % at -7.0 dB
+     - 0.449, 0.504 (same)
+     - 6.0e-5
+   * - (540, 8, 14)
+     - 2.25 % at -7.0 dB
+     - 0.399, 0.456 (same)
+     - 4.1e-5
+   * - (550, 8, 12)
+     - 0.31 dB
+     - 0.517, 0.565 (same)
+     - 8.3e-5
+   * - (550, 8, 13)
+     - 1.00 % at -7.0 dB
+     - 0.484, 0.535 (same)
+     - 7.3e-5
+   * - (550, 8, 14)
+     - 1.50 % at -7.0 dB
+     - 0.459, 0.511 (0.459, 0.512)
+     - 6.1e-5
+   * - (555, 8, 13), recommended
+     - 0.27 dB
+     - 0.525, 0.573 (same)
+     - 8.3e-5
+   * - (560, 8, 12)
+     - 0.22 dB
+     - 0.596, 0.637 (0.597, 0.638)
+     - 1.1e-4
+   * - (560, 8, 14)
+     - 0.27 dB
+     - 0.536, 0.582 (same)
+     - 8.3e-5
+   * - (560, 8, 15)
+     - 1.10 % at -7.0 dB
+     - 0.500, 0.549 (same)
+     - 7.4e-5
+   * - (560, 8, 16)
+     - 1.30 % at -7.0 dB
+     - 0.469, 0.521 (0.470, 0.521)
+     - 6.4e-5
+   * - (565, 8, 14)
+     - 0.22 dB
+     - 0.581, 0.623 (0.581, 0.624)
+     - 9.8e-5
+   * - (565, 8, 15)
+     - 0.27 dB
+     - 0.546, 0.591 (0.546, 0.592)
+     - 8.4e-5
+   * - (565, 8, 16)
+     - 1.05 % at -7.0 dB
+     - 0.517, 0.564 (same)
+     - 7.6e-5
+   * - (570, 8, 16)
+     - 0.27 dB
+     - 0.559, 0.602 (0.559, 0.603)
+     - 8.5e-5
+   * - (570, 8, 17)
+     - 1.00 % at -7.0 dB
+     - 0.519, 0.566 (0.520, 0.566)
+     - 7.6e-5
+   * - (575, 8, 18)
+     - 1.20 % at -7.0 dB
+     - 0.521, 0.566 (0.521, 0.567)
+     - 7.5e-5
+
+The settings below ran for the noise-only fraction alone, because their
+fraction misses the target or lies well inside it, where the kill of correct
+paths raises the BLER (the 520 and 540 rows above).
+
+.. list-table:: AL8 settings tried for the noise-only fraction only
+   :header-rows: 1
+
+   * - AL8 setting
+     - budgeted cycles, large and small, one RNTI (four RNTIs)
+     - false-detection estimate, four RNTIs
+   * - (520, 8, 13)
+     - 0.326, 0.387 (same)
+     - 1.5e-5
+   * - (520, 8, 14)
+     - 0.299, 0.360 (same)
+     - 8.6e-6
+   * - (520, 8, 16)
+     - 0.234, 0.291 (same)
+     - 3.6e-6
+   * - (540, 8, 13)
+     - 0.419, 0.476 (same)
+     - 4.8e-5
+   * - (540, 8, 16)
+     - 0.336, 0.395 (same)
+     - 2.4e-5
+   * - (560, 8, 13)
+     - 0.570, 0.613 (0.570, 0.614)
+     - 9.5e-5
+   * - (580, 8, 12)
+     - 0.726, 0.755 (0.727, 0.756)
+     - 1.3e-4
+   * - (580, 8, 13)
+     - 0.707, 0.738 (0.708, 0.739)
+     - 1.3e-4
+   * - (580, 8, 14)
+     - 0.689, 0.721 (0.690, 0.722)
+     - 1.3e-4
+   * - (580, 8, 16)
+     - 0.643, 0.679 (0.643, 0.680)
+     - 1.1e-4
+   * - (600, 8, 12)
+     - 0.791, 0.813 (0.792, 0.814)
+     - 1.4e-4
+   * - (600, 8, 13)
+     - 0.784, 0.807 (0.785, 0.808)
+     - 1.4e-4
+   * - (600, 8, 14)
+     - 0.776, 0.800 (0.777, 0.801)
+     - 1.4e-4
+   * - (600, 8, 16)
+     - 0.757, 0.782 (0.758, 0.783)
+     - 1.4e-4
+
+No AL8 setting meets both targets with a clear margin. Lowering THRESHOLD by
+5 or raising THRESHOLD_RAMP by 1 lowers the noise-only fraction by about 0.03
+and raises the BLER at -7.0 dB by up to 0.5 percentage points. We chose (555, 8,
+13), which met both targets in the sweep (0.27 dB, 0.573 on the small build)
+and in ``make bler`` (0.20 dB, 0.595). These rows come from ``python3
+dv/bler/sweep.py --levels 8 --noise-levels 8 --points=-7.5,-7.25,-7.0
+--seed-tag 1`` with one ``--setting`` per row, and for the noise-only rows
+from ``--levels '' --frames 0 --noise-frames 400``. The first BLER run also
+had the -6.75 and -6.5 dB points in its grid and was stopped after -7.0 dB.
+
+With the AL8 values given to the AL4 candidates of a mixed job, as the single
+profile did, AL4 noise-only candidates stop late. On the 2,000 AL4 noise-only
+candidates of ``make bler`` (-4.25 dB), the budgeted cycles on the large and
+small builds are 0.799 and 0.820 at (555, 8, 13), and 0.808 and 0.829 at the
+former single profile (560, 8, 12), with one RNTI. Four RNTIs add at most
+0.002. These come from ``python3 dv/bler/sweep.py --levels '' --noise-levels
+4 --frames 0 --noise-frames 2000`` with the two settings. The job-level model
+test ``test_noise_cycles_al4_in_mixed_job`` decodes such candidates through
+the level selection of a mixed job.
