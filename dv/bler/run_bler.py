@@ -19,7 +19,9 @@ RNTI = 0x4B1D
 EXTRA_RNTIS = [0x0001, 0x1234, 0xFFFE]
 SCALE = 4.0  # 8-bit LLR units per unit of exact LLR
 TARGET_BLER = 1e-2
-GRIDS = {4: [-4.5, -4.25, -4.0, -3.75], 8: [-7.5, -7.25, -7.0, -6.75, -6.5]}
+# Points past each crossing show whether the fixed-point curve stays below the target
+GRIDS = {4: [-4.5, -4.25, -4.0, -3.75, -3.0, -2.0],
+         8: [-7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0]}
 NOISE_POINTS = {4: -4.25, 8: -7.0}  # near each crossing, at the total power of signal plus noise
 NOISE_SEEDS = {4: 99, 8: 98}
 NOISE_ES_N0 = NOISE_POINTS[4]
@@ -81,9 +83,19 @@ def noise_frame(job):
     return out, reference.float_scl(exact, plan, LIST_SIZE, [RNTI] + EXTRA_RNTIS)[0]
 
 
-def crossing(grid, rates):
-    """Es/N0 where the BLER falls through the target, interpolated in log BLER."""
-    for k in range(len(grid) - 1):
+def crossing(grid, rates, last=False):
+    """Es/N0 where the BLER falls through the target, interpolated in log BLER.
+
+    With last, the fall after which every point of the grid stays below the target.
+    """
+    steps = range(len(grid) - 1)
+    if last:
+        if rates[-1] >= TARGET_BLER:
+            return float("nan")
+        steps = [max((k for k in steps if rates[k] >= TARGET_BLER), default=-1)]
+    for k in steps:
+        if k < 0:
+            return grid[0]
         high, low = rates[k], rates[k + 1]
         if high >= TARGET_BLER > low:
             if low == 0:
@@ -136,7 +148,8 @@ def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print, noi
     Noise-only candidates are run at every level of noise_levels (levels by default). A
     seed_tag is appended to every seed, for runs on frames apart from the recommended run.
     """
-    figures = [dict(bler={}, crossing={}, gap={}, noise={}) for _ in candidates]
+    figures = [dict(bler={}, crossing={}, gap={}, last_crossing={}, last_gap={}, noise={})
+               for _ in candidates]
     reference_crossing = {}
     float_detections = {}
     tag = [] if seed_tag is None else [seed_tag]
@@ -161,6 +174,9 @@ def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print, noi
                 figure["bler"][level] = rates
                 figure["crossing"][level] = crossing(grid, rates)
                 figure["gap"][level] = figure["crossing"][level] - reference_crossing[level]
+                figure["last_crossing"][level] = crossing(grid, rates, last=True)
+                figure["last_gap"][level] = (figure["last_crossing"][level]
+                                             - reference_crossing[level])
 
         if not noise_frames:
             return figures, reference_crossing, float_detections
@@ -178,7 +194,8 @@ def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print, noi
 def report(figure, levels, float_detections, noise_frames, log=print):
     for level in levels:
         log(f"AL{level}: Es/N0 at BLER 1e-2 {figure['crossing'][level]:.2f} dB, gap to float "
-            f"CA-SCL {figure['gap'][level]:.2f} dB (target 0.30)")
+            f"CA-SCL {figure['gap'][level]:.2f} dB (target 0.30); below 1e-2 for good from "
+            f"{figure['last_crossing'][level]:.2f} dB, gap {figure['last_gap'][level]:.2f} dB")
     for level, detections in float_detections.items():
         for rntis in (1, 4):
             noise = figure["noise"][level][rntis]

@@ -47,11 +47,12 @@ def main():
         noise_levels=noise_levels, seed_tag=args.seed_tag)
     print(f"float CA-SCL at BLER 1e-2: {reference}, false detections with 4 RNTIs "
           f"{float_detections} of {args.noise_frames}")
-    print("AL4 setting | AL8 setting | gap AL4 | gap AL8 | noise level | cycles 1 RNTI | "
-          "cycles 4 RNTIs | false detections 1 / 4 RNTIs | bound 4 RNTIs")
+    print("AL4 setting | AL8 setting | gap AL4, last | gap AL8, last | noise level | "
+          "cycles 1 RNTI | cycles 4 RNTIs | false detections 1 / 4 RNTIs | bound 4 RNTIs")
     for candidate, figure in zip(candidates, figures):
-        gaps = [figure["gap"].get(level, float("nan")) for level in (4, 8)]
-        head = f"{tuple(candidate[4])} | {tuple(candidate[8])} | {gaps[0]:.2f} | {gaps[1]:.2f}"
+        gaps = [f"{figure['gap'].get(level, float('nan')):.2f}, "
+                f"{figure['last_gap'].get(level, float('nan')):.2f}" for level in (4, 8)]
+        head = f"{tuple(candidate[4])} | {tuple(candidate[8])} | {gaps[0]} | {gaps[1]}"
         if not figure["noise"]:
             print(head, flush=True)
         for level, noise in figure["noise"].items():
