@@ -1027,7 +1027,7 @@ so that an L = 1 decode equals SC decoding with the CRC checked at the end.
      - 0
      - ignored
    * - aggregation level 8 only
-     - 555, 13
+     - 560, 12
      - 8
      - 0
      - ignored
@@ -1035,7 +1035,7 @@ so that an L = 1 decode equals SC decoding with the CRC checked at the end.
      - 490, 12
      - 8
      - 8
-     - 555, 13
+     - 560, 12
 
 These values were chosen for N = 512 and K = 64, and ``make bler`` measures
 them (the figures are in the microarchitecture specification). They scale with
