@@ -21,7 +21,7 @@ SCALE = 4.0  # 8-bit LLR units per unit of exact LLR
 TARGET_BLER = 1e-2
 # Points past each crossing show whether the fixed-point curve stays below the target
 GRIDS = {4: [-4.5, -4.25, -4.0, -3.75, -3.0, -2.0],
-         8: [-7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0]}
+         8: [-7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0, -3.0, -2.0]}
 NOISE_POINTS = {4: -4.25, 8: -7.0}  # near each crossing, at the total power of signal plus noise
 NOISE_SEEDS = {4: 99, 8: 98}
 NOISE_ES_N0 = NOISE_POINTS[4]
