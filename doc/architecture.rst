@@ -941,7 +941,11 @@ We chose the values in these steps, all at an LLR scale of 4:
   takes a profile of its own. We swept THRESHOLD and THRESHOLD_RAMP at AL8
   with ``dv/bler/sweep.py`` on frames apart from the BLER run (seed tag 1),
   first the noise-only fraction at -7.0 dB alone and then the BLER near the
-  crossing for the settings that stop noise early enough.
+  crossing for the settings that stop noise early enough. We then counted
+  the errors of the best of them past the crossing, from -6.0 to -4.0 dB.
+  Every setting that met the noise-only target there lost 1 to 2 % of correct
+  AL8 frames. We kept (560, 8, 12), which loses fewer, and it misses the AL8
+  noise-only target (measured results below).
 
 One profile cannot serve both levels. At the AL8 values, AL4 noise-only
 candidates stop late, and a threshold low enough for AL4 kills many correct
@@ -995,45 +999,51 @@ come from the budget model above. A further decode of each noise-only
 candidate, with CRC_GATE = 255 and no threshold, lets every path reach every
 CRC bit and gives the k_j of the false-detection estimate for any gate.
 
-The figures below come from ``python3 dv/bler/run_bler.py --workers 3``,
-which is ``make bler`` with three worker processes in place of four (the
-seeds and the figures do not depend on the worker count). The run took
-1,341 s on a shared 8-core machine.
+Each grid runs past its crossing (to -2.0 dB at both levels), and the run
+reports two crossings of 1e-2, the first fall through it and the last one,
+after which every point stays below. The figures below come from ``python3
+dv/bler/run_bler.py --workers 3``, which is ``make bler`` with three worker
+processes in place of four (the seeds and the figures do not depend on the
+worker count). The run took 772 s on a shared 8-core machine, with the
+floating-point results of the first points taken from the cache.
 
 .. list-table:: Recommended values, ``make bler``, 2,000 frames a point
    :header-rows: 1
 
    * - figure
      - AL4 (490, 8, 12)
-     - AL8 (555, 8, 13)
-   * - BLER of the floating-point CA-SCL, by Es/N0 point
-     - 1.90, 0.55, 0.25, 0.25 % at -4.5 to -3.75 dB
-     - 2.05, 0.75, 0.40, 0.15, 0.00 % at -7.5 to -6.5 dB
-   * - BLER of the fixed-point model, by Es/N0 point
-     - 2.35, 1.00, 0.90, 0.70 %
-     - 2.75, 1.50, 0.70, 1.20, 0.70 %
-   * - Es/N0 at BLER 1e-2, floating point and fixed point
-     - -4.37 dB, -4.25 dB
-     - -7.32 dB, -7.12 dB
-   * - gap (target at most 0.3 dB)
-     - 0.12 dB
-     - 0.20 dB
+     - AL8 (560, 8, 12)
+   * - Es/N0 points
+     - -4.5, -4.25, -4.0, -3.75, -3.0, -2.0 dB
+     - -7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0, -3.0, -2.0 dB
+   * - BLER of the floating-point CA-SCL
+     - 1.90, 0.55, 0.25, 0.25, 0.00, 0.00 %
+     - 2.05, 0.75, 0.40, 0.15, 0.00, 0.00, 0.00, 0.00, 0.00, 0.00 %
+   * - BLER of the fixed-point model
+     - 2.35, 1.00, 0.90, 0.70, 0.50, 0.85 %
+     - 2.75, 1.25, 0.60, 0.90, 0.45, 0.55, 1.00, 1.10, 1.15, 0.20 %
+   * - Es/N0 at BLER 1e-2, floating point
+     - -4.37 dB
+     - -7.32 dB
+   * - fixed point, first crossing and gap (target at most 0.3 dB)
+     - -4.25 dB, 0.12 dB
+     - -7.17 dB, 0.15 dB
+   * - fixed point, last crossing and gap
+     - -4.25 dB, 0.12 dB
+     - -2.92 dB, 4.40 dB
 
-The settings are written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). Both gaps meet
-the target at the first crossing of 1e-2, but the fixed-point curves flatten
-near 1 % instead of falling with the floating-point ones. At AL4 the model
-reaches exactly 1.00 % at -4.25 dB and only 0.70 % at -3.75 dB. At AL8 it
-falls to 0.70 % at -7.0 dB and rises again to 1.20 % at -6.75 dB, so the
-AL8 curve falls through 1e-2 a second time, between -6.75 and -6.5 dB. Taken
-at that last crossing (-6.66 dB) the AL8 gap would be 0.66 dB. The floor
-comes mostly from correct paths that the threshold profile kills. We decoded
-the same 2,000 frames of the -3.75 dB (AL4) and the -7.0 and -6.75 dB (AL8)
-points once more with CRC_GATE = 8 and without the threshold, by a script
-outside the repository. They had 7, 8 and 9 errors, against 14, 14 and 24
-with the recommended values. The metric of a correct path need not fall as
-Es/N0 rises, since the LLR scale grows with it. A point with
-one more error would move a crossing past the next grid point, so we read the
-gaps as met with little margin.
+The settings are written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). AL4 meets the
+target, with little margin, since the model reaches exactly 1.00 % at -4.25 dB
+and stays between 0.50 and 0.90 % up to -2.0 dB. AL8 meets it only at the first
+crossing. Its curve flattens instead of falling with the floating-point one,
+and from -5.0 to -3.0 dB it is back at 1.00 to 1.15 %, so by the last crossing
+the gap is 4.40 dB and the AL8 target is missed. The floor comes mostly from
+correct paths that the threshold profile kills. We decoded the same 2,000
+frames of the -3.75 dB (AL4) and the -7.0 and -6.75 dB (AL8) points once more
+with CRC_GATE = 8 and without the threshold, by a script outside the
+repository. They had 7, 8 and 9 errors, against 14, 12 and 18 with the
+recommended values. The metric of a correct path need not fall as
+Es/N0 rises, since the LLR scale grows with it.
 
 .. list-table:: Noise-only candidates, ``make bler``, 2,000 candidates a level
    :header-rows: 1
@@ -1046,18 +1056,18 @@ gaps as met with little margin.
    * - et_index / N
      - 0.881
      - 0.881
-     - 0.897
-     - 0.897
+     - 0.915
+     - 0.915
    * - budgeted cycles, large and small (target at most 0.60)
      - 0.488, 0.539
      - 0.488, 0.539
-     - 0.549, 0.595
-     - 0.550, 0.595
+     - 0.613, 0.653
+     - 0.614, 0.653
    * - candidates with a path alive at p_0
      - 52.6 %
      - 52.6 %
-     - 63.6 %
-     - 63.6 %
+     - 77.4 %
+     - 77.4 %
    * - mean CRC kill probability k_j
      - 0.395
      - 0.395
@@ -1071,23 +1081,20 @@ gaps as met with little margin.
    * - false-detection estimate
      - 1.9e-5
      - 7.5e-5
-     - 2.4e-5
-     - 9.6e-5
+     - 2.9e-5
+     - 1.2e-4
    * - floating-point CA-SCL, four RNTIs, false detections counted and estimate
      -
      - 0, 1.9e-6
      -
      - 0, 1.9e-6
 
-At CRC_GATE = 8 the kill probability k_j of a noise path stays below the 0.5
-of the hard rule, so the estimates are 40 to 50 times the floating-point
-decoder's. Every count is 0 in
-2,000 candidates, which bounds no rate below about 1.5e-3 (95 %). The AL8
-noise-only fraction on the small build is 0.595, only 0.005 inside the
-target, and the 200 AL8 noise-only candidates of the model test
-``test_noise_cycles_al8_values`` (other seeds) budget 0.6004 on the small
-build, just above it. The core-level test measures the real cycles on 24
-candidates a row (test plan, ``test_noise_fraction``).
+AL8 misses the noise-only target on both builds. At CRC_GATE = 8 the kill
+probability k_j of a noise path stays below the 0.5 of the hard rule, so the
+estimates are 40 to 60 times the floating-point decoder's. Every count is 0
+in 2,000 candidates, which bounds no rate below about 1.5e-3 (95 %). The
+core-level test measures the real cycles on 24 candidates a row (test plan,
+``test_noise_fraction``).
 
 .. list-table:: Settings tried, (THRESHOLD, CRC_GATE, THRESHOLD_RAMP) at AL4 and AL8
    :header-rows: 1
@@ -1146,10 +1153,10 @@ candidates a row (test plan, ``test_noise_fraction``).
      - not run
      - 0.504, 0.553 (same)
      - 0
-   * - (490, 8, 12), (555, 8, 13), recommended
+   * - (490, 8, 12), (560, 8, 12), recommended
      - 2,000, 2,000
      - 0.12 dB
-     - 0.20 dB
+     - 0.15 dB at the first crossing, 4.40 dB at the last
      - 0.488, 0.539 (same)
      - 0
 
@@ -1208,11 +1215,11 @@ detected in any row, with one RNTI or with four.
      - 1.50 % at -7.0 dB
      - 0.459, 0.511 (0.459, 0.512)
      - 6.1e-5
-   * - (555, 8, 13), recommended
+   * - (555, 8, 13)
      - 0.27 dB
      - 0.525, 0.573 (same)
      - 8.3e-5
-   * - (560, 8, 12)
+   * - (560, 8, 12), recommended
      - 0.22 dB
      - 0.596, 0.637 (0.597, 0.638)
      - 1.1e-4
@@ -1306,21 +1313,78 @@ paths raises the BLER (the 520 and 540 rows above).
      - 0.757, 0.782 (0.758, 0.783)
      - 1.4e-4
 
-No AL8 setting meets both targets with a clear margin. Lowering THRESHOLD by
-5 or raising THRESHOLD_RAMP by 1 lowers the noise-only fraction by about 0.03
-and raises the BLER at -7.0 dB by up to 0.5 percentage points. We chose (555, 8,
-13), which met both targets in the sweep (0.27 dB, 0.573 on the small build)
-and in ``make bler`` (0.20 dB, 0.595). These rows come from ``python3
-dv/bler/sweep.py --levels 8 --noise-levels 8 --points=-7.5,-7.25,-7.0
---seed-tag 1`` with one ``--setting`` per row, and for the noise-only rows
-from ``--levels '' --frames 0 --noise-frames 400``. The first BLER run also
-had the -6.75 and -6.5 dB points in its grid and was stopped after -7.0 dB.
+Lowering THRESHOLD by 5 or raising THRESHOLD_RAMP by 1 lowers the noise-only
+fraction by about 0.03 and raises the BLER at -7.0 dB by up to 0.5 percentage
+points. These rows come from ``python3 dv/bler/sweep.py --levels 8
+--noise-levels 8 --points=-7.5,-7.25,-7.0 --seed-tag 1`` with one
+``--setting`` per row, and for the noise-only rows from ``--levels ''
+--frames 0 --noise-frames 400``. The first BLER run also had the -6.75 and
+-6.5 dB points in its grid and was stopped after -7.0 dB.
+
+Near the crossing, (555, 8, 13) met both targets (0.27 dB, 0.573 on the small
+build). Past the crossing it loses correct frames that the decode without a
+threshold keeps, because the ramped limit is low over the first leaves,
+where a correct path at high Es/N0 can pay for a few large LLRs at once. We
+counted these losses on 2,000 AL8 frames a point, on seeds apart from the
+BLER run, with a script outside the repository.
+
+.. list-table:: AL8 errors past the crossing, 2,000 frames a point
+   :header-rows: 1
+
+   * - AL8 setting
+     - -6.0 dB
+     - -5.0 dB
+     - -4.0 dB
+   * - (555, 8, 13)
+     - 23
+     - 37
+     - 30
+   * - (560, 8, 12), recommended
+     - 15
+     - 19
+     - 15
+   * - (560, 8, 13)
+     - 21
+     - 28
+     - 24
+   * - (565, 8, 12)
+     - 12
+     - 14
+     - 9
+   * - (565, 8, 13)
+     - 15
+     - 21
+     - 20
+   * - (570, 8, 12)
+     - 9
+     - 10
+     - 6
+   * - (560, 8, 0), flat threshold
+     - 4
+     - 1
+     - 0
+   * - no threshold (CRC_GATE = 8)
+     - 4
+     - 1
+     - 0
+
+Every setting in this table that meets the AL8 noise-only target loses more
+than 1 % at some point past the crossing. The settings that stay below 1 %
+have a THRESHOLD of 560 or more with a ramp of 12, and at a given ramp the
+noise-only fraction rises with THRESHOLD, so they all miss the noise-only
+target. We kept (560, 8, 12), the former single profile, which had the smallest
+noise-only miss among the settings below 1 % in this table (0.596 and 0.637 in
+the sweep). On the frames of ``make bler`` it too reaches 1.00 to 1.15 % from
+-5.0 to -3.0 dB (above), so neither AL8 target is met at the recommended
+values. A profile that is
+not linear in the leaf index, or a limit scaled to the channel, could meet
+both, and needs a change of the specification.
 
 With the AL8 values given to the AL4 candidates of a mixed job, as the single
 profile did, AL4 noise-only candidates stop late. On the 2,000 AL4 noise-only
 candidates of ``make bler`` (-4.25 dB), the budgeted cycles on the large and
-small builds are 0.799 and 0.820 at (555, 8, 13), and 0.808 and 0.829 at the
-former single profile (560, 8, 12), with one RNTI. Four RNTIs add at most
+small builds are 0.808 and 0.829 at (560, 8, 12), the former single profile,
+and 0.799 and 0.820 at (555, 8, 13), with one RNTI. Four RNTIs add at most
 0.002. These come from ``python3 dv/bler/sweep.py --levels '' --noise-levels
 4 --frames 0 --noise-frames 2000`` with the two settings. The job-level model
 test ``test_noise_cycles_al4_in_mixed_job`` decodes such candidates through

@@ -1038,7 +1038,9 @@ so that an L = 1 decode equals SC decoding with the CRC checked at the end.
      - 560, 12
 
 These values were chosen for N = 512 and K = 64, and ``make bler`` measures
-them (the figures are in the microarchitecture specification). They scale with
+them (the figures are in the microarchitecture specification). The AL8
+values miss the noise-only cycle target, and past the AL8 crossing they kill
+about 1 % of correct AL8 paths. They scale with
 the LLR scale of the demapper. Other aggregation levels and code lengths were
 not evaluated.
 
