@@ -1376,9 +1376,9 @@ target. We kept (560, 8, 12), the former single profile, which had the smallest
 noise-only miss among the settings below 1 % in this table (0.596 and 0.637 in
 the sweep). On the frames of ``make bler`` it too reaches 1.00 to 1.15 % from
 -5.0 to -3.0 dB (above), so neither AL8 target is met at the recommended
-values. A profile that is
-not linear in the leaf index, or a limit scaled to the channel, could meet
-both, and needs a change of the specification.
+values. A profile that is not linear in the leaf index, or a limit scaled to
+the channel, might meet both, and either needs a change of the
+specification.
 
 With the AL8 values given to the AL4 candidates of a mixed job, as the single
 profile did, AL4 noise-only candidates stop late. On the 2,000 AL4 noise-only
