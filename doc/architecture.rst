@@ -1288,6 +1288,12 @@ paths raises the BLER (the 520 and 540 rows above).
    * - (560, 8, 13)
      - 0.570, 0.613 (0.570, 0.614)
      - 9.5e-5
+   * - (565, 8, 12)
+     - 0.631, 0.669 (same)
+     - 1.2e-4
+   * - (570, 8, 12)
+     - 0.670, 0.704 (0.670, 0.705)
+     - 1.2e-4
    * - (580, 8, 12)
      - 0.726, 0.755 (0.727, 0.756)
      - 1.3e-4
@@ -1370,9 +1376,9 @@ BLER run, with a script outside the repository.
 
 Every setting in this table that meets the AL8 noise-only target loses more
 than 1 % at some point past the crossing. The settings that stay below 1 %
-have a THRESHOLD of 560 or more with a ramp of 12, and at a given ramp the
-noise-only fraction rises with THRESHOLD, so they all miss the noise-only
-target. We kept (560, 8, 12), the former single profile, which had the smallest
+have a THRESHOLD of 560 or more with a ramp of 12, and they all miss the
+noise-only target (0.637, 0.669 and 0.704 on the small build for THRESHOLD
+560, 565 and 570). We kept (560, 8, 12), the former single profile, which had the smallest
 noise-only miss among the settings below 1 % in this table (0.596 and 0.637 in
 the sweep). On the frames of ``make bler`` it too reaches 1.00 to 1.15 % from
 -5.0 to -3.0 dB (above), so neither AL8 target is met at the recommended
