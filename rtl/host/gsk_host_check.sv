@@ -1,7 +1,7 @@
 // Field checks of one descriptor, one flag per error code.
 module gsk_host_check #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
-    localparam int unsigned DescWords = 12,
+    localparam int unsigned DescWords = 16,
     localparam int unsigned WordW = gsk_host_pkg::WordW,
     localparam int unsigned NumFlags = int'(gsk_host_pkg::FlagCount)
 ) (
@@ -32,6 +32,8 @@ module gsk_host_check #(
   localparam int unsigned Crc6Len = 6;
   localparam int unsigned Crc11Len = 11;
   localparam int unsigned PcBitsCrc6 = 3;
+  localparam int unsigned WordCrcGate = 7;
+  localparam int unsigned WordHighLevel = 13;
 
   // FIELDS
   // The threshold and RNTI words need no check.
@@ -51,6 +53,10 @@ module gsk_host_check #(
   logic [     gsk_pkg::EncEW-1:0]            enc_e;
   logic                                      enc_loopback;
   logic                                      enc_bit_interleave;
+  logic [  gsk_pkg::CrcGateW-1:0]            crc_gate;
+  logic [                    7:0]            high_level;
+  logic                                      gate_bad;
+  logic                                      high_level_bad;
 
   assign word               = word_i;
   assign opcode             = word[0][7:0];
@@ -66,6 +72,17 @@ module gsk_host_check #(
   assign enc_e              = word[1][29:16];
   assign enc_loopback       = word[2][0];
   assign enc_bit_interleave = word[2][1];
+  assign crc_gate           = word[WordCrcGate][gsk_pkg::CrcGateW-1:0];
+  assign high_level         = word[WordHighLevel][7:0];
+
+  // TERMINATION FIELDS
+  assign gate_bad           = crc_gate > gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax);
+  always_comb begin
+    unique case (high_level)
+      8'd0, 8'd1, 8'd2, 8'd4, 8'd8, 8'd16: high_level_bad = 1'b0;
+      default: high_level_bad = 1'b1;
+    endcase
+  end
 
   // CHECKS
   function automatic logic end_past_limit(input logic [63:0] base, input logic [15:0] bytes);
@@ -128,6 +145,7 @@ module gsk_host_check #(
       check_flags[FlagAlignment] = (table_addr[3:0] != '0) || (result_addr[5:0] != '0);
       check_flags[FlagAddress] = end_past_limit(table_addr, 16'(cand_count) << 2) ||
           end_past_limit(result_addr, 16'(cand_count) << EntryBytesLog2);
+      check_flags[FlagTermination] = gate_bad || high_level_bad;
     end else begin
       if (enc_loopback) begin
         check_flags[FlagPayload] = (enc_a < gsk_pkg::EncAW'(ADecMin))
@@ -159,6 +177,8 @@ module gsk_host_check #(
     end else if (check_flags[FlagAddress]) begin
       check_info_word = (opcode == OpEncode) || end_past_limit(table_addr, 16'(cand_count) << 2) ?
           8'd8 : 8'd10;
+    end else if (check_flags[FlagTermination]) begin
+      check_info_word = gate_bad ? 8'(WordCrcGate) : 8'(WordHighLevel);
     end else check_info_word = 8'd1;
   end
 

@@ -69,7 +69,7 @@ module gsk_host_fetch #(
   import gsk_host_pkg::*;
 
   localparam int unsigned BeatW = gsk_pkg::AxiDataW;
-  localparam int unsigned DescBeatsKept = 3;  // words 0 to 11
+  localparam int unsigned DescBeatsKept = 4;  // words 0 to 15
   localparam int unsigned EntriesPerBeat = BeatW / WordW;
   localparam int unsigned DescWords = DescBeatsKept * EntriesPerBeat;
   localparam int unsigned MaxCands = gsk_pkg::MaxCands;
@@ -140,6 +140,7 @@ module gsk_host_fetch #(
   logic [     gsk_pkg::EncEW-1:0] enc_e;
   logic                           enc_loopback;
   logic                           enc_bit_interleave;
+  logic [                    7:0] high_level;
 
   assign opcode             = word[0][7:0];
   assign last_of_occasion   = word[0][8];
@@ -157,6 +158,7 @@ module gsk_host_fetch #(
   assign enc_e              = word[1][29:16];
   assign enc_loopback       = word[2][0];
   assign enc_bit_interleave = word[2][1];
+  assign high_level         = word[13][7:0];
 
   // FIELD CHECKS
   logic [      FlagCount-1:0] check_flags;
@@ -550,6 +552,16 @@ module gsk_host_fetch #(
     dec_job_o.threshold = word[3][23:0];
     dec_job_o.threshold_ramp = word[7][31:16];
     dec_job_o.crc_gate = word[7][7:0];
+    dec_job_o.high_profile = (high_level != '0);
+    unique case (high_level)
+      8'd2: dec_job_o.high_al_log2 = gsk_pkg::AlW'(1);
+      8'd4: dec_job_o.high_al_log2 = gsk_pkg::AlW'(2);
+      8'd8: dec_job_o.high_al_log2 = gsk_pkg::AlW'(3);
+      8'd16: dec_job_o.high_al_log2 = gsk_pkg::AlW'(4);
+      default: dec_job_o.high_al_log2 = '0;
+    endcase
+    dec_job_o.threshold_high = word[12][23:0];
+    dec_job_o.threshold_ramp_high = word[13][31:16];
     dec_job_o.result_addr = result_addr;
   end
 
