@@ -431,6 +431,22 @@ module gsk_sched_dispatch
     end
   end
 
+  // THRESHOLD PROFILE
+  // Each entry picks its profile from registered state, so the choice stays off the send path.
+  logic [NumEntries-1:0][ThresholdW-1:0] ent_threshold;
+  logic [NumEntries-1:0][     RampW-1:0] ent_ramp;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_profile
+    logic [JobSlotW-1:0] job;
+    logic                high;
+    assign job = ent_task_q[e].job;
+    assign high = job_param_i[job].high_profile
+        && (ent_task_q[e].chan_key.al_log2 >= job_param_i[job].high_al_log2);
+    assign ent_threshold[e] = high ? job_param_i[job].threshold_high : job_param_i[job].threshold;
+    assign ent_ramp[e] = high ? job_param_i[job].threshold_ramp_high :
+                                job_param_i[job].threshold_ramp;
+  end
+
   // TASK PORTS AND CANCELS
   logic  [NumCores-1:0]               out_valid_q;
   logic  [NumCores-1:0]               out_pos_q;
@@ -513,8 +529,8 @@ module gsk_sched_dispatch
         out_task_q[c].list_log2      <= job_param_i[ent_task_q[e].job].list_log2;
         out_task_q[c].rnti_valid     <= job_param_i[ent_task_q[e].job].rnti_valid;
         out_task_q[c].rnti           <= job_param_i[ent_task_q[e].job].rnti;
-        out_task_q[c].threshold      <= job_param_i[ent_task_q[e].job].threshold;
-        out_task_q[c].threshold_ramp <= job_param_i[ent_task_q[e].job].threshold_ramp;
+        out_task_q[c].threshold      <= ent_threshold[e];
+        out_task_q[c].threshold_ramp <= ent_ramp[e];
         out_task_q[c].crc_gate       <= job_param_i[ent_task_q[e].job].crc_gate;
       end
       cancel_tag_q[c] <= {

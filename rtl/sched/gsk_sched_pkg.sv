@@ -75,6 +75,10 @@ package gsk_sched_pkg;
     logic [ThresholdW-1:0]         threshold;
     logic [RampW-1:0]              threshold_ramp;
     logic [CrcGateW-1:0]           crc_gate;
+    logic                          high_profile;
+    logic [AlW-1:0]                high_al_log2;
+    logic [ThresholdW-1:0]         threshold_high;
+    logic [RampW-1:0]              threshold_ramp_high;
   } gsk_job_param_t;
 
   // CANDIDATE TABLE
