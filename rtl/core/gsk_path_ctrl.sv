@@ -505,7 +505,8 @@ module gsk_path_ctrl #(
       list_size_q <= list_size;
       threshold_q <= start_task_i.threshold;
       ramp_q      <= start_task_i.threshold_ramp;
-      gate_q      <= start_task_i.crc_gate;
+      // A single path keeps the hard CRC rule, so that L = 1 decodes as SC does.
+      gate_q      <= (start_task_i.list_log2 == '0) ? '0 : start_task_i.crc_gate;
       n_log2_q    <= start_task_i.n_log2;
       rnti_q      <= start_task_i.rnti;
       offset_q    <= '0;
@@ -682,6 +683,9 @@ module gsk_path_ctrl #(
   crc_gate_closed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) plain_start_q && kind_q == PassCrc &&
       gate_q == '0 |-> crc_flip == '0);
+  single_path_hard_crc_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && list_size_q == (PathW + 1)'(1)
+      |-> gate_q == '0);
   crc_flip_cost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
       kind_q == PassCrc |-> !crc_flip_bad);
