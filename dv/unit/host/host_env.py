@@ -70,7 +70,8 @@ def get(value, mask):
 def decode_descriptor(tag=0, region=0, occasion=0, last=0, cands=((0, 1),), sizes=(40,),
                       n_max=9, list_size=None, rnti_valid=0x1, rntis=(0x1234, 0, 0, 0),
                       threshold=0xFFFFFF, table_addr=TABLE_BASE, result_addr=RESULT_BASE,
-                      opcode=None, cand_count=None, size_count=None):
+                      opcode=None, cand_count=None, size_count=None, crc_gate=0,
+                      threshold_ramp=0, high_level=0, threshold_high=0, threshold_ramp_high=0):
     words = [0] * 16
     list_size = BUILD["L"] if list_size is None else list_size
     words[0] = field(H["GSK_OPCODE_DECODE"] if opcode is None else opcode, H["GSK_DESC_OPCODE_MASK"])
@@ -82,6 +83,11 @@ def decode_descriptor(tag=0, region=0, occasion=0, last=0, cands=((0, 1),), size
     words[2] = (field(n_max, H["GSK_DEC_N_MAX_MASK"]) | field(list_size, H["GSK_DEC_LIST_SIZE_MASK"])
                 | field(rnti_valid, H["GSK_DEC_RNTI_VALID_MASK"]))
     words[3] = threshold & H["GSK_DEC_THRESHOLD_MASK"]
+    words[7] = (field(crc_gate, H["GSK_DEC_CRC_GATE_MASK"])
+                | field(threshold_ramp, H["GSK_DEC_THRESHOLD_RAMP_MASK"]))
+    words[12] = field(threshold_high, H["GSK_DEC_THRESHOLD_HIGH_MASK"])
+    words[13] = (field(high_level, H["GSK_DEC_HIGH_LEVEL_MASK"])
+                 | field(threshold_ramp_high, H["GSK_DEC_THRESHOLD_RAMP_HIGH_MASK"]))
     for index, a in enumerate(list(sizes)[:4]):
         words[4] |= (a & 0xFF) << (8 * index)
     words[5] = rntis[0] | (rntis[1] << 16)
@@ -92,7 +98,7 @@ def decode_descriptor(tag=0, region=0, occasion=0, last=0, cands=((0, 1),), size
 
 
 def encode_descriptor(tag=0, a=40, e=200, loopback=0, bit_interleave=1, rnti=0,
-                      payload_addr=PAYLOAD_BASE, opcode=None):
+                      payload_addr=PAYLOAD_BASE, opcode=None, extra_words=None):
     words = [0] * 16
     words[0] = field(H["GSK_OPCODE_ENCODE"] if opcode is None else opcode, H["GSK_DESC_OPCODE_MASK"])
     words[0] |= field(tag, H["GSK_DESC_JOB_TAG_MASK"])
@@ -101,7 +107,21 @@ def encode_descriptor(tag=0, a=40, e=200, loopback=0, bit_interleave=1, rnti=0,
         H["GSK_ENC_BIT_INTERLEAVE_MASK"] if bit_interleave else 0)
     words[3] = rnti & 0xFFFF
     words[8], words[9] = payload_addr & 0xFFFFFFFF, payload_addr >> 32
+    for index, value in (extra_words or {}).items():
+        words[index] |= value
     return b"".join(w.to_bytes(4, "little") for w in words)
+
+
+def termination_mismatches(job, fields):
+    """Termination fields of a decode job that differ from its descriptor's."""
+    level = fields.get("high_level", 0)
+    want = dict(threshold_ramp=fields.get("threshold_ramp", 0), crc_gate=fields.get("crc_gate", 0),
+                high_profile=int(level != 0))
+    if level:
+        want.update(high_al_log2=level.bit_length() - 1,
+                    threshold_high=fields.get("threshold_high", 0),
+                    threshold_ramp_high=fields.get("threshold_ramp_high", 0))
+    return {name: (job[name], value) for name, value in want.items() if job[name] != value}
 
 
 def candidate_table(cands):
@@ -202,6 +222,12 @@ class Scheduler:
             "rntis": [(rnti_word >> (16 * i)) & 0xFFFF for i in range(4)],
             "list_log2": int(d.dec_list_log2_o.value),
             "threshold": int(d.dec_threshold_o.value),
+            "threshold_ramp": int(d.dec_threshold_ramp_o.value),
+            "crc_gate": int(d.dec_crc_gate_o.value),
+            "high_profile": int(d.dec_high_profile_o.value),
+            "high_al_log2": int(d.dec_high_al_log2_o.value),
+            "threshold_high": int(d.dec_threshold_high_o.value),
+            "threshold_ramp_high": int(d.dec_threshold_ramp_high_o.value),
             "result_addr": int(d.dec_result_addr_o.value),
         }
 

@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from host_env import (BUILD, CPL_BASE, DESC_BASE, PAYLOAD_BASE, RESULT_BASE, SMALL, TABLE_BASE, H,
                       HostEnv, candidate_table, decode_descriptor, encode_descriptor, get,
-                      n_log2_encode, region_reg, ring_reg)
+                      n_log2_encode, region_reg, ring_reg, termination_mismatches)
 
 OK = H["GSK_STATUS_OK"]
 
@@ -324,7 +324,34 @@ def illegal_cases():
          None if not SMALL else 2),
         (dict(n_max=10), ok_cands, OK if n10 else H["GSK_ERR_BAD_N_MAX"], None if n10 else 2),
     ]
-    return cases
+    return cases + termination_cases(ok_cands)
+
+
+def termination_cases(ok_cands):
+    """CRC_GATE and HIGH_LEVEL against their limits and against the other checks."""
+    bad = H["GSK_ERR_BAD_TERMINATION"]
+    gate_max = H["GSK_DEC_CRC_GATE_MAX"]
+    return [
+        (dict(crc_gate=gate_max), ok_cands, OK, None),
+        (dict(crc_gate=gate_max + 1), ok_cands, bad, 7),
+        (dict(crc_gate=0xFF, threshold_ramp=12), ok_cands, bad, 7),
+        (dict(high_level=16, threshold_high=560, threshold_ramp_high=12), ok_cands, OK, None),
+        (dict(high_level=3), ok_cands, bad, 13),
+        (dict(high_level=32), ok_cands, bad, 13),
+        (dict(high_level=0x81, crc_gate=8), ok_cands, bad, 13),
+        (dict(high_level=6, crc_gate=200), ok_cands, bad, 7),
+        # the lower descriptor codes win
+        (dict(crc_gate=128, rnti_valid=0), ok_cands, H["GSK_ERR_BAD_RNTI_MASK"], 2),
+        (dict(high_level=3, region=1), ok_cands, H["GSK_ERR_BAD_REGION"], 1),
+        (dict(crc_gate=128, result_addr=RESULT_BASE + 0x20), ok_cands,
+         H["GSK_ERR_BAD_ALIGNMENT"], 10),
+        (dict(high_level=12, table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 8),
+        # the table is not read once a descriptor check fails
+        (dict(high_level=3), [(0, 2), (4, 3)], bad, 13),
+        (dict(crc_gate=128, sizes=(40, 100)), [(0, 1)], bad, 7),
+        (dict(high_level=8, threshold_high=1, threshold_ramp_high=0xFFFF), [(0, 2), (15, 2)],
+         H["GSK_ERR_BAD_CCE_RANGE"], 0x0108),
+    ]
 
 
 def encode_cases():
@@ -332,6 +359,7 @@ def encode_cases():
     small_n = 1000 if SMALL else None
     cases = [
         (dict(a=12, e=100), OK),
+        (dict(a=24, e=200, extra_words={7: 0xFF, 13: 0x03}), OK),
         (dict(a=40, e=300, bit_interleave=0), OK),
         (dict(a=40, e=432, loopback=1, bit_interleave=0, rnti=0xBEEF), OK),
         (dict(a=11, e=100), H["GSK_ERR_BAD_PAYLOAD_SIZE"]),
@@ -386,6 +414,13 @@ async def illegal_fields_in_order(dut):
             assert not any(j["ring"] == 0 and j["seq"] == seq for j in env.sched.jobs), (
                 f"seq {seq} was dispatched although rejected")
 
+    # decode jobs that passed carry their termination fields
+    seen = {job["seq"]: job for job in env.sched.jobs if job["ring"] == 0}
+    for seq, (fields, _, status, _) in enumerate(illegal_cases()):
+        if status == OK:
+            wrong = termination_mismatches(seen[seq], fields)
+            assert not wrong, f"seq {seq}: (seen, descriptor) {wrong}"
+
     # encode jobs that passed carry the model's K, N and mode
     ok_encodes = [(fields, seq) for seq, (fields, status) in
                   enumerate(encode_cases(), start=len(illegal_cases())) if status == OK]
@@ -401,6 +436,56 @@ async def illegal_fields_in_order(dut):
         assert job["n_pc"] == (3 if (not loopback and fields["a"] <= 19) else 0)
         assert job["e"] == fields["e"] and job["a"] == fields["a"]
         assert job["payload_addr"] == fields.get("payload_addr", PAYLOAD_BASE)
+
+
+@cocotb.test()
+async def termination_fields(dut):
+    """Words 7, 12 and 13 reach the job at every HIGH_LEVEL; a bad one never reads the table."""
+    env = HostEnv(dut, seed=13)
+    await env.start()
+    env.sched.ready_prob = 0.5
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(1, log2=5)
+    rng = random.Random(23)
+    cands = [(0, 2), (4, 4), (8, 8)]
+    posted = []
+    for index, level in enumerate((0, 1, 2, 4, 8, 16, 0, 8, 16, 1)):
+        table = TABLE_BASE + 0x100 * index
+        env.ram.write(table, candidate_table(cands))
+        fields = dict(tag=index, cands=cands, table_addr=table,
+                      result_addr=RESULT_BASE + 0x1000 * index, threshold=rng.getrandbits(24),
+                      crc_gate=rng.choice([0, 1, 8, 126, 127]),
+                      threshold_ramp=rng.getrandbits(16), high_level=level,
+                      threshold_high=rng.getrandbits(24), threshold_ramp_high=rng.getrandbits(16))
+        posted.append(fields)
+        env.put(1, decode_descriptor(**fields))
+    await env.doorbell(1)
+    records = await env.wait_records(1, len(posted), timeout=50000)
+    seen = {job["seq"]: job for job in env.sched.jobs if job["ring"] == 1}
+    for seq, (record, fields) in enumerate(zip(records, posted)):
+        assert record.status == OK and record.tag == fields["tag"], record
+        job = seen[seq]
+        assert job["threshold"] == fields["threshold"], (seq, job["threshold"], fields)
+        wrong = termination_mismatches(job, fields)
+        assert not wrong, f"seq {seq}: (seen, descriptor) {wrong}"
+
+    # An error response waits on the table of each job below, so a table read would show.
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = TABLE_BASE + 0x1000
+    env.ram.write(TABLE_BASE + 0x1000, candidate_table(cands))
+    rejected = [(dict(high_level=3), H["GSK_ERR_BAD_TERMINATION"], 13),
+                (dict(crc_gate=128, high_level=5), H["GSK_ERR_BAD_TERMINATION"], 7),
+                (dict(crc_gate=127, high_level=16), H["GSK_ERR_TABLE_READ_ERROR"], None)]
+    for index, (fields, _, _) in enumerate(rejected):
+        env.put(1, decode_descriptor(tag=0x80 + index, cands=cands,
+                                     table_addr=TABLE_BASE + 0x1000, **fields))
+    await env.doorbell(1)
+    records = await env.wait_records(1, len(rejected), timeout=50000)
+    for record, (fields, status, info) in zip(records, rejected):
+        assert record.status == status, f"{fields}: {record}, want status {status:#x}"
+        if info is not None:
+            assert record.info == info, f"{fields}: {record}, want info {info}"
+    dut.inject_rd_error_i.value = 0
 
 
 @cocotb.test()

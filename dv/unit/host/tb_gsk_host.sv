@@ -81,6 +81,12 @@ module tb_gsk_host #(
     output logic [ 63:0] dec_rnti_o,
     output logic [  1:0] dec_list_log2_o,
     output logic [ 23:0] dec_threshold_o,
+    output logic [ 15:0] dec_threshold_ramp_o,
+    output logic [  7:0] dec_crc_gate_o,
+    output logic         dec_high_profile_o,
+    output logic [  2:0] dec_high_al_log2_o,
+    output logic [ 23:0] dec_threshold_high_o,
+    output logic [ 15:0] dec_threshold_ramp_high_o,
     output logic [ 39:0] dec_result_addr_o,
 
     // encode jobs
@@ -280,36 +286,42 @@ module tb_gsk_host #(
   end
 
   // SCHEDULER SIDE
-  assign dec_ring_o           = dec_job.ring;
-  assign dec_seq_o            = dec_job.seq;
-  assign dec_tag_o            = dec_job.tag;
-  assign dec_region_o         = dec_job.region;
-  assign dec_occasion_o       = dec_job.occasion;
-  assign dec_last_o           = dec_job.last_of_occasion;
-  assign dec_num_cands_o      = dec_job.num_cands;
-  assign dec_cands_o          = dec_job.cands;
-  assign dec_num_sizes_o      = dec_job.num_sizes;
-  assign dec_sizes_o          = dec_job.sizes;
-  assign dec_nmax_ten_o       = dec_job.n_max_log2_ten;
-  assign dec_rnti_valid_o     = dec_job.rnti_valid;
-  assign dec_rnti_o           = dec_job.rnti;
-  assign dec_list_log2_o      = dec_job.list_log2;
-  assign dec_threshold_o      = dec_job.threshold;
-  assign dec_result_addr_o    = dec_job.result_addr;
+  assign dec_ring_o                = dec_job.ring;
+  assign dec_seq_o                 = dec_job.seq;
+  assign dec_tag_o                 = dec_job.tag;
+  assign dec_region_o              = dec_job.region;
+  assign dec_occasion_o            = dec_job.occasion;
+  assign dec_last_o                = dec_job.last_of_occasion;
+  assign dec_num_cands_o           = dec_job.num_cands;
+  assign dec_cands_o               = dec_job.cands;
+  assign dec_num_sizes_o           = dec_job.num_sizes;
+  assign dec_sizes_o               = dec_job.sizes;
+  assign dec_nmax_ten_o            = dec_job.n_max_log2_ten;
+  assign dec_rnti_valid_o          = dec_job.rnti_valid;
+  assign dec_rnti_o                = dec_job.rnti;
+  assign dec_list_log2_o           = dec_job.list_log2;
+  assign dec_threshold_o           = dec_job.threshold;
+  assign dec_threshold_ramp_o      = dec_job.threshold_ramp;
+  assign dec_crc_gate_o            = dec_job.crc_gate;
+  assign dec_high_profile_o        = dec_job.high_profile;
+  assign dec_high_al_log2_o        = dec_job.high_al_log2;
+  assign dec_threshold_high_o      = dec_job.threshold_high;
+  assign dec_threshold_ramp_high_o = dec_job.threshold_ramp_high;
+  assign dec_result_addr_o         = dec_job.result_addr;
 
-  assign enc_ring_o           = enc_job.ring;
-  assign enc_seq_o            = enc_job.seq;
-  assign enc_tag_o            = enc_job.tag;
-  assign enc_loopback_o       = enc_job.loopback;
-  assign enc_bit_interleave_o = enc_job.bit_interleave;
-  assign enc_a_o              = enc_job.a;
-  assign enc_k_o              = enc_job.k;
-  assign enc_n_pc_o           = enc_job.n_pc;
-  assign enc_e_o              = enc_job.e;
-  assign enc_n_log2_o         = enc_job.n_log2;
-  assign enc_mode_o           = enc_job.mode;
-  assign enc_rnti_o           = enc_job.rnti;
-  assign enc_payload_addr_o   = enc_job.payload_addr;
+  assign enc_ring_o                = enc_job.ring;
+  assign enc_seq_o                 = enc_job.seq;
+  assign enc_tag_o                 = enc_job.tag;
+  assign enc_loopback_o            = enc_job.loopback;
+  assign enc_bit_interleave_o      = enc_job.bit_interleave;
+  assign enc_a_o                   = enc_job.a;
+  assign enc_k_o                   = enc_job.k;
+  assign enc_n_pc_o                = enc_job.n_pc;
+  assign enc_e_o                   = enc_job.e;
+  assign enc_n_log2_o              = enc_job.n_log2;
+  assign enc_mode_o                = enc_job.mode;
+  assign enc_rnti_o                = enc_job.rnti;
+  assign enc_payload_addr_o        = enc_job.payload_addr;
 
   always_comb begin
     cand_rec                      = '0;

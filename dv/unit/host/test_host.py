@@ -21,6 +21,7 @@ TESTS = [
     "error_log_fifo",
     "ring_fetch_decode",
     "illegal_fields_in_order",
+    "termination_fields",
     "read_errors",
     "abort_with_jobs_in_flight",
     "job_record_write_error",
@@ -31,7 +32,8 @@ TESTS = [
     "engine_soft_reset",
 ]
 
-SMALL_TESTS = ["registers_reset_and_access", "ring_fetch_decode", "illegal_fields_in_order"]
+SMALL_TESTS = ["registers_reset_and_access", "ring_fetch_decode", "illegal_fields_in_order",
+               "termination_fields"]
 
 
 def build(small):
