@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from gsk_model import blind
 from gsk_model.coding import rm_mode, select_n_log2
 from gsk_tb.pkg import build, package
 
@@ -54,6 +55,21 @@ class Job:
     rnti_valid: int = 1
     threshold: int = 0xFFFFFF
     tag: int = 0
+    threshold_ramp: int = 0
+    crc_gate: int = 0
+    high_level: int = 0  # 0, or the lowest aggregation level of the second profile
+    threshold_high: int = 0
+    threshold_ramp_high: int = 0
+
+    def profile(self, aggregation):
+        """Termination fields of a task of this job at an aggregation level, from the model."""
+        job = blind.DecodeJob(region=None, candidates=[], sizes=list(self.sizes),
+                              rnti=list(self.rnti), threshold=self.threshold,
+                              crc_gate=self.crc_gate, threshold_ramp=self.threshold_ramp,
+                              threshold_high=self.threshold_high, high_level=self.high_level,
+                              threshold_ramp_high=self.threshold_ramp_high)
+        threshold, ramp = job.profile(aggregation)
+        return dict(threshold=threshold, threshold_ramp=ramp, crc_gate=self.crc_gate)
 
     def packed(self, types):
         if getattr(self, "_word", None) is None:
@@ -70,6 +86,10 @@ class Job:
             num_sizes=len(self.sizes), sizes=list(self.sizes) + [0] * (4 - len(self.sizes)),
             n_max_log2_ten=int(self.n_max_log2 == 10), rnti_valid=self.rnti_valid,
             rnti=list(self.rnti), list_log2=self.list_log2, threshold=self.threshold,
+            threshold_ramp=self.threshold_ramp, crc_gate=self.crc_gate,
+            high_profile=int(self.high_level != 0),
+            high_al_log2=max(self.high_level.bit_length() - 1, 0),
+            threshold_high=self.threshold_high, threshold_ramp_high=self.threshold_ramp_high,
             result_addr=0)
 
 
@@ -131,6 +151,7 @@ class CoreModel:
         env.check(task["k"] == a + 24 and plan["k"] == task["k"] and plan["n_log2"] == n_log2
                   and plan["mode"] == mode and plan["e"] == LLR_PER_CCE * chan["aggregation"],
                   f"plan slot {plan} does not fit task {key}")
+        env.check_profile(task, chan)
         run = TaskRun(task["tag"], self.index, env.cycle, chan, plan, task, key=key)
         outcome = env.outcome(key)
         run.remaining = outcome.cycles
@@ -228,6 +249,7 @@ class Env:
         self.rr = LoaderModel(self, "chan", rr_latency)
         self.planner = LoaderModel(self, "plan", plan_latency)
         self.jobs = [[], []]
+        self.posted = []
         self.records = []
         self.job_dones = []
         self.releases = []
@@ -289,6 +311,25 @@ class Env:
     # STIMULUS
     def add_job(self, job):
         self.jobs[job.ring].append(job)
+        self.posted.append(job)
+
+    def check_profile(self, task, chan):
+        """A task carries the list size, RNTIs and termination fields of a job that holds its
+        candidate."""
+        wanted = []
+        for job in self.posted:
+            if (job.region == chan["region"] and job.occasion == chan["occasion"]
+                    and any(c.start == chan["start"] and c.aggregation == chan["aggregation"]
+                            for c in job.cands)):
+                fields = job.profile(chan["aggregation"])
+                fields.update(list_log2=job.list_log2, rnti_valid=job.rnti_valid,
+                              rnti=list(job.rnti))
+                wanted.append(fields)
+        seen = {name: task[name] for name in ("threshold", "threshold_ramp", "crc_gate",
+                                              "list_log2", "rnti_valid", "rnti")}
+        self.check(seen in wanted, f"task {task['tag']:#x} at AL{chan['aggregation']} of region "
+                   f"{chan['region']} occasion {chan['occasion']} carries {seen}, "
+                   f"expected one of {wanted}")
 
     def region_cfg_word(self):
         if getattr(self, "_region_word", None) is not None:

@@ -464,6 +464,52 @@ async def forced_release_withdraws(dut):
 
 
 @cocotb.test()
+async def threshold_profiles(dut):
+    """Four jobs at once with HIGH_LEVEL 8, 1, 0 and 2: each task carries its level's profile."""
+    env = await setup(dut)
+    shared = dict(threshold=490, threshold_ramp=12, crc_gate=8, threshold_high=560,
+                  threshold_ramp_high=34)
+    small = env.cce_count[2] < 16
+    specs = [
+        (1, 0, 8, [Cand(0, 1), Cand(2, 2), Cand(4, 4), Cand(8, 8), Cand(16, 16)]),
+        (0, 1, 1, [Cand(0, 1), Cand(2, 2), Cand(4, 4), Cand(8, 8)]),
+        (1, 2, 0, [Cand(0, 1), Cand(2, 2), Cand(4, 4)] + ([] if small else [Cand(8, 8)])),
+        (0, 3, 2, [Cand(0, 1), Cand(2, 2), Cand(4, 4)]),
+    ]
+    jobs = []
+    for seq, (ring, region, level, cands) in enumerate(specs):
+        fields = dict(shared, threshold=shared["threshold"] + region,
+                      threshold_high=shared["threshold_high"] + 16 * region)
+        job = Job(ring=ring, seq=seq // 2, cands=cands, sizes=[20, 40], region=region,
+                  high_level=level, **fields)
+        env.set_valid(region, 0, env.cce_count[region])
+        env.add_job(job)
+        jobs.append(job)
+    await env.run(20000, until=all_done(env, jobs))
+    finish(env)
+
+    # every task was checked on acceptance; here each level meets the profile it should
+    taken = {}
+    for run in env.accepted:
+        region, _, _, aggregation, _ = run.key
+        job = jobs[region]
+        taken.setdefault((region, aggregation), set()).add(
+            (run.task["threshold"], run.task["threshold_ramp"], run.task["crc_gate"]))
+        want = job.profile(aggregation)
+        assert run.task["threshold"] == want["threshold"], (run.key, run.task, want)
+        assert run.task["threshold_ramp"] == want["threshold_ramp"], (run.key, run.task, want)
+    wanted = {(job.region, cand.aggregation) for job in jobs for cand in job.cands}
+    assert set(taken) == wanted, f"levels run {sorted(taken)}, posted {sorted(wanted)}"
+    high = sorted(k for k, v in taken.items() if any(t[0] >= 560 for t in v))
+    expect_high = sorted((job.region, cand.aggregation) for job in jobs for cand in job.cands
+                         if job.high_level and cand.aggregation >= job.high_level)
+    assert high == expect_high, f"second profile at {high}, expected at {expect_high}"
+    for seq, job in enumerate(jobs):
+        done = env.done_of(job.ring, job.seq)
+        assert len(done) == 1 and done[0][3] == JOB_OK, (seq, env.job_dones)
+
+
+@cocotb.test()
 async def random_traffic(dut):
     """Both rings, several occasions, random outcomes and backpressure, fixed seed."""
     rng = random.Random(20260101)
@@ -472,6 +518,12 @@ async def random_traffic(dut):
     env.done_ready = lambda cycle: rng.random() < 0.6
     expected = {}
     jobs = []
+    # Termination fields come from a generator of their own, so the traffic stays as it was.
+    draw = random.Random(20261220)
+    profiles = [dict(threshold=draw.getrandbits(24), threshold_ramp=draw.getrandbits(16),
+                     crc_gate=draw.randrange(128), high_level=draw.choice([0, 1, 2, 4, 8, 16]),
+                     threshold_high=draw.getrandbits(24),
+                     threshold_ramp_high=draw.getrandbits(16)) for _ in range(10)]
     for ring, region in ((0, 1), (1, 0)):
         count = env.cce_count[region]
         for seq in range(5):
@@ -482,7 +534,7 @@ async def random_traffic(dut):
                 cands.append(Cand(start, aggregation))
             sizes = [rng.randint(12, 60) for _ in range(rng.randint(1, 4))]
             job = Job(ring=ring, seq=seq, cands=cands, sizes=sizes, region=region,
-                      occasion=seq, last=True)
+                      occasion=seq, last=True, **profiles.pop())
             for cand in cands:
                 for a in sizes:
                     k = key(region, seq, cand, a)
