@@ -113,17 +113,18 @@ def noise_llrs(count, es_n0_db, rng):
 
 def bler_setting(level=4):
     """Recommended descriptor values of the BLER run for an aggregation level, and the Es/N0
-    of its noise-only run."""
+    of that level's noise-only run."""
     folder = str(REPO / "dv" / "bler")
     if folder not in sys.path:
         sys.path.insert(0, folder)
     try:
         import run_bler
         setting = run_bler.RECOMMENDED[level]
+        es_n0 = run_bler.NOISE_POINTS[level]
     except (ImportError, AttributeError, KeyError) as error:
         raise LookupError(f"the BLER run gives no setting for AL{level}: {error}") from error
     return dict(threshold=int(setting.threshold), crc_gate=int(setting.crc_gate),
-                threshold_ramp=int(setting.threshold_ramp), es_n0_db=float(run_bler.NOISE_ES_N0))
+                threshold_ramp=int(setting.threshold_ramp), es_n0_db=float(es_n0))
 
 
 def dci_codeword(payload, rnti, e, n_max_log2=9):

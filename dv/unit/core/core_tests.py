@@ -374,14 +374,22 @@ class test_first_crc_kill_gated(CoreTest):
 
 @pyuvm.test()
 class test_crc_gate_boundary(CoreTest):
-    """The gate one above, at and one below abs(lambda) of a mismatching CRC bit."""
+    """The gate one above, at and one below abs(lambda) of a mismatching CRC bit, and no gate at
+    L = 1."""
 
-    cover = {"outcome_detected", "outcome_early_termination", "rntis2"}
+    cover = {"outcome_detected", "outcome_early_termination", "rntis2", "list1"}
 
-    def first_mismatch(self, plan, llrs, size, rnti):
-        """The first CRC check in decoding order that no agreeing RNTI or expected bit meets."""
+    def first_mismatch(self, plan, llrs, size, rnti, from_bit):
+        """The first CRC check from p_from_bit on that no agreeing RNTI or expected bit meets,
+        provided every earlier mismatch stays below all three gates."""
         _, events, _ = model.crc_trace(plan, llrs, size, rnti, crc_gate=model.GATE_MAX)
-        return next((e for e in events if e["mismatch"]), None)
+        for index, event in enumerate(events):
+            if event["mismatch"] and event["j"] >= from_bit:
+                earlier = [e["magnitude"] for e in events[:index] if e["mismatch"]]
+                if all(magnitude < event["magnitude"] - 1 for magnitude in earlier):
+                    return event
+                return None
+        return None
 
     def boundary(self, name, plan, llrs, size, rnti, event):
         items = []
@@ -392,8 +400,9 @@ class test_crc_gate_boundary(CoreTest):
             self.notes.append(f"{label}: gate {gate}, model et_index "
                               f"{items[-1].expected.et_index}")
         if size == 1:
+            # one path keeps the hard rule, so every gate stops it at the mismatch
             survived = [item.expected.et_index > event_leaf(plan, event) for item in items]
-            assert survived == [True, False, False], survived
+            assert survived == [False, False, False], survived
         return items
 
     async def body(self):
@@ -402,26 +411,68 @@ class test_crc_gate_boundary(CoreTest):
         sent = RNTI
         listed = (sent ^ 0x8000, sent ^ 0x0080)  # split at p_8, the one left fails at p_16
         items = []
-        # every path of a longer list meets a mismatch at p_0 first, so the masked case runs
-        # at L = 1 only
-        cases = [(1, "noise", (RNTI,), None), (self.build.num_paths, "noise", (RNTI,), None),
-                 (1, "masked", listed, 16)]
-        for size, name, rnti, wanted in cases:
+        # The masked case starts its search at p_16, since a list of two or more paths
+        # nearly always meets an unmasked mismatch first.
+        cases = [(1, "noise", (RNTI,), 0), (self.build.num_paths, "noise", (RNTI,), 0),
+                 (1, "masked", listed, 16), (2, "masked", listed, 16)]
+        for size, name, rnti, from_bit in cases:
             for _ in range(500):
-                if wanted is None:
+                if name == "noise":
                     channel = model.noise_llrs(TARGET_E, -2.0, rng)
                 else:
                     payload = rng.integers(0, 2, TARGET_A)
                     channel = model.qpsk_llrs(model.dci_codeword(payload, sent, TARGET_E),
                                               -3.0, rng)
                 recovered = model.recover(channel, plan)
-                event = self.first_mismatch(plan, recovered, size, rnti)
-                if (event is not None and 0 < event["magnitude"] < 127
-                        and wanted in (None, event["j"])):
+                event = self.first_mismatch(plan, recovered, size, rnti, from_bit)
+                if event is not None and 1 < event["magnitude"] < 127:
                     break
             else:
                 raise AssertionError(f"no {name} input with a usable mismatch at L={size}")
             items += self.boundary(name, plan, recovered, size, rnti, event)
+        await self.run_items(items)
+
+
+@pyuvm.test()
+class test_single_path_gate(CoreTest):
+    """L = 1 at the recommended CRC_GATE, on inputs whose first CRC mismatch lies below the
+    gate, decides as the hard rule."""
+
+    cover = {"list1", "outcome_detected", "outcome_early_termination"}
+
+    async def body(self):
+        rng = np.random.default_rng(1717)
+        plan = model.dci_plan(TARGET_A, TARGET_E)
+        gate = model.bler_setting()["crc_gate"]
+        items = []
+        wanted = {"noise": 6, "weak": 3, "clean": 2}
+        for kind, count in wanted.items():
+            for _ in range(2000):
+                if count == 0:
+                    break
+                if kind == "noise":
+                    channel = model.noise_llrs(TARGET_E, -2.0, rng)
+                else:
+                    payload = rng.integers(0, 2, TARGET_A)
+                    channel = model.qpsk_llrs(model.dci_codeword(payload, RNTI, TARGET_E),
+                                              -5.0 if kind == "weak" else 6.0, rng)
+                recovered = model.recover(channel, plan)
+                _, events, _ = model.crc_trace(plan, recovered, 1, (RNTI,), crc_gate=gate)
+                mismatch = next((e for e in events if e["mismatch"]), None)
+                if kind != "clean" and (mismatch is None or mismatch["magnitude"] >= gate):
+                    continue
+                item = self.task(f"L=1 {kind} gate {gate}", plan, recovered, 1, rnti=(RNTI,),
+                                 crc_gate=gate)
+                hard = model.expected(plan, recovered, 1, (RNTI,))
+                assert (item.expected.detected, item.expected.et_index) == (
+                    hard.detected, hard.et_index), "the model's L = 1 decode depends on the gate"
+                if mismatch is not None:
+                    self.notes.append(f"{kind}: p_{mismatch['j']} |lambda| "
+                                      f"{mismatch['magnitude']} below gate {gate}, model stops "
+                                      f"at {item.expected.et_index}")
+                items.append(item)
+                count -= 1
+            assert count == 0, f"too few {kind} inputs for the L = 1 gate check"
         await self.run_items(items)
 
 
@@ -613,13 +664,16 @@ class test_noise_fraction(CoreTest):
     """Mean noise-only cycles against a full decode, at the recommended AL4 setting and CRC only."""
 
     cover = {"rntis1", "rntis4", "outcome_early_termination"}
+    level = 4
+    seed = 1414
 
     async def body(self):
-        rng = np.random.default_rng(1414)
+        rng = np.random.default_rng(self.seed)
         size = self.build.num_paths
         count = 300 if LONG else 24
+        e = model.coreset.LLR_PER_CCE * self.level
         try:
-            setting = model.bler_setting()
+            setting = model.bler_setting(self.level)
         except LookupError as error:
             setting = None
             self.env.scoreboard.failures.append(("recommended setting", "given by the BLER run",
@@ -628,21 +682,22 @@ class test_noise_fraction(CoreTest):
         settings = [("crc_only", dict(threshold=model.THRESHOLD_OFF))]
         if setting is not None:
             settings.insert(0, ("recommended", setting))
-        self.figures.update(setting=setting, noise_es_n0_db=es_n0)
+        self.figures.update(level=self.level, setting=setting, noise_es_n0_db=es_n0)
         for label, fields in settings:
             for rnti in ((RNTI,), RNTIS4):
-                full = [self.dci_task("full", TARGET_A, TARGET_E, size, rng, es_n0_db=20.0,
+                full = [self.dci_task("full", TARGET_A, e, size, rng, es_n0_db=20.0,
                                       rnti=rnti, **fields) for _ in range(2)]
-                noise = [self.dci_task("noise", TARGET_A, TARGET_E, size, rng, es_n0_db=es_n0,
+                noise = [self.dci_task("noise", TARGET_A, e, size, rng, es_n0_db=es_n0,
                                        rnti=rnti, noise_only=True, **fields)
                          for _ in range(count)]
                 await self.run_serial(full + noise)
-                if any(i.expected.et_index != 512 for i in full):
+                n = full[0].plan.n
+                if any(i.expected.et_index != n for i in full):
                     self.env.scoreboard.failures.append(("full decodes", "run to the end",
                                                          [i.expected.et_index for i in full]))
                 full_mean = float(np.mean([i.latency for i in full]))
                 noise_mean = float(np.mean([i.latency for i in noise]))
-                model_fraction = float(np.mean([i.expected.et_index for i in noise]) / 512)
+                model_fraction = float(np.mean([i.expected.et_index for i in noise]) / n)
                 fraction = noise_mean / full_mean
                 key = f"{label}_rntis{len(rnti)}"
                 self.figures[key] = dict(full_cycles=full_mean, noise_cycles=noise_mean,
@@ -650,9 +705,18 @@ class test_noise_fraction(CoreTest):
                                          model_leaf_fraction=round(model_fraction, 3),
                                          model_detections=sum(i.expected.detected for i in noise),
                                          trials=count)
-                self.logger.info(f"{key}: noise {noise_mean:.1f} / full {full_mean:.1f} = "
-                                 f"{fraction:.3f} (model leaf fraction {model_fraction:.3f})")
+                self.logger.info(f"AL{self.level} {key}: noise {noise_mean:.1f} / full "
+                                 f"{full_mean:.1f} = {fraction:.3f} (model leaf fraction "
+                                 f"{model_fraction:.3f})")
                 if label == "recommended" and fraction > NOISE_FRACTION_TARGET:
                     self.env.scoreboard.failures.append(
-                        (f"noise-only, {len(rnti)} RNTIs, {fields}",
+                        (f"AL{self.level} noise-only, {len(rnti)} RNTIs, {fields}",
                          f"mean fraction <= {NOISE_FRACTION_TARGET}", f"{fraction:.3f}"))
+
+
+@pyuvm.test()
+class test_noise_fraction_al8(test_noise_fraction):
+    """The same measurement for AL8 candidates near the AL8 crossing, at the AL8 setting."""
+
+    level = 8
+    seed = 1418

@@ -19,6 +19,7 @@ TESTS = [
     "test_first_crc_kill",
     "test_first_crc_kill_gated",
     "test_crc_gate_boundary",
+    "test_single_path_gate",
     "test_threshold_profile_ends",
     "test_equal_fork_metrics",
     "test_cancel_running",
@@ -27,21 +28,32 @@ TESTS = [
     "test_back_to_back",
     "test_latency_target",
     "test_noise_fraction",
+    "test_noise_fraction_al8",
 ]
 
 
-KNOWN_FAILING = {}
+# Keyed by (build, test).
+KNOWN_FAILING = {
+    ("large", "test_noise_fraction_al8"):
+        "AL8 noise-only candidates near the AL8 crossing (-7.0 dB) at the recommended AL8 "
+        "values (560, 8, 12) take 0.602 of a full decode with four RNTIs on the large build, "
+        "against the 0.60 target (design review E1)",
+}
 
 
 def sources():
     return runner.unit_sources("core") + [HERE / "tb_gsk_core.sv"]
 
 
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
-    if name in KNOWN_FAILING else name for name in TESTS
-])
-@pytest.mark.parametrize("build", ["large", "small"])
+def cases():
+    for testcase in TESTS:
+        for build in ("large", "small"):
+            reason = KNOWN_FAILING.get((build, testcase))
+            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", cases())
 def test_core(build, testcase):
     figures = runner.run("core", build, "tb_gsk_core", sources(), HERE / "core_tests.py",
                          testcase)
