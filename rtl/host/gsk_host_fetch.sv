@@ -617,6 +617,11 @@ module gsk_host_fetch #(
       dec_job_o
   ) || (dec_job_valid_o == '0));
 
+  dec_job_termination_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dec_job_valid_o != '0) |-> (dec_job_o.crc_gate <= gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax))
+      && (high_level inside {8'd0, 8'd1, 8'd2, 8'd4, 8'd8, 8'd16}));
+
   single_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {alloc_valid_o, resolve_valid_o, dispatch_valid_o}
