@@ -327,28 +327,53 @@ def illegal_cases():
     return cases + termination_cases(ok_cands)
 
 
+def model_outcome(fields, cands, region_cces=16):
+    """Status and INFO of a decode descriptor as the model's job checks decide them."""
+    from gsk_model import blind, coreset
+    sizes = list(fields.get("sizes", (40,)))
+    rntis = list(fields.get("rntis", (0x1234, 0, 0, 0)))
+    job = blind.DecodeJob(
+        region=coreset.Region(cce_count=region_cces),
+        candidates=[blind.Candidate(start, level) for start, level in cands], sizes=sizes,
+        rnti=rntis, rnti_valid=fields.get("rnti_valid", 1),
+        list_size=fields.get("list_size", BUILD["L"]), n_max_log2=fields.get("n_max", 9),
+        crc_gate=fields.get("crc_gate", 0), threshold_ramp=fields.get("threshold_ramp", 0),
+        high_level=fields.get("high_level", 0))
+    rejection = job.check(list_max=BUILD["L"], n_max_log2_max=BUILD["n_max_log2"])
+    if rejection is None:
+        return OK, None
+    return rejection.code, rejection.info
+
+
 def termination_cases(ok_cands):
-    """CRC_GATE and HIGH_LEVEL against their limits and against the other checks."""
-    bad = H["GSK_ERR_BAD_TERMINATION"]
+    """CRC_GATE and HIGH_LEVEL against their limits and against the other checks.
+
+    Status and INFO come from the model, except where a region, alignment or address check
+    decides, which the model does not cover, and for the INFO of a table error, whose word
+    index (8) the model leaves out.
+    """
     gate_max = H["GSK_DEC_CRC_GATE_MAX"]
-    return [
-        (dict(crc_gate=gate_max), ok_cands, OK, None),
-        (dict(crc_gate=gate_max + 1), ok_cands, bad, 7),
-        (dict(crc_gate=0xFF, threshold_ramp=12), ok_cands, bad, 7),
-        (dict(high_level=16, threshold_high=560, threshold_ramp_high=12), ok_cands, OK, None),
-        (dict(high_level=3), ok_cands, bad, 13),
-        (dict(high_level=32), ok_cands, bad, 13),
-        (dict(high_level=0x81, crc_gate=8), ok_cands, bad, 13),
-        (dict(high_level=6, crc_gate=200), ok_cands, bad, 7),
-        # the lower descriptor codes win
-        (dict(crc_gate=128, rnti_valid=0), ok_cands, H["GSK_ERR_BAD_RNTI_MASK"], 2),
+    modelled = [
+        (dict(crc_gate=gate_max), ok_cands),
+        (dict(crc_gate=gate_max + 1), ok_cands),
+        (dict(crc_gate=0xFF, threshold_ramp=12), ok_cands),
+        (dict(high_level=16, threshold_high=560, threshold_ramp_high=12), ok_cands),
+        (dict(high_level=3), ok_cands),
+        (dict(high_level=32), ok_cands),
+        (dict(high_level=0x81, crc_gate=8), ok_cands),
+        (dict(high_level=6, crc_gate=200), ok_cands),
+        (dict(crc_gate=128, rnti_valid=0), ok_cands),
+        (dict(high_level=3, list_size=3), ok_cands),
+        # the table is not read once a descriptor check fails
+        (dict(high_level=3), [(0, 2), (4, 3)]),
+        (dict(crc_gate=128, sizes=(40, 100)), [(0, 1)]),
+    ]
+    cases = [(fields, cands) + model_outcome(fields, cands) for fields, cands in modelled]
+    return cases + [
         (dict(high_level=3, region=1), ok_cands, H["GSK_ERR_BAD_REGION"], 1),
         (dict(crc_gate=128, result_addr=RESULT_BASE + 0x20), ok_cands,
          H["GSK_ERR_BAD_ALIGNMENT"], 10),
         (dict(high_level=12, table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 8),
-        # the table is not read once a descriptor check fails
-        (dict(high_level=3), [(0, 2), (4, 3)], bad, 13),
-        (dict(crc_gate=128, sizes=(40, 100)), [(0, 1)], bad, 7),
         (dict(high_level=8, threshold_high=1, threshold_ramp_high=0xFFFF), [(0, 2), (15, 2)],
          H["GSK_ERR_BAD_CCE_RANGE"], 0x0108),
     ]
