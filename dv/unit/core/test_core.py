@@ -33,12 +33,7 @@ TESTS = [
 
 
 # Keyed by (build, test).
-KNOWN_FAILING = {
-    ("large", "test_noise_fraction_al8"):
-        "AL8 noise-only candidates near the AL8 crossing (-7.0 dB) at the recommended AL8 "
-        "values (560, 8, 12) take 0.602 of a full decode with four RNTIs on the large build, "
-        "against the 0.60 target (design review E1)",
-}
+KNOWN_FAILING = {}
 
 
 def sources():
