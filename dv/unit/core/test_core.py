@@ -19,6 +19,7 @@ TESTS = [
     "test_first_crc_kill",
     "test_first_crc_kill_gated",
     "test_crc_gate_boundary",
+    "test_single_path_gate",
     "test_threshold_profile_ends",
     "test_equal_fork_metrics",
     "test_cancel_running",
@@ -27,9 +28,11 @@ TESTS = [
     "test_back_to_back",
     "test_latency_target",
     "test_noise_fraction",
+    "test_noise_fraction_al8",
 ]
 
 
+# Keyed by (build, test).
 KNOWN_FAILING = {}
 
 
@@ -37,11 +40,15 @@ def sources():
     return runner.unit_sources("core") + [HERE / "tb_gsk_core.sv"]
 
 
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
-    if name in KNOWN_FAILING else name for name in TESTS
-])
-@pytest.mark.parametrize("build", ["large", "small"])
+def cases():
+    for testcase in TESTS:
+        for build in ("large", "small"):
+            reason = KNOWN_FAILING.get((build, testcase))
+            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", cases())
 def test_core(build, testcase):
     figures = runner.run("core", build, "tb_gsk_core", sources(), HERE / "core_tests.py",
                          testcase)
