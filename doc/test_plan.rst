@@ -432,10 +432,29 @@ test only.
      - DR10, DR12
    * - ``test_top_busy_fraction``
      - 64 candidates at AL1 to AL16 over a 64-CCE region at the recommended
-       AL8 descriptor values, busy fraction of
-       the cores from the first to the last busy cycle, at least 85% on the
-       large build (reported on the small build)
+       values of a mixed job (AL4 values, AL8 values from HIGH_LEVEL 8), busy
+       fraction of the cores from the first to the last busy cycle, at least
+       85% on the large build (reported on the small build)
      -
+   * - ``test_top_level_profiles``
+     - five jobs of one occasion on both rings over noisy AL4 and AL8 PDCCHs
+       and noise-only CCEs: a blind set of eight AL4 and four AL8 candidates
+       at the recommended mixed-job values, HIGH_LEVEL 0 with words 12 and 13
+       set, HIGH_LEVEL 1, HIGH_LEVEL 4 over AL2 and AL4 candidates, and
+       HIGH_LEVEL 16 over AL8 and AL16 candidates. Every record is compared
+       with the model at the candidate's own profile, and on each side of
+       every boundary some candidate must read differently at the other
+       profile
+     - E1
+   * - ``test_top_termination_checks``
+     - on one ring, BAD_TERMINATION for CRC_GATE 128 and 255 (INFO word 7),
+       HIGH_LEVEL 3 and 32 (word 13), both at once (word 7) and HIGH_LEVEL 3
+       over a table with AGG_LEVEL 3 and an SLVERR armed on it (the table is
+       never read), BAD_LIST_SIZE ahead of it, each followed by a good job.
+       The good jobs include CRC_GATE 127 and LIST_SIZE 1 at CRC_GATE 8 over
+       AL4 frames where the single path meets a CRC mismatch with
+       abs(lambda) below 8, compared with the model at CRC_GATE 0
+     - E2, E3
    * - ``test_top_fault_ecc_double_mid_decode``
      - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
        decodes: that candidate's record reads LLR_ERROR, the job counts one

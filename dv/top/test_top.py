@@ -54,6 +54,19 @@ def test_top_fault(build, testcase):
     runner.run("top", build, "gsk_top", sources, HERE / "top_fault_tests.py", testcase,
                seed=zlib.crc32(testcase.encode()) & 0x7FFFFFFF)
 
+PROFILE_TESTS = [
+    "test_top_level_profiles",
+    "test_top_termination_checks",
+]
+
+
+@pytest.mark.parametrize("testcase", PROFILE_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_profile(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_profile_tests.py", testcase)
+
+
 ENCODE_TESTS = [
     "test_top_encode_mixed",
     "test_top_encode_loopback",

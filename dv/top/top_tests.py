@@ -32,6 +32,16 @@ def recommended(level):
     return setting
 
 
+def recommended_mixed(high_level=8):
+    """Recommended values of a job that mixes levels: AL4 values, AL8 values from high_level."""
+    low, high = recommended(4), recommended(8)
+    if low["crc_gate"] != high["crc_gate"]:
+        raise LookupError(f"AL4 and AL8 recommend CRC_GATE {low['crc_gate']} and "
+                          f"{high['crc_gate']}, and one job carries one gate")
+    return dict(low, high_level=high_level, threshold_high=high["threshold"],
+                threshold_ramp_high=high["threshold_ramp"])
+
+
 class TopTest(uvm_test):
     """Base: clock, bench, reset with both rings up; failures are checked at the end.
 
@@ -833,7 +843,7 @@ class test_top_busy_fraction(TopTest):
         sent = [(Candidate(48, 4), self.payload(40), RNTI, 6.0, 9),
                 (Candidate(56, 8), self.payload(40), RNTI, 6.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        spec = self.spec(setup, 0, cands, **recommended(8))
+        spec = self.spec(setup, 0, cands, **recommended_mixed())
         spec.predict(llrs)
         await bench.stream(0, 0, llrs)
         cores = find_cores(dut)

@@ -1,5 +1,5 @@
 import random
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
@@ -18,6 +18,12 @@ DESC_BYTES = 64
 RECORD_BYTES = 64
 LLR_PER_CCE = 108
 REG_SIZE_CODE = {2: 0, 3: 1, 6: 2}
+
+# Second threshold profile, (word, shift, width) as the interface specification lays it out
+PROFILE_FIELDS = {"THRESHOLD_HIGH": (12, 0, 24), "HIGH_LEVEL": (13, 0, 8),
+                  "THRESHOLD_RAMP_HIGH": (13, 16, 16)}
+HIGH_LEVELS = (0, 1, 2, 4, 8, 16)
+BAD_TERMINATION = 0x22
 
 
 # MEMORY WITH ERROR RESPONSES
@@ -106,6 +112,9 @@ class DecodeSpec:
     n_max_log2: int = 9
     crc_gate: int = 0
     threshold_ramp: int = 0
+    threshold_high: int = 0
+    high_level: int = 0
+    threshold_ramp_high: int = 0
     tag: int = 0
     last_of_occasion: bool = True
     opcode: int = 0x01
@@ -129,8 +138,25 @@ class DecodeSpec:
                                      self.n_max_log2, crc_gate=self.crc_gate,
                                      threshold_ramp=self.threshold_ramp)
 
+    def profile(self, candidate, high=None):
+        """THRESHOLD and THRESHOLD_RAMP of the candidate's tasks (high forces a profile)."""
+        if high is None:
+            high = self.high_level != 0 and candidate.aggregation >= self.high_level
+        if high:
+            return self.threshold_high, self.threshold_ramp_high
+        return self.threshold, self.threshold_ramp
+
+    def predict_candidate(self, candidate, cce_llrs, high=None):
+        threshold, ramp = self.profile(candidate, high)
+        job = replace(self.model_job(), threshold=threshold, threshold_ramp=ramp)
+
+        # The decoder takes CRC_GATE as 0 at LIST_SIZE 1
+        if self.list_size == 1:
+            job = replace(job, crc_gate=0)
+        return model.blind.decode_candidate(job, candidate, cce_llrs)
+
     def predict(self, cce_llrs):
-        self.records = model.blind.run_job(self.model_job(), cce_llrs)
+        self.records = [self.predict_candidate(cand, cce_llrs) for cand in self.candidates]
         return self.records
 
 
@@ -169,7 +195,38 @@ def decode_descriptor(regmap, spec):
     words[regmap.value("DEC_W9_TABLE_ADDR_HI") // 4] = table >> 32
     words[regmap.value("DEC_W10_RESULT_ADDR_LO") // 4] = result & 0xFFFFFFFF
     words[regmap.value("DEC_W11_RESULT_ADDR_HI") // 4] = result >> 32
+    profile = dict(THRESHOLD_HIGH=spec.threshold_high, HIGH_LEVEL=spec.high_level,
+                   THRESHOLD_RAMP_HIGH=spec.threshold_ramp_high)
+    profile.update({k: v for k, v in spec.overrides.items() if k in profile})
+    for name, value in profile.items():
+        word, shift, width = profile_field(regmap, name)
+        if int(value) >> width:
+            raise ValueError(f"DEC.{name} = {value} does not fit {width} bits")
+        words[word] |= int(value) << shift
     return b"".join(w.to_bytes(4, "little") for w in words)
+
+
+def profile_field(regmap, name):
+    """(word, shift, width) of a second-profile field; the register header must agree."""
+    word, shift, width = PROFILE_FIELDS[name]
+    header = regmap.header
+    if header.has(f"GSK_DEC_{name}_MASK"):
+        offset = header.get(f"GSK_DEC_W{word}") if header.has(f"GSK_DEC_W{word}") else 4 * word
+        if (offset // 4, *regmap.field("DEC", name)) != (word, shift, width):
+            raise ValueError(f"register header places DEC.{name} at word {offset // 4} "
+                             f"{regmap.field('DEC', name)}, not as specified")
+    return word, shift, width
+
+
+def termination_code(regmap):
+    """BAD_TERMINATION, checked against the register header once it defines it."""
+    try:
+        code = regmap.code("BAD_TERMINATION")
+    except KeyError:
+        return BAD_TERMINATION
+    if code != BAD_TERMINATION:
+        raise ValueError(f"register header gives BAD_TERMINATION {code:#x}, not 0x22")
+    return code
 
 
 def candidate_table(regmap, spec):
@@ -519,7 +576,12 @@ def check_job(bench, spec, record, failures):
     else:
         label = (f"ring {spec.ring} seq {spec.seq} tag {spec.tag:#x} region "
                  f"{spec.region.index} occasion {spec.occasion} cands {len(spec.candidates)} "
-                 f"sizes {spec.sizes} overrides {spec.overrides} table {spec.table_overrides}")
+                 f"sizes {spec.sizes} L {spec.list_size} rule ({spec.threshold}, "
+                 f"{spec.crc_gate}, {spec.threshold_ramp})")
+        if spec.high_level or spec.threshold_high or spec.threshold_ramp_high:
+            label += (f" HIGH_LEVEL {spec.high_level} high ({spec.threshold_high}, "
+                      f"{spec.threshold_ramp_high})")
+        label += f" overrides {spec.overrides} table {spec.table_overrides}"
     tag = spec.tag if getattr(spec, "expect_tag", None) is None else spec.expect_tag
     expected = dict(seq=spec.seq, tag=tag, status=spec.expect_status)
     seen = dict(record)
