@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
 from gsk_tb.top_env import (CheckJobsSequence, PostJobsSequence, StreamOccasionSequence,
-                            check_job, occasion_llrs, termination_code)
+                            check_job, occasion_llrs)
 from top_tests import RNTI, TopTest, recommended, recommended_mixed
 
 Candidate = model.blind.Candidate
@@ -39,7 +39,7 @@ class ProfileTest(TopTest):
         """The stimulus must tell the profiles apart: some candidate's record differs."""
         for cand in candidates:
             index = spec.candidates.index(cand)
-            other = spec.predict_candidate(cand, cce_llrs, high=not high)
+            other = spec.predict_other(cand, cce_llrs)
             if other.to_bytes() != spec.records[index].to_bytes():
                 return
         self.failures.append((label, "a record that differs between the two profiles",
@@ -106,8 +106,7 @@ class test_top_termination_checks(ProfileTest):
 
     async def body(self):
         bench = self.bench
-        code = bench.map.code
-        bad = termination_code(bench.map)
+        bad = "BAD_TERMINATION"
         setup = (await self.regions({0: Region(16)}))[0]
         cands = [Candidate(4 * i, 4) for i in range(4)]
         llrs, gated = self.list1_occasion(setup.region, cands)
@@ -123,7 +122,7 @@ class test_top_termination_checks(ProfileTest):
             ("HIGH_LEVEL 3 with AGG_LEVEL 3 in the table", dict(high_level=3, table_level=3),
              bad, 13),
             ("CRC_GATE 128 with LIST_SIZE 3", dict(crc_gate=128, list_size=3),
-             code("BAD_LIST_SIZE"), 2),
+             "BAD_LIST_SIZE", 2),
         ]
         list1 = dict(al4, crc_gate=8, list_size=1)
         goods = [self.spec(setup, 0, [cand], last_of_occasion=False, **list1) for cand in gated]
@@ -140,8 +139,10 @@ class test_top_termination_checks(ProfileTest):
             level = fields.pop("table_level", None)
             table = [Candidate(0, 4), Candidate(0, level)] if level else [Candidate(0, 4)]
             spec = self.spec(setup, 0, table, last_of_occasion=False, **fields)
-            spec.expect_status = status
-            spec.expect_info = word
+            rejection = spec.reject(self.build)
+            if rejection is None or (rejection.name, rejection.info) != (status, word):
+                self.failures.append((label, f"model rejects with {status}, word {word}",
+                                      f"model gives {rejection}"))
             spec.info_mask = 0xFF
             spec.label = label
             if level:

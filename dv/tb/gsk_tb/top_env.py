@@ -19,12 +19,6 @@ RECORD_BYTES = 64
 LLR_PER_CCE = 108
 REG_SIZE_CODE = {2: 0, 3: 1, 6: 2}
 
-# Second threshold profile, (word, shift, width) as the interface specification lays it out
-PROFILE_FIELDS = {"THRESHOLD_HIGH": (12, 0, 24), "HIGH_LEVEL": (13, 0, 8),
-                  "THRESHOLD_RAMP_HIGH": (13, 16, 16)}
-HIGH_LEVELS = (0, 1, 2, 4, 8, 16)
-BAD_TERMINATION = 0x22
-
 
 # MEMORY WITH ERROR RESPONSES
 class FaultyRam(AxiRam):
@@ -136,28 +130,29 @@ class DecodeSpec:
         return model.blind.DecodeJob(self.region.region, list(self.candidates), list(self.sizes),
                                      list(self.rnti), valid, self.list_size, self.threshold,
                                      self.n_max_log2, crc_gate=self.crc_gate,
-                                     threshold_ramp=self.threshold_ramp)
-
-    def profile(self, candidate, high=None):
-        """THRESHOLD and THRESHOLD_RAMP of the candidate's tasks (high forces a profile)."""
-        if high is None:
-            high = self.high_level != 0 and candidate.aggregation >= self.high_level
-        if high:
-            return self.threshold_high, self.threshold_ramp_high
-        return self.threshold, self.threshold_ramp
-
-    def predict_candidate(self, candidate, cce_llrs, high=None):
-        threshold, ramp = self.profile(candidate, high)
-        job = replace(self.model_job(), threshold=threshold, threshold_ramp=ramp)
-
-        # The decoder takes CRC_GATE as 0 at LIST_SIZE 1
-        if self.list_size == 1:
-            job = replace(job, crc_gate=0)
-        return model.blind.decode_candidate(job, candidate, cce_llrs)
+                                     threshold_ramp=self.threshold_ramp,
+                                     threshold_high=self.threshold_high,
+                                     high_level=self.high_level,
+                                     threshold_ramp_high=self.threshold_ramp_high)
 
     def predict(self, cce_llrs):
-        self.records = [self.predict_candidate(cand, cce_llrs) for cand in self.candidates]
+        self.records = model.blind.run_job(self.model_job(), cce_llrs)
         return self.records
+
+    def predict_other(self, candidate, cce_llrs):
+        """The candidate's record had it taken the other threshold profile."""
+        job = self.model_job()
+        high = job.high_level != 0 and candidate.aggregation >= job.high_level
+        return model.blind.decode_candidate(replace(job, high_level=0 if high else 1), candidate,
+                                            cce_llrs)
+
+    def reject(self, build):
+        """The model's rejection of the job on this build, as expected status and INFO."""
+        rejection = self.model_job().check(build.num_paths, build.n_max_log2)
+        if rejection is not None:
+            self.expect_status = rejection.code
+            self.expect_info = rejection.info
+        return rejection
 
 
 def decode_descriptor(regmap, spec):
@@ -170,7 +165,8 @@ def decode_descriptor(regmap, spec):
                  RNTI_VALID=(spec.rnti_valid if spec.rnti_valid is not None
                              else (1 << len(spec.rnti)) - 1),
                  THRESHOLD=spec.threshold, CRC_GATE=spec.crc_gate,
-                 THRESHOLD_RAMP=spec.threshold_ramp)
+                 THRESHOLD_RAMP=spec.threshold_ramp, THRESHOLD_HIGH=spec.threshold_high,
+                 HIGH_LEVEL=spec.high_level, THRESHOLD_RAMP_HIGH=spec.threshold_ramp_high)
     value.update({k: v for k, v in spec.overrides.items() if k in value})
     words[0] = regmap.encode("DESC", OPCODE=value["OPCODE"],
                              LAST_OF_OCCASION=value["LAST_OF_OCCASION"], JOB_TAG=value["JOB_TAG"])
@@ -195,38 +191,11 @@ def decode_descriptor(regmap, spec):
     words[regmap.value("DEC_W9_TABLE_ADDR_HI") // 4] = table >> 32
     words[regmap.value("DEC_W10_RESULT_ADDR_LO") // 4] = result & 0xFFFFFFFF
     words[regmap.value("DEC_W11_RESULT_ADDR_HI") // 4] = result >> 32
-    profile = dict(THRESHOLD_HIGH=spec.threshold_high, HIGH_LEVEL=spec.high_level,
-                   THRESHOLD_RAMP_HIGH=spec.threshold_ramp_high)
-    profile.update({k: v for k, v in spec.overrides.items() if k in profile})
-    for name, value in profile.items():
-        word, shift, width = profile_field(regmap, name)
-        if int(value) >> width:
-            raise ValueError(f"DEC.{name} = {value} does not fit {width} bits")
-        words[word] |= int(value) << shift
+    words[regmap.value("DEC_W12") // 4] = regmap.encode("DEC",
+                                                       THRESHOLD_HIGH=value["THRESHOLD_HIGH"])
+    words[regmap.value("DEC_W13") // 4] = regmap.encode(
+        "DEC", HIGH_LEVEL=value["HIGH_LEVEL"], THRESHOLD_RAMP_HIGH=value["THRESHOLD_RAMP_HIGH"])
     return b"".join(w.to_bytes(4, "little") for w in words)
-
-
-def profile_field(regmap, name):
-    """(word, shift, width) of a second-profile field; the register header must agree."""
-    word, shift, width = PROFILE_FIELDS[name]
-    header = regmap.header
-    if header.has(f"GSK_DEC_{name}_MASK"):
-        offset = header.get(f"GSK_DEC_W{word}") if header.has(f"GSK_DEC_W{word}") else 4 * word
-        if (offset // 4, *regmap.field("DEC", name)) != (word, shift, width):
-            raise ValueError(f"register header places DEC.{name} at word {offset // 4} "
-                             f"{regmap.field('DEC', name)}, not as specified")
-    return word, shift, width
-
-
-def termination_code(regmap):
-    """BAD_TERMINATION, checked against the register header once it defines it."""
-    try:
-        code = regmap.code("BAD_TERMINATION")
-    except KeyError:
-        return BAD_TERMINATION
-    if code != BAD_TERMINATION:
-        raise ValueError(f"register header gives BAD_TERMINATION {code:#x}, not 0x22")
-    return code
 
 
 def candidate_table(regmap, spec):
