@@ -448,12 +448,13 @@ test only.
      - E1
    * - ``test_top_termination_checks``
      - on one ring, BAD_TERMINATION for CRC_GATE 128 and 255 (INFO word 7),
-       HIGH_LEVEL 3 and 32 (word 13), both at once (word 7) and HIGH_LEVEL 3
-       over a table with AGG_LEVEL 3 and an SLVERR armed on it (the table is
-       never read), BAD_LIST_SIZE ahead of it, each followed by a good job.
-       The good jobs include CRC_GATE 127 and LIST_SIZE 1 at CRC_GATE 8 over
-       AL4 frames where the single path meets a CRC mismatch with
-       abs(lambda) below 8, compared with the model at CRC_GATE 0
+       HIGH_LEVEL 3 and 32 (word 13), both at once (word 7), HIGH_LEVEL 3
+       over a table with AGG_LEVEL 3 and an SLVERR armed on it (the table
+       must not be read), and BAD_LIST_SIZE ahead of CRC_GATE 128, each
+       followed by a good job. Expected codes come from the model's
+       descriptor checks. The good jobs include CRC_GATE 127 and LIST_SIZE 1
+       at CRC_GATE 8 over AL4 frames at -5 dB, drawn from fixed seeds until
+       the model's single path meets a CRC mismatch with abs(lambda) below 8
      - E2, E3
    * - ``test_top_fault_ecc_double_mid_decode``
      - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
