@@ -182,9 +182,9 @@ class test_top_termination_checks(ProfileTest):
     def list1_occasion(self, region, cands):
         """CCE LLRs where the L = 1 path of three candidates mismatches a CRC bit below gate 8.
 
-        Each candidate's PDCCH is drawn from fixed seeds until the model's L = 1 trace at
-        CRC_GATE 0 shows a mismatch with abs(lambda) below 8. A decoder that applied the gate
-        at L = 1 would take the expected bit there and go on.
+        Each candidate's PDCCH is drawn from fixed seeds until the model's L = 1 trace shows
+        a mismatch with abs(lambda) below 8. A decoder that applied the gate at L = 1 would
+        take the expected bit there and go on.
         """
         cce_llrs = occasion_llrs(region, [], self.rng)
         rule = recommended(4)
@@ -195,7 +195,7 @@ class test_top_termination_checks(ProfileTest):
                 rng = np.random.default_rng(seed)
                 seed += 1
                 trial = {cce: values.copy() for cce, values in cce_llrs.items()}
-                occasion_llrs_into(region, cand, rng, trial)
+                place_pdcch(region, cand, rng, trial)
                 channel = model.blind.candidate_llrs(region, cand, trial)
                 plan = model.dci_plan(40, cand.e)
                 _, events, _ = model.crc_trace(plan, model.recover(channel, plan), 1, [RNTI],
@@ -211,7 +211,7 @@ class test_top_termination_checks(ProfileTest):
         return cce_llrs, gated
 
 
-def occasion_llrs_into(region, cand, rng, cce_llrs, es_n0=-5.0):
+def place_pdcch(region, cand, rng, cce_llrs, es_n0=-5.0):
     """A random PDCCH on the candidate's CCEs of cce_llrs at the given Es/N0."""
     payload = rng.integers(0, 2, 40)
     bits = model.stimulus.dci_encode(payload, RNTI, cand.e, 9)
