@@ -533,6 +533,27 @@ test only.
        codeword beat in reset, then an encode job at once
      -
 
+Threshold profiles
+~~~~~~~~~~~~~~~~~~
+
+The model's blind search picks each candidate's profile from HIGH_LEVEL and
+takes CRC_GATE as 0 at LIST_SIZE 1, so the expected records of the profile
+tests come from it like any other. A stimulus that reads the same at both
+profiles could not show a wrong choice. ``test_top_level_profiles`` therefore
+also predicts every candidate at the other profile and fails when, on either
+side of a boundary, no record changes. The values that are not recommended
+(THRESHOLD 150 with no ramp, and the threshold off) serve only that contrast.
+
+Both tests pass on both builds
+(``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_profile``, 4 runs).
+On the tree before the second profile and the checks were built, 13 checks of
+``test_top_level_profiles`` and 15 of ``test_top_termination_checks`` failed
+on the large build. One of them was an L = 1 frame reported detected with the
+gate applied, which the model at L = 1 does not detect.
+
+No top-level test sets THRESHOLD_HIGH or THRESHOLD_RAMP_HIGH to a value whose
+upper bits change a record, so a field cut short would still pass them.
+
 Fault and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

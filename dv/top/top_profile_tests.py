@@ -1,4 +1,5 @@
 import os
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -16,6 +17,10 @@ LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 TIGHT = dict(threshold=150, threshold_ramp=0)  # stops every candidate far from its own values
 LOOSE = dict(threshold=model.THRESHOLD_OFF, threshold_ramp=0)
 SEARCH_SEEDS = 400
+
+# Only with every bit of these values is the limit near 1,000 at leaf 127 of N = 512
+WIDE_THRESHOLD = 0x1503E8
+WIDE_RAMP = 0xE000
 
 
 def profile_kwargs(low, high, high_level):
@@ -44,6 +49,15 @@ class ProfileTest(TopTest):
                 return
         self.failures.append((label, "a record that differs between the two profiles",
                               "every record equal, the stimulus cannot show the profile"))
+
+    def require_cut_contrast(self, label, spec, cce_llrs, **cut):
+        """A field cut short must change some record, or the job cannot show its upper bits."""
+        job = replace(spec.model_job(), **cut)
+        for cand, record in zip(spec.candidates, spec.records):
+            if model.blind.decode_candidate(job, cand, cce_llrs).to_bytes() != record.to_bytes():
+                return
+        self.failures.append((label, f"a record that differs with {cut}",
+                              "every record equal, the stimulus cannot show the upper bits"))
 
 
 # PER-LEVEL PROFILES
@@ -78,8 +92,19 @@ class test_top_level_profiles(ProfileTest):
                                         Candidate(20, 4)], last_of_occasion=False,
                              **dict(profile_kwargs(al4, TIGHT, 4), crc_gate=al4["crc_gate"]))
         below = self.spec(setup, 0, [Candidate(0, 8), Candidate(24, 8), Candidate(16, 16)],
+                          last_of_occasion=False,
                           **dict(profile_kwargs(al8, LOOSE, 16), crc_gate=al8["crc_gate"]))
-        jobs = [(1, mixed), (0, ignored), (0, every), (1, at_level), (0, below)]
+
+        # Upper bits of THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH
+        wide_ramp = self.spec(setup, 0, [Candidate(16, 16)], last_of_occasion=False,
+                              threshold=3000, crc_gate=al8["crc_gate"], high_level=16,
+                              threshold_high=3000, threshold_ramp_high=0x100)
+        wide_threshold = self.spec(setup, 0, [Candidate(16, 16)], threshold=3000,
+                                   threshold_ramp=0x100, crc_gate=al8["crc_gate"],
+                                   high_level=16, threshold_high=WIDE_THRESHOLD,
+                                   threshold_ramp_high=WIDE_RAMP)
+        jobs = [(1, mixed), (0, ignored), (0, every), (1, at_level), (0, below), (1, wide_ramp),
+                (1, wide_threshold)]
         await self.run_occasion(jobs, 0, 0, llrs)
 
         # Each side of every boundary must show its profile
@@ -91,6 +116,13 @@ class test_top_level_profiles(ProfileTest):
                 side = [c for c in spec.candidates if (c.aggregation >= level) == high]
                 self.require_contrast(f"{label}, {'at or above' if high else 'below'} AL{level}",
                                       spec, llrs, side, high)
+        for label, spec in (("wide ramp", wide_ramp), ("wide threshold", wide_threshold)):
+            self.require_contrast(label, spec, llrs, spec.candidates, True)
+        self.require_cut_contrast("THRESHOLD_RAMP_HIGH 0x100", wide_ramp, llrs,
+                                  threshold_ramp_high=0)
+        for bits in (16, 20):
+            self.require_cut_contrast(f"THRESHOLD_HIGH {WIDE_THRESHOLD:#x}", wide_threshold, llrs,
+                                      threshold_high=WIDE_THRESHOLD & ((1 << bits) - 1))
         detected = [int(r.detected) for r in mixed.records]
         self.figures.update(mixed_detected=sum(detected),
                             mixed_et_index=[int(r.et_index) for r in mixed.records])
