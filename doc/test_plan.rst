@@ -437,14 +437,15 @@ test only.
        85% on the large build (reported on the small build)
      -
    * - ``test_top_level_profiles``
-     - five jobs of one occasion on both rings over noisy AL4 and AL8 PDCCHs
+     - seven jobs of one occasion on both rings over noisy AL4 and AL8 PDCCHs
        and noise-only CCEs: a blind set of eight AL4 and four AL8 candidates
        at the recommended mixed-job values, HIGH_LEVEL 0 with words 12 and 13
        set, HIGH_LEVEL 1, HIGH_LEVEL 4 over AL2 and AL4 candidates, and
-       HIGH_LEVEL 16 over AL8 and AL16 candidates. Every record is compared
-       with the model at the candidate's own profile, and on each side of
-       every boundary some candidate must read differently at the other
-       profile
+       HIGH_LEVEL 16 over AL8 and AL16 candidates, and two AL16 jobs that
+       depend on the upper bits of THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH.
+       Every record is compared with the model at the candidate's own
+       profile, and on each side of every boundary some candidate must read
+       differently at the other profile
      - E1
    * - ``test_top_termination_checks``
      - on one ring, BAD_TERMINATION for CRC_GATE 128 and 255 (INFO word 7),
@@ -546,13 +547,19 @@ side of a boundary, no record changes. The values that are not recommended
 
 Both tests pass on both builds
 (``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_profile``, 4 runs).
-On the tree before the second profile and the checks were built, 13 checks of
-``test_top_level_profiles`` and 15 of ``test_top_termination_checks`` failed
-on the large build. One of them was an L = 1 frame reported detected with the
-gate applied, which the model at L = 1 does not detect.
+On the tree before the second profile and the checks were built, the first
+form of these tests (without the two AL16 jobs below) failed 13 checks of
+``test_top_level_profiles`` and 15 of ``test_top_termination_checks`` on the
+large build. One of them was an L = 1 frame reported detected with the gate
+applied, which the model at L = 1 does not detect.
 
-No top-level test sets THRESHOLD_HIGH or THRESHOLD_RAMP_HIGH to a value whose
-upper bits change a record, so a field cut short would still pass them.
+Two more jobs of the same test show the upper bits of the second profile on an
+AL16 candidate. THRESHOLD_RAMP_HIGH 0x100 over THRESHOLD_HIGH 3000 stops it at
+the first pass, and THRESHOLD_HIGH 0x1503E8 with THRESHOLD_RAMP_HIGH 0xE000
+puts the limit near 1,000 at leaf 127. The test requires that these records
+change when the ramp is cut to 8 bits or the threshold to 16 or 20 bits. Bits
+21 to 23 of THRESHOLD_HIGH cannot be shown, since even the largest ramp cannot
+bring such a limit down to the metrics of a decode.
 
 Fault and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
