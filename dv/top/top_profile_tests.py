@@ -17,6 +17,7 @@ LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 TIGHT = dict(threshold=150, threshold_ramp=0)  # stops every candidate far from its own values
 LOOSE = dict(threshold=model.THRESHOLD_OFF, threshold_ramp=0)
 SEARCH_SEEDS = 400
+AL8_ES_N0 = -7.0  # near the AL8 crossing
 
 # Only with every bit of these values is the limit near 1,000 at leaf 127 of N = 512
 WIDE_THRESHOLD = 0x1503E8
@@ -68,7 +69,7 @@ class test_top_level_profiles(ProfileTest):
     async def body(self):
         setup = (await self.regions({0: Region(32)}))[0]
         al4, al8 = model.bler_setting(4), model.bler_setting(8)
-        sent = [(Candidate(0, 8), self.payload(40), RNTI, -6.5, 9),
+        sent = [(Candidate(0, 8), self.payload(40), RNTI, AL8_ES_N0, 9),
                 (Candidate(16, 4), self.payload(40), RNTI, -3.5, 9),
                 (Candidate(24, 4), self.payload(40), RNTI, 2.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng, noise_es_n0=al4["es_n0_db"])
@@ -127,8 +128,8 @@ class test_top_level_profiles(ProfileTest):
         self.figures.update(mixed_detected=sum(detected),
                             mixed_et_index=[int(r.et_index) for r in mixed.records])
         if not mixed.records[mixed_cands.index(Candidate(0, 8))].detected:
-            self.failures.append(("AL8 PDCCH at -6.5 dB", "detected by the model",
-                                  "not detected, pick another seed"))
+            self.failures.append((f"AL8 PDCCH at {AL8_ES_N0} dB", "detected by the model",
+                                  "not detected, the stimulus needs another Es/N0"))
 
 
 # CRC_GATE AND HIGH_LEVEL CHECKS, L = 1
