@@ -7,8 +7,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
-from gsk_tb.top_env import (CheckJobsSequence, PostJobsSequence, StreamOccasionSequence,
-                            check_job, occasion_llrs)
+from gsk_tb.top_env import check_job, occasion_llrs
 from top_tests import RNTI, TopTest, recommended, recommended_mixed
 
 Candidate = model.blind.Candidate
@@ -31,17 +30,9 @@ def profile_kwargs(low, high, high_level):
 
 
 class ProfileTest(TopTest):
-    """Jobs of one occasion on both rings, predicted per candidate at its own profile."""
+    """Checks that the stimulus can show a wrong profile or a field cut short."""
 
-    async def run_occasion(self, jobs, region_index, occasion, cce_llrs):
-        for _, spec in jobs:
-            spec.predict(cce_llrs)
-        await PostJobsSequence("post", self.bench, jobs).start()
-        stream = StreamOccasionSequence("stream", self.bench, region_index, occasion, cce_llrs)
-        cocotb.start_soon(stream.start())
-        await CheckJobsSequence("check", self.bench, jobs, self.failures, LIMIT).start()
-
-    def require_contrast(self, label, spec, cce_llrs, candidates, high):
+    def require_contrast(self, label, spec, cce_llrs, candidates):
         """The stimulus must tell the profiles apart: some candidate's record differs."""
         for cand in candidates:
             index = spec.candidates.index(cand)
@@ -106,19 +97,19 @@ class test_top_level_profiles(ProfileTest):
                                    threshold_ramp_high=WIDE_RAMP)
         jobs = [(1, mixed), (0, ignored), (0, every), (1, at_level), (0, below), (1, wide_ramp),
                 (1, wide_threshold)]
-        await self.run_occasion(jobs, 0, 0, llrs)
+        await self.occasion(jobs, 0, 0, llrs)
 
         # Each side of every boundary must show its profile
-        self.require_contrast("HIGH_LEVEL 0", ignored, llrs, ignored.candidates, False)
-        self.require_contrast("HIGH_LEVEL 1", every, llrs, every.candidates, True)
+        self.require_contrast("HIGH_LEVEL 0", ignored, llrs, ignored.candidates)
+        self.require_contrast("HIGH_LEVEL 1", every, llrs, every.candidates)
         for label, spec, level in (("mixed job", mixed, 8), ("HIGH_LEVEL 4", at_level, 4),
                                    ("HIGH_LEVEL 16", below, 16)):
             for high in (False, True):
                 side = [c for c in spec.candidates if (c.aggregation >= level) == high]
                 self.require_contrast(f"{label}, {'at or above' if high else 'below'} AL{level}",
-                                      spec, llrs, side, high)
+                                      spec, llrs, side)
         for label, spec in (("wide ramp", wide_ramp), ("wide threshold", wide_threshold)):
-            self.require_contrast(label, spec, llrs, spec.candidates, True)
+            self.require_contrast(label, spec, llrs, spec.candidates)
         self.require_cut_contrast("THRESHOLD_RAMP_HIGH 0x100", wide_ramp, llrs,
                                   threshold_ramp_high=0)
         for bits in (16, 20):
