@@ -153,7 +153,7 @@ class test_top_termination_checks(ProfileTest):
         goods += [self.spec(setup, 0, cands, last_of_occasion=False, **dict(al4, crc_gate=127)),
                   self.spec(setup, 0, cands, last_of_occasion=False, **recommended_mixed()),
                   self.spec(setup, 0, cands, last_of_occasion=False, **list1),
-                  self.spec(setup, 0, cands[3:], **al4)]
+                  self.spec(setup, 0, cands[2:], **recommended_mixed(high_level=2))]
         assert len(goods) == len(cases)
 
         sequence = []
