@@ -454,9 +454,9 @@ test only.
        must not be read), and BAD_LIST_SIZE ahead of CRC_GATE 128, each
        followed by a good job. Expected codes come from the model's
        descriptor checks. The good jobs include HIGH_LEVEL 2, CRC_GATE 127
-       and LIST_SIZE 1
-       at CRC_GATE 8 over AL4 frames at -5 dB, drawn from fixed seeds until
-       the model's single path meets a CRC mismatch with abs(lambda) below 8
+       and LIST_SIZE 1 at CRC_GATE 8 over AL4 frames at -5 dB, drawn from
+       fixed seeds until the model's single path meets a CRC mismatch with
+       abs(lambda) below 8
      - E2, E3
    * - ``test_top_fault_ecc_double_mid_decode``
      - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
