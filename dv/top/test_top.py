@@ -54,6 +54,7 @@ def test_top_fault(build, testcase):
     runner.run("top", build, "gsk_top", sources, HERE / "top_fault_tests.py", testcase,
                seed=zlib.crc32(testcase.encode()) & 0x7FFFFFFF)
 
+
 PROFILE_TESTS = [
     "test_top_level_profiles",
     "test_top_termination_checks",
