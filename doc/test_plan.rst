@@ -432,10 +432,32 @@ test only.
      - DR10, DR12
    * - ``test_top_busy_fraction``
      - 64 candidates at AL1 to AL16 over a 64-CCE region at the recommended
-       AL8 descriptor values, busy fraction of
-       the cores from the first to the last busy cycle, at least 85% on the
-       large build (reported on the small build)
+       values of a mixed job (AL4 values, AL8 values from HIGH_LEVEL 8), busy
+       fraction of the cores from the first to the last busy cycle, at least
+       85% on the large build (reported on the small build)
      -
+   * - ``test_top_level_profiles``
+     - seven jobs of one occasion on both rings over noisy AL4 and AL8 PDCCHs
+       and noise-only CCEs: a blind set of eight AL4 and four AL8 candidates
+       at the recommended mixed-job values, HIGH_LEVEL 0 with words 12 and 13
+       set, HIGH_LEVEL 1, HIGH_LEVEL 4 over AL2 and AL4 candidates, and
+       HIGH_LEVEL 16 over AL8 and AL16 candidates, and two AL16 jobs that
+       depend on the upper bits of THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH.
+       Every record is compared with the model at the candidate's own
+       profile, and on each side of every boundary some candidate must read
+       differently at the other profile
+     - E1
+   * - ``test_top_termination_checks``
+     - on one ring, BAD_TERMINATION for CRC_GATE 128 and 255 (INFO word 7),
+       HIGH_LEVEL 3 and 32 (word 13), both at once (word 7), HIGH_LEVEL 3
+       over a table with AGG_LEVEL 3 and an SLVERR armed on it (the table
+       must not be read), and BAD_LIST_SIZE ahead of CRC_GATE 128, each
+       followed by a good job. Expected codes come from the model's
+       descriptor checks. The good jobs include HIGH_LEVEL 2, CRC_GATE 127
+       and LIST_SIZE 1 at CRC_GATE 8 over AL4 frames at -5 dB, drawn from
+       fixed seeds until the model's single path meets a CRC mismatch with
+       abs(lambda) below 8
+     - E2, E3
    * - ``test_top_fault_ecc_double_mid_decode``
      - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
        decodes: that candidate's record reads LLR_ERROR, the job counts one
@@ -512,6 +534,33 @@ test only.
      - ring set-up held from the release of ``rst_ni``, no transfer and no
        codeword beat in reset, then an encode job at once
      -
+
+Threshold profiles
+~~~~~~~~~~~~~~~~~~
+
+The model's blind search picks each candidate's profile from HIGH_LEVEL and
+takes CRC_GATE as 0 at LIST_SIZE 1, so the expected records of the profile
+tests come from it like any other. A stimulus that reads the same at both
+profiles could not show a wrong choice. ``test_top_level_profiles`` therefore
+also predicts every candidate at the other profile and fails when, on either
+side of a boundary, no record changes. The values that are not recommended
+(THRESHOLD 150 with no ramp, and the threshold off) serve only that contrast.
+
+Both tests pass on both builds
+(``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_profile``, 4 runs).
+On the tree before the second profile and the checks were built, the first
+form of these tests (without the two AL16 jobs below) failed 13 checks of
+``test_top_level_profiles`` and 15 of ``test_top_termination_checks`` on the
+large build. One of them was an L = 1 frame reported detected with the gate
+applied, which the model at L = 1 does not detect.
+
+Two more jobs of the same test show the upper bits of the second profile on an
+AL16 candidate. THRESHOLD_RAMP_HIGH 0x100 over THRESHOLD_HIGH 3000 stops it at
+the first pass, and THRESHOLD_HIGH 0x1503E8 with THRESHOLD_RAMP_HIGH 0xE000
+puts the limit near 1,000 at leaf 127. The test requires that these records
+change when the ramp is cut to 8 bits or the threshold to 16 or 20 bits. Bits
+21 to 23 of THRESHOLD_HIGH cannot be shown, since even the largest ramp cannot
+bring such a limit down to the metrics of a decode.
 
 Fault and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,5 @@
 import random
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
@@ -106,6 +106,9 @@ class DecodeSpec:
     n_max_log2: int = 9
     crc_gate: int = 0
     threshold_ramp: int = 0
+    threshold_high: int = 0
+    high_level: int = 0
+    threshold_ramp_high: int = 0
     tag: int = 0
     last_of_occasion: bool = True
     opcode: int = 0x01
@@ -127,11 +130,29 @@ class DecodeSpec:
         return model.blind.DecodeJob(self.region.region, list(self.candidates), list(self.sizes),
                                      list(self.rnti), valid, self.list_size, self.threshold,
                                      self.n_max_log2, crc_gate=self.crc_gate,
-                                     threshold_ramp=self.threshold_ramp)
+                                     threshold_ramp=self.threshold_ramp,
+                                     threshold_high=self.threshold_high,
+                                     high_level=self.high_level,
+                                     threshold_ramp_high=self.threshold_ramp_high)
 
     def predict(self, cce_llrs):
         self.records = model.blind.run_job(self.model_job(), cce_llrs)
         return self.records
+
+    def predict_other(self, candidate, cce_llrs):
+        """The candidate's record had it taken the other threshold profile."""
+        job = self.model_job()
+        high = job.high_level != 0 and candidate.aggregation >= job.high_level
+        return model.blind.decode_candidate(replace(job, high_level=0 if high else 1), candidate,
+                                            cce_llrs)
+
+    def reject(self, build):
+        """The model's rejection of the job on this build, as expected status and INFO."""
+        rejection = self.model_job().check(build.num_paths, build.n_max_log2)
+        if rejection is not None:
+            self.expect_status = rejection.code
+            self.expect_info = rejection.info
+        return rejection
 
 
 def decode_descriptor(regmap, spec):
@@ -144,7 +165,8 @@ def decode_descriptor(regmap, spec):
                  RNTI_VALID=(spec.rnti_valid if spec.rnti_valid is not None
                              else (1 << len(spec.rnti)) - 1),
                  THRESHOLD=spec.threshold, CRC_GATE=spec.crc_gate,
-                 THRESHOLD_RAMP=spec.threshold_ramp)
+                 THRESHOLD_RAMP=spec.threshold_ramp, THRESHOLD_HIGH=spec.threshold_high,
+                 HIGH_LEVEL=spec.high_level, THRESHOLD_RAMP_HIGH=spec.threshold_ramp_high)
     value.update({k: v for k, v in spec.overrides.items() if k in value})
     words[0] = regmap.encode("DESC", OPCODE=value["OPCODE"],
                              LAST_OF_OCCASION=value["LAST_OF_OCCASION"], JOB_TAG=value["JOB_TAG"])
@@ -169,6 +191,10 @@ def decode_descriptor(regmap, spec):
     words[regmap.value("DEC_W9_TABLE_ADDR_HI") // 4] = table >> 32
     words[regmap.value("DEC_W10_RESULT_ADDR_LO") // 4] = result & 0xFFFFFFFF
     words[regmap.value("DEC_W11_RESULT_ADDR_HI") // 4] = result >> 32
+    words[regmap.value("DEC_W12") // 4] = regmap.encode("DEC",
+                                                       THRESHOLD_HIGH=value["THRESHOLD_HIGH"])
+    words[regmap.value("DEC_W13") // 4] = regmap.encode(
+        "DEC", HIGH_LEVEL=value["HIGH_LEVEL"], THRESHOLD_RAMP_HIGH=value["THRESHOLD_RAMP_HIGH"])
     return b"".join(w.to_bytes(4, "little") for w in words)
 
 
@@ -519,7 +545,12 @@ def check_job(bench, spec, record, failures):
     else:
         label = (f"ring {spec.ring} seq {spec.seq} tag {spec.tag:#x} region "
                  f"{spec.region.index} occasion {spec.occasion} cands {len(spec.candidates)} "
-                 f"sizes {spec.sizes} overrides {spec.overrides} table {spec.table_overrides}")
+                 f"sizes {spec.sizes} L {spec.list_size} rule ({spec.threshold}, "
+                 f"{spec.crc_gate}, {spec.threshold_ramp})")
+        if spec.high_level or spec.threshold_high or spec.threshold_ramp_high:
+            label += (f" HIGH_LEVEL {spec.high_level} high ({spec.threshold_high}, "
+                      f"{spec.threshold_ramp_high})")
+        label += f" overrides {spec.overrides} table {spec.table_overrides}"
     tag = spec.tag if getattr(spec, "expect_tag", None) is None else spec.expect_tag
     expected = dict(seq=spec.seq, tag=tag, status=spec.expect_status)
     seen = dict(record)
