@@ -1,0 +1,453 @@
+import sys
+from functools import lru_cache
+from pathlib import Path
+
+import numpy as np
+import pytest
+from py3gpp.nrCRCEncode import nrCRCEncode
+from py3gpp.nrPolarEncode import nrPolarEncode
+
+from gsk_model import blind, budget, coding, decoder, planner, stimulus
+from gsk_model.blind import Candidate, DecodeJob
+from gsk_model.coreset import Region
+from gsk_model.decoder import THRESHOLD_OFF, ListDecoder
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
+from run_bler import RECOMMENDED  # noqa: E402
+
+A = 40
+RNTIS = [0x4B1D, 0x0001, 0x1234, 0xFFFE]
+GATE = RECOMMENDED[4].crc_gate
+LOW = (RECOMMENDED[4].threshold, RECOMMENDED[4].threshold_ramp)  # THRESHOLD, THRESHOLD_RAMP
+HIGH = (RECOMMENDED[8].threshold, RECOMMENDED[8].threshold_ramp)  # the _HIGH pair, HIGH_LEVEL 8
+CROSSING = {1: 3.0, 2: -1.0, 4: -4.25, 8: -7.0, 16: -10.5}  # Es/N0 near BLER 1e-2, A = 40
+
+
+def _plan(level, a=A, n_max_log2=9):
+    return planner.dci_plan(a, 108 * level, n_max_log2)
+
+
+def _profile(level, high_level):
+    """THRESHOLD and THRESHOLD_RAMP of a candidate, as the decode descriptor selects them."""
+    return HIGH if high_level and level >= high_level else LOW
+
+
+def _decode(plan, llrs, profile, rnti=RNTIS, list_size=8, gate=GATE):
+    threshold, ramp = profile
+    return decoder.decode(plan, llrs, list_size, rnti, threshold=threshold, crc_gate=gate,
+                          threshold_ramp=ramp)
+
+
+def _parity(payload, rnti):
+    """p_0 .. p_23 after RNTI scrambling, from py3gpp."""
+    with_ones = np.concatenate([np.ones(24, dtype=np.int64), np.asarray(payload, np.int64)])
+    return nrCRCEncode(with_ones, "24C", mask=rnti & 0xFFFF)[-24:, 0].astype(np.int64)
+
+
+def _reports_checking_payload(plan, result, rnti):
+    winner = result.decided[result.selected_path]
+    parity = _parity(result.payload, rnti[result.rnti_index])
+    return all(winner[bit.leaf] == parity[bit.index] for bit in plan.info if bit.is_crc)
+
+
+def _noise_llrs(plan, es_n0, rng):
+    channel = stimulus.noise_llrs(plan.code.e, es_n0, rng)
+    return coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+
+
+def _signal_llrs(plan, es_n0, rng, rnti=RNTIS[0]):
+    payload = rng.integers(0, 2, plan.a)
+    channel = stimulus.qpsk_awgn(coding.dci_encode(payload, rnti, plan.code.e), es_n0, rng)
+    return payload, coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+
+
+@lru_cache(maxsize=None)
+def _noise_stops(level, es_n0, profile, count, seed):
+    plan = _plan(level)
+    stops = []
+    for frame in range(count):
+        result = _decode(plan, _noise_llrs(plan, es_n0, np.random.default_rng([seed, frame])),
+                         profile)
+        assert not result.detected or _reports_checking_payload(plan, result, RNTIS)
+        stops.append(result.et_index)
+    return tuple(stops)
+
+
+def _noise_fraction(level, es_n0, profile, build, count=100, seed=5200):
+    plan = _plan(level)
+    stops = _noise_stops(level, es_n0, profile, count, seed + level)
+    return float(np.mean([budget.cycle_fraction(plan, build, stop) for stop in stops]))
+
+
+# INDEPENDENT SC
+def _butterfly(bits):
+    x = np.array(bits, dtype=np.int64) % 2
+    step = 1
+    while step < len(x):
+        for first in range(0, len(x), 2 * step):
+            x[first:first + step] ^= x[first + step:first + 2 * step]
+        step *= 2
+    return x
+
+
+@lru_cache(maxsize=None)
+def _leaf_of_c(e):
+    """Leaf of every bit c_k (payload, then scrambled CRC), from py3gpp's polar encoder.
+
+    Only repetition with N = 512 is taken from py3gpp, which holds for AL8 and AL16.
+    """
+    leaves = []
+    for k in range(A + 24):
+        c = np.zeros(A + 24, dtype=np.int64)
+        c[k] = 1
+        u = _butterfly(np.asarray(nrPolarEncode(c, e, nmax=9, iil=True)).ravel())
+        (leaf,) = np.flatnonzero(u)
+        leaves.append(int(leaf))
+    return tuple(leaves)
+
+
+def _sc_then_crc(llrs, e, rnti):
+    """SC leaf by leaf, then the CRC of the decided payload against every listed RNTI.
+
+    Also gives the first CRC leaf, in decoding order, that no listed RNTI agrees with, and the
+    decision LLR of every leaf.
+    """
+    leaves = _leaf_of_c(e)
+    information = set(leaves)
+    u = [0] * len(llrs)
+    leaf_llr = [0] * len(llrs)
+
+    def f(a, b):
+        magnitude = min(abs(a), abs(b))
+        return -magnitude if (a < 0) != (b < 0) and a and b else magnitude
+
+    def g(a, b, bit):
+        return max(-127, min(127, b - a if bit else b + a))
+
+    def node(alpha, first):
+        if len(alpha) == 1:
+            leaf_llr[first] = alpha[0]
+            u[first] = int(alpha[0] < 0) if first in information else 0
+            return [u[first]]
+        half = len(alpha) // 2
+        left = node([f(alpha[i], alpha[i + half]) for i in range(half)], first)
+        right = node([g(alpha[i], alpha[i + half], left[i]) for i in range(half)], first + half)
+        return [left[i] ^ right[i] for i in range(half)] + right
+
+    node([int(v) for v in llrs], 0)
+    payload = np.array([u[leaves[k]] for k in range(A)], dtype=np.int64)
+    received = [u[leaves[A + j]] for j in range(24)]
+
+    # expected bits from the payload decided before each CRC leaf
+    consistent = list(range(len(rnti)))
+    stop = None
+    for j in sorted(range(24), key=lambda j: leaves[A + j]):
+        known = np.array([u[leaves[k]] if leaves[k] < leaves[A + j] else 0 for k in range(A)])
+        consistent = [r for r in consistent if _parity(known, rnti[r])[j] == received[j]]
+        if not consistent:
+            stop = leaves[A + j]
+            break
+    return dict(u=np.array(u), leaf_llr=np.array(leaf_llr), payload=payload, stop=stop,
+                rnti_index=consistent[0] if consistent else None)
+
+
+def _agrees_with_sc(result, reference, n):
+    if reference["stop"] is not None:
+        return not result.detected and result.et_index == reference["stop"]
+    return (result.detected and result.et_index == n
+            and np.array_equal(result.decided[0], reference["u"])
+            and np.array_equal(result.payload, reference["payload"])
+            and result.rnti_index == reference["rnti_index"])
+
+
+# N = 1,024
+@pytest.mark.parametrize("level", [8, 16])
+def test_n1024_first_pass_limit(level):
+    # A above 40 with N_MAX 10 gives N = 1,024, whose first node is a rate-0 of 256 leaves
+    plan = _plan(level, 100, 10)
+    first = plan.nodes[0]
+    assert plan.n == 1024 and first.kind == planner.RATE0 and first.last_leaf == 255
+    dec = ListDecoder(plan, 8, RNTIS, threshold=HIGH[0], threshold_ramp=HIGH[1])
+    assert dec.limit(first.last_leaf) == 16 * HIGH[0] - HIGH[1] * 768 < 0
+
+
+def _clean_n1024(level):
+    plan = _plan(level, 100, 10)
+    payload = np.random.default_rng([5300, level]).integers(0, 2, 100)
+    bits = coding.dci_encode(payload, RNTIS[0], plan.code.e, 10)
+    llrs = coding.rate_recover(stimulus.ingest(np.where(bits == 0, 31, -31)), plan.code)
+    return plan, payload, llrs
+
+
+@pytest.mark.parametrize("level", [8, 16])
+def test_n1024_clean_codeword_without_ramp(level):
+    plan, payload, llrs = _clean_n1024(level)
+    for profile in [(HIGH[0], 0), (THRESHOLD_OFF, 0)]:
+        result = _decode(plan, llrs, profile, RNTIS[:1])
+        assert result.detected and np.array_equal(result.payload, payload)
+        assert result.metric == 0
+
+
+@pytest.mark.xfail(strict=True, reason="at N = 1,024 the recommended ramp gives a negative limit "
+                   "at the first pass (leaf 255), so even a noiseless codeword at metric 0 is "
+                   "killed there and no AL8 or AL16 candidate with A above 40 is ever detected "
+                   "when N_MAX is 10")
+@pytest.mark.parametrize("level", [8, 16])
+def test_n1024_clean_codeword_high_profile(level):
+    plan, payload, llrs = _clean_n1024(level)
+    result = _decode(plan, llrs, _profile(level, 8), RNTIS[:1])
+    assert result.detected and np.array_equal(result.payload, payload)
+
+
+# NOISE-ONLY CYCLES OFF THE TUNED POINT
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL8 crossing, as in a "
+                   "mixed job whose channel needs AL8, budget about 0.83 of a full decode at the "
+                   "AL4 profile")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al4_at_al8_point(build):
+    assert _noise_fraction(4, CROSSING[8], _profile(4, 8), build) <= 0.60
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al4_at_al4_point(build):
+    assert _noise_fraction(4, CROSSING[4], _profile(4, 8), build) <= 0.60
+
+
+@pytest.mark.xfail(strict=True, reason="AL1 (N = 128) and AL2 (N = 256) noise-only candidates at "
+                   "their own crossings budget about 0.76 and 0.77 of a full decode at the AL4 "
+                   "profile, because the per-leaf ramp leaves the limit high over the short code")
+@pytest.mark.parametrize("level", [1, 2])
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_low_levels(level, build):
+    assert _noise_fraction(level, CROSSING[level], _profile(level, 8), build) <= 0.60
+
+
+@pytest.mark.xfail(strict=True, reason="AL16 noise-only candidates at the AL16 crossing budget "
+                   "about 0.81 of a full decode at the AL8 profile that HIGH_LEVEL 8 gives them")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al16_at_high_profile(build):
+    assert _noise_fraction(16, CROSSING[16], _profile(16, 8), build) <= 0.60
+
+
+@pytest.mark.parametrize("level", [1, 2, 16])
+def test_other_levels_keep_correct_paths(level):
+    # Frames near the level's crossing give the same outcome with and without the threshold
+    plan = _plan(level)
+    rng = np.random.default_rng([5400, level])
+    detections = 0
+    for _ in range(30):
+        payload, llrs = _signal_llrs(plan, CROSSING[level], rng)
+        profiled = _decode(plan, llrs, _profile(level, 8), RNTIS[:1])
+        unlimited = _decode(plan, llrs, (THRESHOLD_OFF, 0), RNTIS[:1])
+        assert profiled.detected == unlimited.detected
+        if profiled.detected:
+            detections += 1
+            assert np.array_equal(profiled.payload, payload)
+            assert np.array_equal(profiled.payload, unlimited.payload)
+            assert profiled.metric == unlimited.metric
+    assert detections >= 25
+
+
+# FALSE DETECTIONS IN A MIXED JOB
+@pytest.mark.parametrize("level", [4, 8])
+def test_mixed_job_noise_not_detected(level):
+    plan = _plan(level)
+    for frame in range(150):
+        llrs = _noise_llrs(plan, CROSSING[level], np.random.default_rng([5500, level, frame]))
+        result = _decode(plan, llrs, _profile(level, 8))
+        assert not result.detected
+        assert result.et_index < plan.n
+
+
+# EQUAL CCES AT DIFFERENT LEVELS
+def _nested_job(high_level, streams, sizes):
+    # THRESHOLD 100 with the ramp kills at the first node, so the low profile is visible
+    region = Region(cce_count=16, duration=2)
+    candidates = [Candidate(0, 4), Candidate(0, 8), Candidate(0, 16), Candidate(8, 8)]
+    job = DecodeJob(region, candidates, sizes, RNTIS, threshold=100, crc_gate=GATE,
+                    threshold_ramp=LOW[1], threshold_high=HIGH[0], high_level=high_level,
+                    threshold_ramp_high=HIGH[1])
+    return job, blind.run_job(job, streams)
+
+
+def _nested_streams():
+    region = Region(cce_count=16, duration=2)
+    rng = np.random.default_rng(6000)
+    payload = rng.integers(0, 2, A)
+    codeword = coding.dci_encode(payload, RNTIS[2], 864)
+    streams = stimulus.candidate_streams(region, 0, 8, np.where(codeword == 0, 100, -100))
+    streams = stimulus.candidate_streams(region, 8, 8, rng.integers(-40, 41, 864), streams)
+    return region, payload, streams
+
+
+@pytest.mark.parametrize("high_level", [0, 4, 8, 16])
+def test_nested_candidates_take_their_own_profile(high_level):
+    region, payload, streams = _nested_streams()
+    sizes = [44, A]
+    job, records = _nested_job(high_level, streams, sizes)
+    assert job.check() is None
+    for candidate, record in zip(job.candidates, records):
+        profile = (100, LOW[1])
+        if high_level and candidate.aggregation >= high_level:
+            profile = HIGH
+        channel = blind.candidate_llrs(region, candidate, streams)
+
+        # every task of the candidate, sharing one recovery, runs the same profile
+        for size_index, task in enumerate(record.tasks):
+            plan = planner.dci_plan(sizes[size_index], candidate.e)
+            alone = _decode(plan, coding.rate_recover(channel, plan.code), profile)
+            assert task.et_index == alone.et_index
+            assert task.path_metrics == alone.path_metrics
+            assert task.detected == alone.detected
+    sent = records[1]
+    assert sent.detected == (high_level in (4, 8))
+    if sent.detected:
+        assert sent.size_index == 1 and sent.rnti_index == 2
+        assert np.array_equal(sent.payload, payload)
+
+
+def test_jobs_sharing_a_candidate_keep_their_profiles():
+    _, payload, streams = _nested_streams()
+    _, high = _nested_job(8, streams, [A])
+    _, low = _nested_job(16, streams, [A])
+    assert high[1].detected and np.array_equal(high[1].payload, payload)
+    assert not low[1].detected and low[1].et_index == planner.dci_plan(A, 864).nodes[0].last_leaf
+
+
+# CRC_GATE AT THE LIMIT
+def _two_paths_at_p0(gate, magnitude):
+    plan = _plan(8)
+    dec = ListDecoder(plan, 2, rnti=RNTIS[:1], crc_gate=gate)
+    dec.active[:] = True
+    wanted = _parity(np.zeros(A, dtype=np.int64), RNTIS[0])[0]
+    llr = magnitude if wanted else -magnitude
+    p0 = next(bit.leaf for bit in plan.info if bit.is_crc and bit.index == 0)
+    try:
+        dec.plain(np.zeros(2, dtype=np.int64), p0, 0, np.array([llr, -llr]))
+    except decoder._Terminated:
+        pass
+    return dec
+
+
+def test_gate_127_kills_only_at_127():
+    assert list(_two_paths_at_p0(127, 126).active) == [True, True]
+    assert list(_two_paths_at_p0(127, 127).active) == [False, True]
+    assert list(_two_paths_at_p0(8, 8).active) == [False, True]
+
+
+@pytest.mark.xfail(strict=True, reason="CRC_GATE 127 passes validation, yet a noise path is "
+                   "killed at a CRC bit only at abs(lambda) 127, so without the threshold every "
+                   "noise-only candidate is reported with a random payload, as at 128")
+def test_gate_127_noise_not_detected():
+    plan = _plan(4)
+    for frame in range(4):
+        llrs = _noise_llrs(plan, CROSSING[4], np.random.default_rng([5600, frame]))
+        result = _decode(plan, llrs, (THRESHOLD_OFF, 0), gate=127)
+        assert not result.detected
+
+
+def test_gate_127_reports_checking_payloads():
+    plan = _plan(4)
+    for frame in range(4):
+        llrs = _noise_llrs(plan, CROSSING[4], np.random.default_rng([5600, frame]))
+        result = _decode(plan, llrs, (THRESHOLD_OFF, 0), gate=127)
+        if result.detected:
+            assert _reports_checking_payload(plan, result, RNTIS)
+
+
+# LIST SIZE 1
+@pytest.mark.parametrize("gate", [8, 127])
+def test_list1_equals_sc_then_crc(gate):
+    plan = _plan(8)
+    rng = np.random.default_rng([5700, gate])
+    outcomes = set()
+    for trial in range(24):
+        rnti = RNTIS[:1 + trial % 4]
+        _, llrs = _signal_llrs(plan, float(rng.uniform(-9.0, -5.0)), rng, rnti[-1])
+        result = _decode(plan, llrs, (THRESHOLD_OFF, 0), rnti, list_size=1, gate=gate)
+        reference = _sc_then_crc(llrs, plan.code.e, rnti)
+        assert _agrees_with_sc(result, reference, plan.n)
+        outcomes.add(result.detected)
+    assert outcomes == {True, False}
+
+
+def _rep_crc_case(toward_wrong):
+    """AL8 codeword whose REP at u488 sees a small lambda against p_2.
+
+    The 64 positions that u489 reaches are set to magnitude 1, toward_wrong of them leaning to
+    the codeword with p_2 inverted.
+    """
+    plan = _plan(8)
+    leaves = _leaf_of_c(plan.code.e)
+    payload = np.random.default_rng(5801).integers(0, 2, A)  # p_2 = 1
+    c = np.concatenate([payload, _parity(payload, RNTIS[0])])
+    u = np.zeros(plan.n, dtype=np.int64)
+    u[list(leaves)] = c
+    p2 = leaves[A + 2]
+    x = _butterfly(u)
+    flipped = u.copy()
+    flipped[p2] ^= 1
+    x_wrong = _butterfly(flipped)
+    reached = np.flatnonzero(x != x_wrong)
+    llrs = np.where(x == 0, 40, -40)
+    llrs[reached[:toward_wrong]] = np.where(x_wrong[reached[:toward_wrong]] == 0, 1, -1)
+    llrs[reached[toward_wrong:]] = np.where(x[reached[toward_wrong:]] == 0, 1, -1)
+    return plan, payload, llrs, p2, int(u[p2])
+
+
+@pytest.mark.parametrize("toward_wrong,magnitude", [(32, 0), (34, 4), (35, 6)])
+def test_list1_rep_crc_bit_below_gate(toward_wrong, magnitude):
+    plan, payload, llrs, p2, wanted = _rep_crc_case(toward_wrong)
+    rep = next(node for node in plan.nodes if node.rep_crc)
+    assert rep.last_leaf == p2 == 489
+    reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
+    lam = int(reference["leaf_llr"][p2])
+    assert abs(lam) == magnitude and int(lam < 0) != wanted
+    assert np.array_equal(reference["payload"], payload) and reference["stop"] == p2
+
+    # one path stops where SC's CRC fails, two paths take p_2 below the gate
+    one = _decode(plan, llrs, (THRESHOLD_OFF, 0), RNTIS[:1], list_size=1)
+    assert _agrees_with_sc(one, reference, plan.n)
+    two = _decode(plan, llrs, (THRESHOLD_OFF, 0), RNTIS[:1], list_size=2)
+    assert two.detected and np.array_equal(two.payload, payload)
+
+
+def _ramp_case():
+    plan = _plan(8)
+    rng = np.random.default_rng([5900, 320])
+    payload = rng.integers(0, 2, A)
+    es_n0 = float(rng.uniform(-8.0, -5.0))
+    channel = stimulus.qpsk_awgn(coding.dci_encode(payload, RNTIS[0], plan.code.e), es_n0, rng)
+    return plan, payload, coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)),
+                                              plan.code)
+
+
+def test_list1_flat_threshold_equals_sc():
+    plan, payload, llrs = _ramp_case()
+    reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
+    assert np.array_equal(reference["payload"], payload)
+    result = _decode(plan, llrs, (560, 0), RNTIS[:1], list_size=1)
+    assert _agrees_with_sc(result, reference, plan.n)
+    assert result.metric == 532
+
+
+@pytest.mark.xfail(strict=True, reason="with the ramp of (560, 12) a single path whose metric "
+                   "ends at 532, below THRESHOLD 560, is killed at leaf 351, so an L = 1 decode "
+                   "does not equal SC with the CRC checked at the end")
+def test_list1_ramp_equals_sc():
+    plan, _, llrs = _ramp_case()
+    reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
+    result = _decode(plan, llrs, (560, 12), RNTIS[:1], list_size=1)
+    assert _agrees_with_sc(result, reference, plan.n)
+
+
+# VALIDATION ORDER
+def test_termination_outranks_table_codes():
+    # the table (AGG_LEVEL 3, code 0x1E) is never read, although its code is lower
+    job = DecodeJob(Region(cce_count=16), [Candidate(0, 4), Candidate(4, 3)], [A], RNTIS,
+                    crc_gate=128, high_level=3)
+    assert job.check() == ("BAD_TERMINATION", 0x22, 7)
+    job.crc_gate = 127
+    assert job.check() == ("BAD_TERMINATION", 0x22, 13)
+    job.high_level = 16
+    assert job.check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)
