@@ -336,3 +336,181 @@ noise-only runs use fixed seeds apart from the BLER run.
      - ``test_rep_crc_bit_kill_at_l1``,
        ``test_rep_crc_bit_wrong_list_result_checks``,
        ``test_rep_crc_leaf_gate_at_l1``
+
+Review of the per-level threshold profile
+-----------------------------------------
+
+The second threshold profile (HIGH_LEVEL, THRESHOLD_HIGH and
+THRESHOLD_RAMP_HIGH), the BAD_TERMINATION check and the hard CRC rule at L = 1
+were reviewed after they were written into the specification, independently
+of their choice. We worked the cases below through the model at the values
+recommended for a job that mixes AL4 and AL8 (THRESHOLD 490, THRESHOLD_RAMP
+12, CRC_GATE 8, HIGH_LEVEL 8, THRESHOLD_HIGH 560, THRESHOLD_RAMP_HIGH 12),
+with L = 8, four RNTIs and A = 40 unless a row says otherwise. Expected CRCs
+and the leaf of every payload and CRC bit come from py3gpp, and expected
+L = 1 decisions from a separate leaf-by-leaf SC written for the review, with
+the CRC checked at the end.
+
+Noise-only candidates are taken at the Es/N0 where the level's fixed-point
+BLER is near 1e-2 (AL1 +3.0 dB, AL2 -1.0 dB, AL4 -4.25 dB, AL8 -7.0 dB, AL16
+-10.5 dB), at the total power of signal plus noise. The AL1, AL2 and AL16
+points come from our own runs of 400 frames a point with one RNTI. All runs
+use fixed seeds apart from the BLER run, and cycle fractions come from the
+budget model of the specification. Runs of more than 200 candidates or
+frames were made outside the make targets, and the tests repeat each case on
+fewer.
+
+Eight faults could be shown (L1 to L8). Every other case held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 32
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - L1
+     - Above the crossing the ramp kills correct paths whose metric would
+       end below THRESHOLD, and the BLER stops falling. Over 2,000 frames a
+       point with one RNTI, the recommended values lose 14 frames (0.70 %)
+       at AL4 and -2.0 dB, 8 (0.40 %) at AL4 and -1.0 dB, 10 (0.50 %) at AL8
+       and -5.0 dB, and 30 (1.50 %) at AL16 and -8.0 dB under the AL8
+       values. The same frames decode without loss with a flat threshold of
+       the same value and without the threshold. Every lost path ends
+       below THRESHOLD (AL4 428 to 475, AL8 487 to 539, AL16 493 to 557).
+       AL16 thus crosses BLER 1e-2 again 2.5 dB above its crossing. The AL4
+       frame of seed (6104, 335) at -2.0 dB ends at metric 466 and is
+       killed at leaf 435.
+     - serious
+     - The ramp was tuned on winners' traces near the crossing, and the
+       metric of a correct path grows with the LLR scale, so it must be
+       tuned over the whole Es/N0 range of each level, or the ramp must
+       follow the LLR scale. Not fixed. The BLER run covers only the grid
+       around each crossing.
+     - ``test_above_crossing_profile_keeps_path`` (expected failure, AL4
+       and AL16), ``test_above_crossing_flat_threshold_keeps_path``. The
+       2,000-frame runs were outside the make targets.
+   * - L2
+     - A job with N_MAX 10 and a payload size above 40 bits gives its AL8 and
+       AL16 candidates N = 1,024. The first node is a rate-0 node over
+       leaves 0 to 255, and the limit of that pass is 16 x 560 - 12 x 768 =
+       -256 sixteenths at (560, 12) and -1,376 at (490, 12). A noiseless
+       AL8 or AL16 codeword with A = 100 at metric 0 is killed at leaf 255,
+       so no such candidate is ever detected. A flat 560 and no threshold
+       both report it at metric 0.
+     - serious
+     - The ramp is counted per leaf, so one pair of values fits one code
+       length. Either the ramp is scaled by 512 / N (a shift by n - 9) and
+       THRESHOLD is chosen per N, or the interface states that the
+       recommended values hold for N = 512 only and that a job with N_MAX 10
+       needs values of its own. Not fixed.
+     - ``test_n1024_first_pass_limit``,
+       ``test_n1024_clean_codeword_high_profile`` (expected failure),
+       ``test_n1024_clean_codeword_without_ramp``
+   * - L3
+     - AL4 noise-only candidates at (490, 12) below the AL4 crossing. Over
+       400 candidates each, the budget is 0.484 (large) and 0.536 (small)
+       at -4.25 dB, 0.823 and 0.842 at -5.5 dB, and 0.826 and 0.844 at
+       -7.0 dB. In a mixed job whose channel sits at the AL8 crossing, every
+       AL4 candidate that carries no DCI therefore costs about 0.83 of a
+       full decode. The limit is an absolute metric, and the metric of a
+       noise path falls with the LLR scale.
+     - serious
+     - The noise-only target holds only near the Es/N0 at which each
+       profile was tuned. The specification should state that point, or
+       the host should pick the values from its own SNR estimate. Not
+       fixed.
+     - ``test_noise_cycles_al4_at_al8_point`` (expected failure),
+       ``test_noise_cycles_al4_at_al4_point``, 100 candidates each
+   * - L4
+     - AL1 (N = 128, shortening) and AL2 (N = 256, puncturing) candidates
+       take the AL4 values in a mixed job. Noise-only candidates at their
+       crossings budget 0.760 and 0.766 (large), 0.763 and 0.777 (small)
+       over 400 candidates each. The ramp over a short code leaves the
+       limit of the first node at 406 and 346, against 202 at N = 512. No
+       correct decode was lost in 400 frames at each of +1.0 to +4.0 dB
+       (AL1) and -2.0 to +1.0 dB (AL2).
+     - serious
+     - HIGH_LEVEL gives two profiles, so a search space with AL1, AL2 and
+       AL4 candidates cannot give each level its own values. A profile per
+       level or per N is needed, or one job per level. Not fixed.
+     - ``test_noise_cycles_low_levels`` (expected failure, 100
+       candidates), ``test_other_levels_keep_correct_paths``
+   * - L5
+     - AL16 candidates take the AL8 values under HIGH_LEVEL 8. AL16
+       noise-only candidates at -10.5 dB budget 0.807 (large) and 0.827
+       (small) over 400 candidates, and 99.8 % of them reach p_0.
+     - serious
+     - As L4. Not fixed.
+     - ``test_noise_cycles_al16_at_high_profile`` (expected failure, 100
+       candidates)
+   * - L6
+     - At L = 1 the ramp kills a single path whose metric would end below
+       THRESHOLD. The AL8 frame of seed (5900, 320) with one RNTI stops at
+       leaf 351 at (560, 8, 12), while SC with the CRC checked at the end
+       reports the sent payload, and a flat 560 gives exactly the SC result
+       at metric 532. The interface says that an L = 1 decode equals SC
+       decoding with the CRC checked at the end.
+     - minor
+     - The payload is lost, never wrong. The interface should state that
+       the equality holds only with THRESHOLD_RAMP = 0 and a THRESHOLD that
+       the final metric meets, or the core should take the ramp as 0 at
+       L = 1 as it does the gate.
+     - ``test_list1_ramp_equals_sc`` (expected failure),
+       ``test_list1_flat_threshold_equals_sc``
+   * - L7
+     - CRC_GATE 127 passes validation, yet a mismatching CRC bit kills only
+       at abs(lambda) = 127, which noise paths almost never reach. With
+       THRESHOLD 0xFFFFFF and no ramp, each of four AL4 noise-only
+       candidates is reported with a random payload whose CRC checks, as at
+       128 (E2). A gate of 127 keeps a path at abs(lambda) 126 and kills it
+       at 127.
+     - minor
+     - Rejecting values above 127 removes only the gate that can never
+       kill. The interface already says that a gate other than the
+       recommended one needs its own false-detection run, so no change.
+     - ``test_gate_127_noise_not_detected`` (expected failure),
+       ``test_gate_127_kills_only_at_127``,
+       ``test_gate_127_reports_checking_payloads``
+   * - L8
+     - A descriptor with CRC_GATE 128 and HIGH_LEVEL 3 over a candidate table
+       with AGG_LEVEL 3. The interface says that the lowest failing code is
+       reported, which is BAD_AGG_LEVEL (0x1E), and also that the table is
+       read only when the descriptor passes, which gives BAD_TERMINATION
+       (0x22). Before 0x22 every descriptor code lay below every table code.
+     - minor
+     - The model reports BAD_TERMINATION with INFO word 7. The interface
+       should say that the lowest failing descriptor code is reported, and
+       the lowest table code only when the descriptor passes.
+     - ``test_termination_outranks_table_codes``
+   * - L10
+     - Candidates on equal CCEs at different levels. An AL8 codeword at CCE
+       0 of a two-symbol region, decoded in one job with AL4, AL8 and AL16
+       candidates at CCE 0 and an AL8 candidate at CCE 8, two payload sizes
+       each, at HIGH_LEVEL 0, 4, 8 and 16. THRESHOLD 100 with the ramp
+       kills at the first node, so every task shows which values it ran.
+       Every task of a candidate runs the values of the candidate's level,
+       the sent payload is reported only where AL8 takes THRESHOLD_HIGH, and
+       two jobs over the same candidate keep their own values. Tasks share
+       a channel slot only with equal aggregation levels, so they never
+       need different values.
+     - none
+     - The rule held. The scheduler's choice from the channel key was not
+       run in RTL by this review.
+     - ``test_nested_candidates_take_their_own_profile``,
+       ``test_jobs_sharing_a_candidate_keep_their_profiles``
+   * - L11
+     - L = 1 with CRC_GATE 8 and 127 against the separate SC, 24 AL8 frames
+       each from -9 to -5 dB with one to four RNTIs and no threshold.
+       Detection, decisions, payload, RNTI index and et_index (the first
+       CRC leaf that no listed RNTI agrees with) match. At the REP node at
+       u488, whose last leaf is p_2, decision LLRs of 0, 4 and 6 against
+       the expected bit stop one path at leaf 489 as SC's CRC check fails,
+       while two paths take the expected bit below the gate and report the
+       sent payload.
+     - none
+     - The rule held.
+     - ``test_list1_equals_sc_then_crc``,
+       ``test_list1_rep_crc_bit_below_gate``

@@ -248,6 +248,34 @@ def test_other_levels_keep_correct_paths(level):
     assert detections >= 25
 
 
+# CORRECT PATHS ABOVE THE CROSSING
+ABOVE = {4: (-2.0, [6104, 335], 466), 16: (-8.0, [6116, 329], 508)}
+
+
+@pytest.mark.parametrize("level", [4, 16])
+def test_above_crossing_flat_threshold_keeps_path(level):
+    es_n0, seed, metric = ABOVE[level]
+    plan = _plan(level)
+    payload, llrs = _signal_llrs(plan, es_n0, np.random.default_rng(seed))
+    threshold = _profile(level, 8)[0]
+    for profile in [(threshold, 0), (THRESHOLD_OFF, 0)]:
+        result = _decode(plan, llrs, profile, RNTIS[:1])
+        assert result.detected and np.array_equal(result.payload, payload)
+        assert result.metric == metric < threshold
+
+
+@pytest.mark.xfail(strict=True, reason="above the crossing the ramp kills correct paths that end "
+                   "below THRESHOLD (AL4 at -2.0 dB, metric 466, killed at leaf 435; AL16 at the AL8 "
+                   "profile at -8.0 dB, metric 508, killed at leaf 431)")
+@pytest.mark.parametrize("level", [4, 16])
+def test_above_crossing_profile_keeps_path(level):
+    es_n0, seed, _ = ABOVE[level]
+    plan = _plan(level)
+    payload, llrs = _signal_llrs(plan, es_n0, np.random.default_rng(seed))
+    result = _decode(plan, llrs, _profile(level, 8), RNTIS[:1])
+    assert result.detected and np.array_equal(result.payload, payload)
+
+
 # FALSE DETECTIONS IN A MIXED JOB
 @pytest.mark.parametrize("level", [4, 8])
 def test_mixed_job_noise_not_detected(level):
