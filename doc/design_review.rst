@@ -360,7 +360,7 @@ budget model of the specification. Runs of more than 200 candidates or
 frames were made outside the make targets, and the tests repeat each case on
 fewer.
 
-Eight faults could be shown (L1 to L8). Every other case held.
+Nine faults could be shown (L1 to L9). Every other case held.
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +382,7 @@ Eight faults could be shown (L1 to L8). Every other case held.
        below THRESHOLD (AL4 428 to 475, AL8 487 to 539, AL16 493 to 557).
        AL16 thus crosses BLER 1e-2 again 2.5 dB above its crossing. The AL4
        frame of seed (6104, 335) at -2.0 dB ends at metric 466 and is
-       killed at leaf 435.
+       killed at leaf 435. The two AL4 points share their seeds.
      - serious
      - The ramp was tuned on winners' traces near the crossing, and the
        metric of a correct path grows with the LLR scale, so it must be
@@ -423,15 +423,16 @@ Eight faults could be shown (L1 to L8). Every other case held.
        the host should pick the values from its own SNR estimate. Not
        fixed.
      - ``test_noise_cycles_al4_at_al8_point`` (expected failure),
-       ``test_noise_cycles_al4_at_al4_point``, 100 candidates each
+       ``test_noise_cycles_al4_at_al4_point`` (100 candidates each)
    * - L4
      - AL1 (N = 128, shortening) and AL2 (N = 256, puncturing) candidates
        take the AL4 values in a mixed job. Noise-only candidates at their
        crossings budget 0.760 and 0.766 (large), 0.763 and 0.777 (small)
        over 400 candidates each. The ramp over a short code leaves the
        limit of the first node at 406 and 346, against 202 at N = 512. No
-       correct decode was lost in 400 frames at each of +1.0 to +4.0 dB
-       (AL1) and -2.0 to +1.0 dB (AL2).
+       correct decode was lost in 400 frames at each of +1.0, +2.0, +3.0,
+       +4.0, +6.0 and +9.0 dB (AL1) and -2.0, -1.0, 0.0, +1.0, +3.0 and
+       +6.0 dB (AL2).
      - serious
      - HIGH_LEVEL gives two profiles, so a search space with AL1, AL2 and
        AL4 candidates cannot give each level its own values. A profile per
@@ -462,8 +463,7 @@ Eight faults could be shown (L1 to L8). Every other case held.
        ``test_list1_flat_threshold_equals_sc``
    * - L7
      - CRC_GATE 127 passes validation, yet a mismatching CRC bit kills only
-       at abs(lambda) = 127, which noise paths almost never reach. With
-       THRESHOLD 0xFFFFFF and no ramp, each of four AL4 noise-only
+       at abs(lambda) = 127. With THRESHOLD 0xFFFFFF and no ramp, each of four AL4 noise-only
        candidates is reported with a random payload whose CRC checks, as at
        128 (E2). A gate of 127 keeps a path at abs(lambda) 126 and kills it
        at 127.
@@ -485,7 +485,38 @@ Eight faults could be shown (L1 to L8). Every other case held.
        should say that the lowest failing descriptor code is reported, and
        the lowest table code only when the descriptor passes.
      - ``test_termination_outranks_table_codes``
+   * - L9
+     - The noise-only budget of AL8 candidates at the AL8 values that the
+       BLER run recommends, recomputed at -7.0 dB with four RNTIs. At
+       (560, 8, 12) it is 0.606 (large) and 0.647 (small) over 40,000
+       candidates (et_index / N 0.913), against 0.60. This is the AL8 part
+       of E1, unchanged by the second profile.
+     - serious
+     - New AL8 values are to be chosen. The test turns into a plain test
+       once the recommended AL8 values differ from (560, 12).
+     - ``test_noise_cycles_al8_at_high_profile`` (expected failure at
+       (560, 12), 200 candidates). The 40,000-candidate run was outside
+       the make targets.
    * - L10
+     - False detections of noise-only candidates with four RNTIs in a mixed
+       job. AL4 candidates keep (490, 8, 12), so the count of E5 (none of
+       40,000 at -4.25 dB) stands. At (560, 8, 12) none of 40,000 AL8
+       candidates at -7.0 dB was detected (77.2 % reach p_0, mean kill
+       probability 0.392 at the CRC bits, estimate 1.2e-4). With the
+       channel at the AL8 crossing, none of 40,000 AL4 candidates at
+       (490, 8, 12) was detected (100 % reach p_0, mean kill probability
+       0.363, estimate 4.4e-4). The kill probabilities come from 2,000
+       candidates of each run decoded with no threshold and a gate that
+       never kills. None in 40,000 bounds each rate below 7.5e-5 (95 %),
+       under both estimates, because the estimate ignores the threshold,
+       which stops most noise paths that pass the CRC bits. The figures are
+       per task, and a candidate runs one task per payload size.
+     - none
+     - The rule held. The floating-point CA-SCL's L R 2^-24 of 1.9e-6 is
+       too small for runs of this size to resolve.
+     - ``test_mixed_job_noise_not_detected`` (150 candidates a level). The
+       40,000-candidate runs were outside the make targets.
+   * - L11
      - Candidates on equal CCEs at different levels. An AL8 codeword at CCE
        0 of a two-symbol region, decoded in one job with AL4, AL8 and AL16
        candidates at CCE 0 and an AL8 candidate at CCE 8, two payload sizes
@@ -501,7 +532,7 @@ Eight faults could be shown (L1 to L8). Every other case held.
        run in RTL by this review.
      - ``test_nested_candidates_take_their_own_profile``,
        ``test_jobs_sharing_a_candidate_keep_their_profiles``
-   * - L11
+   * - L12
      - L = 1 with CRC_GATE 8 and 127 against the separate SC, 24 AL8 frames
        each from -9 to -5 dB with one to four RNTIs and no threshold.
        Detection, decisions, payload, RNTI index and et_index (the first

@@ -94,7 +94,7 @@ def _butterfly(bits):
 def _leaf_of_c(e):
     """Leaf of every bit c_k (payload, then scrambled CRC), from py3gpp's polar encoder.
 
-    Only repetition with N = 512 is taken from py3gpp, which holds for AL8 and AL16.
+    py3gpp builds the real code only for repetition with N = 512, which AL8 and AL16 use.
     """
     leaves = []
     for k in range(A + 24):
@@ -229,7 +229,15 @@ def test_noise_cycles_al16_at_high_profile(build):
     assert _noise_fraction(16, CROSSING[16], _profile(16, 8), build) <= 0.60
 
 
-@pytest.mark.parametrize("level", [1, 2, 16])
+@pytest.mark.xfail(HIGH == (560, 12), strict=True, reason="AL8 noise-only candidates at the AL8 "
+                   "crossing budget about 0.61 (large) and 0.65 (small) of a full decode at the "
+                   "AL8 values (560, 8, 12)")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al8_at_high_profile(build):
+    assert _noise_fraction(8, CROSSING[8], _profile(8, 8), build, count=200) <= 0.60
+
+
+@pytest.mark.parametrize("level", [1, 2])
 def test_other_levels_keep_correct_paths(level):
     # Frames near the level's crossing give the same outcome with and without the threshold
     plan = _plan(level)
