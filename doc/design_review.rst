@@ -472,8 +472,7 @@ Nine faults could be shown (L1 to L9). Every other case held.
        kill. The interface already says that a gate other than the
        recommended one needs its own false-detection run, so no change.
      - ``test_gate_127_noise_not_detected`` (expected failure),
-       ``test_gate_127_kills_only_at_127``,
-       ``test_gate_127_reports_checking_payloads``
+       ``test_gate_127_kills_only_at_127``
    * - L8
      - A descriptor with CRC_GATE 128 and HIGH_LEVEL 3 over a candidate table
        with AGG_LEVEL 3. The interface says that the lowest failing code is

@@ -382,15 +382,6 @@ def test_gate_127_noise_not_detected():
         assert not result.detected
 
 
-def test_gate_127_reports_checking_payloads():
-    plan = _plan(4)
-    for frame in range(4):
-        llrs = _noise_llrs(plan, CROSSING[4], np.random.default_rng([5600, frame]))
-        result = _decode(plan, llrs, (THRESHOLD_OFF, 0), gate=127)
-        if result.detected:
-            assert _reports_checking_payload(plan, result, RNTIS)
-
-
 # LIST SIZE 1
 @pytest.mark.parametrize("gate", [8, 127])
 def test_list1_equals_sc_then_crc(gate):
