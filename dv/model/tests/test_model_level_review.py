@@ -274,7 +274,7 @@ def test_above_crossing_flat_threshold_keeps_path(level):
 
 @pytest.mark.xfail(strict=True, reason="above the crossing the ramp kills correct paths that end "
                    "below THRESHOLD (AL4 at -2.0 dB, metric 466, killed at leaf 435; AL16 at the AL8 "
-                   "profile at -8.0 dB, metric 508, killed at leaf 431)")
+                   "values at -8.0 dB, metric 508, killed at leaf 415)")
 @pytest.mark.parametrize("level", [4, 16])
 def test_above_crossing_profile_keeps_path(level):
     es_n0, seed, _ = ABOVE[level]
@@ -453,18 +453,18 @@ def test_list1_flat_threshold_equals_sc():
     plan, payload, llrs = _ramp_case()
     reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
     assert np.array_equal(reference["payload"], payload)
-    result = _decode(plan, llrs, (560, 0), RNTIS[:1], list_size=1)
+    result = _decode(plan, llrs, (HIGH[0], 0), RNTIS[:1], list_size=1)
     assert _agrees_with_sc(result, reference, plan.n)
-    assert result.metric == 532
+    assert result.metric == 532 < HIGH[0]
 
 
-@pytest.mark.xfail(strict=True, reason="with the ramp of (560, 12) a single path whose metric "
-                   "ends at 532, below THRESHOLD 560, is killed at leaf 351, so an L = 1 decode "
-                   "does not equal SC with the CRC checked at the end")
+@pytest.mark.xfail(strict=True, reason="with the AL8 ramp a single path whose metric would end "
+                   "at 532, below THRESHOLD_HIGH, is killed at leaf 319 (leaf 351 at (560, 12)), "
+                   "so an L = 1 decode does not equal SC with the CRC checked at the end")
 def test_list1_ramp_equals_sc():
     plan, _, llrs = _ramp_case()
     reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
-    result = _decode(plan, llrs, (560, 12), RNTIS[:1], list_size=1)
+    result = _decode(plan, llrs, HIGH, RNTIS[:1], list_size=1)
     assert _agrees_with_sc(result, reference, plan.n)
 
 
