@@ -257,10 +257,11 @@ def test_other_levels_keep_correct_paths(level):
 
 
 # CORRECT PATHS ABOVE THE CROSSING
-ABOVE = {4: (-2.0, [6104, 335], 466), 16: (-8.0, [6116, 329], 508)}
+ABOVE = {4: (-2.0, [6104, 335], 466), 8: (-4.0, [6248, 4], 478),
+         16: (-8.0, [6116, 329], 508)}  # Es/N0, seed and final metric without the threshold
 
 
-@pytest.mark.parametrize("level", [4, 16])
+@pytest.mark.parametrize("level", [4, 8, 16])
 def test_above_crossing_flat_threshold_keeps_path(level):
     es_n0, seed, metric = ABOVE[level]
     plan = _plan(level)
@@ -273,9 +274,10 @@ def test_above_crossing_flat_threshold_keeps_path(level):
 
 
 @pytest.mark.xfail(strict=True, reason="above the crossing the ramp kills correct paths that end "
-                   "below THRESHOLD (AL4 at -2.0 dB, metric 466, killed at leaf 435; AL16 at the AL8 "
-                   "values at -8.0 dB, metric 508, killed at leaf 415)")
-@pytest.mark.parametrize("level", [4, 16])
+                   "below THRESHOLD (AL4 at -2.0 dB, metric 466, killed at leaf 435; AL8 at -4.0 "
+                   "dB, metric 478, killed at leaf 415; AL16 at the AL8 values at -8.0 dB, metric "
+                   "508, killed at leaf 415)")
+@pytest.mark.parametrize("level", [4, 8, 16])
 def test_above_crossing_profile_keeps_path(level):
     es_n0, seed, _ = ABOVE[level]
     plan = _plan(level)
