@@ -345,9 +345,10 @@ THRESHOLD_RAMP_HIGH), the BAD_TERMINATION check and the hard CRC rule at L = 1
 were reviewed after they were written into the specification, independently
 of their choice. We worked the cases below through the model at the values
 recommended for a job that mixes AL4 and AL8 (THRESHOLD 490, THRESHOLD_RAMP
-12, CRC_GATE 8, HIGH_LEVEL 8, THRESHOLD_HIGH 560, THRESHOLD_RAMP_HIGH 12),
-with L = 8, four RNTIs and A = 40 unless a row says otherwise. Expected CRCs
-and the leaf of every payload and CRC bit come from py3gpp, and expected
+12, CRC_GATE 8, HIGH_LEVEL 8, THRESHOLD_HIGH 555, THRESHOLD_RAMP_HIGH 13),
+with L = 8, four RNTIs and A = 40 unless a row says otherwise. Some runs were
+made at the former AL8 values (560, 8, 12), and their rows say so. Expected
+CRCs and the leaf of every payload and CRC bit come from py3gpp, and expected
 L = 1 decisions from a separate leaf-by-leaf SC written for the review, with
 the CRC checked at the end.
 
@@ -356,11 +357,11 @@ BLER is near 1e-2 (AL1 +3.0 dB, AL2 -1.0 dB, AL4 -4.25 dB, AL8 -7.0 dB, AL16
 -10.5 dB), at the total power of signal plus noise. The AL1, AL2 and AL16
 points come from our own runs of 400 frames a point with one RNTI. All runs
 use fixed seeds apart from the BLER run, and cycle fractions come from the
-budget model of the specification. Runs of more than 200 candidates or
-frames were made outside the make targets, and the tests repeat each case on
-fewer.
+budget model of the specification. Settings are written (THRESHOLD,
+CRC_GATE, THRESHOLD_RAMP). Runs of more than 200 candidates or frames were
+made outside the make targets, and the tests repeat each case on fewer.
 
-Nine faults could be shown (L1 to L9). Every other case held.
+Eight faults could be shown (L1 to L8). Every other case held.
 
 .. list-table::
    :header-rows: 1
@@ -373,32 +374,34 @@ Nine faults could be shown (L1 to L9). Every other case held.
      - covering test or run
    * - L1
      - Above the crossing the ramp kills correct paths whose metric would
-       end below THRESHOLD, and the BLER stops falling. Over 2,000 frames a
-       point with one RNTI, the recommended values lose 14 frames (0.70 %)
-       at AL4 and -2.0 dB, 8 (0.40 %) at AL4 and -1.0 dB, 10 (0.50 %) at AL8
-       and -5.0 dB, and 30 (1.50 %) at AL16 and -8.0 dB under the AL8
-       values. The same frames decode without loss with a flat threshold of
-       the same value and without the threshold. Every lost path ends
-       below THRESHOLD (AL4 428 to 475, AL8 487 to 539, AL16 493 to 557).
-       AL16 thus crosses BLER 1e-2 again 2.5 dB above its crossing. The AL4
-       frame of seed (6104, 335) at -2.0 dB ends at metric 466 and is
-       killed at leaf 435. The two AL4 points share their seeds.
+       end below THRESHOLD, so the BLER stops falling and rises again. Over
+       2,000 frames a point with one RNTI the recommended values lose 14
+       frames (0.70 %) at AL4 and -2.0 dB and 8 (0.40 %) at AL4 and
+       -1.0 dB, 32 (1.60 %) at AL8 and -5.0 dB and 36 (1.80 %) at AL8 and
+       -4.0 dB, and 50 (2.50 %) at AL16 and -8.0 dB under the AL8 values.
+       None of these frames is lost without the threshold, and 5 are lost
+       with a flat threshold of the same value. At (560, 8, 12) the losses
+       were 10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and
+       -8.0 dB. AL8 and AL16 thus cross BLER 1e-2 again 2 to 3 dB above
+       their crossings, which the BLER run cannot see because its AL8 grid
+       ends at -6.5 dB. The AL8 frame of seed (6248, 4) at -4.0 dB ends at
+       metric 478 and is killed at leaf 415. The two AL4 points share their
+       seeds.
      - serious
-     - The ramp was tuned on winners' traces near the crossing, and the
-       metric of a correct path grows with the LLR scale, so it must be
-       tuned over the whole Es/N0 range of each level, or the ramp must
-       follow the LLR scale. Not fixed. The BLER run covers only the grid
-       around each crossing.
-     - ``test_above_crossing_profile_keeps_path`` (expected failure, AL4
-       and AL16), ``test_above_crossing_flat_threshold_keeps_path``. The
-       2,000-frame runs were outside the make targets.
+     - The ramp was tuned on winners' traces near the crossing, while the
+       metric of a correct path grows with the LLR scale. The values must
+       be checked over the whole Es/N0 range of each level, or the limit
+       must follow the LLR scale. Not fixed.
+     - ``test_above_crossing_profile_keeps_path`` (expected failure, AL4,
+       AL8 and AL16), ``test_above_crossing_flat_threshold_keeps_path``.
+       The 2,000-frame runs were outside the make targets.
    * - L2
      - A job with N_MAX 10 and a payload size above 40 bits gives its AL8 and
        AL16 candidates N = 1,024. The first node is a rate-0 node over
-       leaves 0 to 255, and the limit of that pass is 16 x 560 - 12 x 768 =
-       -256 sixteenths at (560, 12) and -1,376 at (490, 12). A noiseless
+       leaves 0 to 255, and the limit of that pass is 16 x 555 - 13 x 768 =
+       -1,104 sixteenths at (555, 13) and -1,376 at (490, 12). A noiseless
        AL8 or AL16 codeword with A = 100 at metric 0 is killed at leaf 255,
-       so no such candidate is ever detected. A flat 560 and no threshold
+       so no such candidate is ever detected. A flat 555 and no threshold
        both report it at metric 0.
      - serious
      - The ramp is counted per leaf, so one pair of values fits one code
@@ -410,13 +413,14 @@ Nine faults could be shown (L1 to L9). Every other case held.
        ``test_n1024_clean_codeword_high_profile`` (expected failure),
        ``test_n1024_clean_codeword_without_ramp``
    * - L3
-     - AL4 noise-only candidates at (490, 12) below the AL4 crossing. Over
-       400 candidates each, the budget is 0.484 (large) and 0.536 (small)
-       at -4.25 dB, 0.823 and 0.842 at -5.5 dB, and 0.826 and 0.844 at
-       -7.0 dB. In a mixed job whose channel sits at the AL8 crossing, every
-       AL4 candidate that carries no DCI therefore costs about 0.83 of a
-       full decode. The limit is an absolute metric, and the metric of a
-       noise path falls with the LLR scale.
+     - AL4 noise-only candidates at (490, 8, 12) below the AL4 crossing.
+       Over 400 candidates each, the budget is 0.484 (large) and 0.536
+       (small) at -4.25 dB, 0.823 and 0.842 at -5.5 dB, and 0.826 and
+       0.844 at -7.0 dB (0.825 and 0.844 over 40,000). In a mixed job whose
+       channel sits at the AL8 crossing, every AL4 candidate that carries no
+       DCI therefore costs about 0.83 of a full decode. The limit is an
+       absolute metric, and the metric of a noise path falls with the LLR
+       scale.
      - serious
      - The noise-only target holds only near the Es/N0 at which each
        profile was tuned. The specification should state that point, or
@@ -428,11 +432,11 @@ Nine faults could be shown (L1 to L9). Every other case held.
      - AL1 (N = 128, shortening) and AL2 (N = 256, puncturing) candidates
        take the AL4 values in a mixed job. Noise-only candidates at their
        crossings budget 0.760 and 0.766 (large), 0.763 and 0.777 (small)
-       over 400 candidates each. The ramp over a short code leaves the
-       limit of the first node at 406 and 346, against 202 at N = 512. No
-       correct decode was lost in 400 frames at each of +1.0, +2.0, +3.0,
-       +4.0, +6.0 and +9.0 dB (AL1) and -2.0, -1.0, 0.0, +1.0, +3.0 and
-       +6.0 dB (AL2).
+       over 400 candidates each (AL1 0.763 and 0.765 over 20,000). The ramp
+       over a short code leaves the limit of the first node at 406 and 346,
+       against 202 at N = 512. No correct decode was lost in 400 frames at
+       each of +1.0, +2.0, +3.0, +4.0, +6.0 and +9.0 dB (AL1) and -2.0,
+       -1.0, 0.0, +1.0, +3.0 and +6.0 dB (AL2).
      - serious
      - HIGH_LEVEL gives two profiles, so a search space with AL1, AL2 and
        AL4 candidates cannot give each level its own values. A profile per
@@ -441,8 +445,9 @@ Nine faults could be shown (L1 to L9). Every other case held.
        candidates), ``test_other_levels_keep_correct_paths``
    * - L5
      - AL16 candidates take the AL8 values under HIGH_LEVEL 8. AL16
-       noise-only candidates at -10.5 dB budget 0.807 (large) and 0.827
-       (small) over 400 candidates, and 99.8 % of them reach p_0.
+       noise-only candidates at -10.5 dB budget 0.793 (large) and 0.815
+       (small) over 400 candidates at (555, 8, 13), and 0.807 and 0.828
+       over 20,000 at (560, 8, 12), where 99.6 % of them reach p_0.
      - serious
      - As L4. Not fixed.
      - ``test_noise_cycles_al16_at_high_profile`` (expected failure, 100
@@ -450,10 +455,10 @@ Nine faults could be shown (L1 to L9). Every other case held.
    * - L6
      - At L = 1 the ramp kills a single path whose metric would end below
        THRESHOLD. The AL8 frame of seed (5900, 320) with one RNTI stops at
-       leaf 351 at (560, 8, 12), while SC with the CRC checked at the end
-       reports the sent payload, and a flat 560 gives exactly the SC result
-       at metric 532. The interface says that an L = 1 decode equals SC
-       decoding with the CRC checked at the end.
+       leaf 319 at (555, 8, 13) and at leaf 351 at (560, 8, 12). SC with the
+       CRC checked at the end reports the sent payload, and a flat 555
+       gives exactly the SC result at metric 532. The interface says that
+       an L = 1 decode equals SC decoding with the CRC checked at the end.
      - minor
      - The payload is lost, never wrong. The interface should state that
        the equality holds only with THRESHOLD_RAMP = 0 and a THRESHOLD that
@@ -463,10 +468,10 @@ Nine faults could be shown (L1 to L9). Every other case held.
        ``test_list1_flat_threshold_equals_sc``
    * - L7
      - CRC_GATE 127 passes validation, yet a mismatching CRC bit kills only
-       at abs(lambda) = 127. With THRESHOLD 0xFFFFFF and no ramp, each of four AL4 noise-only
-       candidates is reported with a random payload whose CRC checks, as at
-       128 (E2). A gate of 127 keeps a path at abs(lambda) 126 and kills it
-       at 127.
+       at abs(lambda) = 127. With THRESHOLD 0xFFFFFF and no ramp, each of
+       four AL4 noise-only candidates is reported with a random payload
+       whose CRC checks, as at 128 (E2). A gate of 127 keeps a path at
+       abs(lambda) 126 and kills it at 127.
      - minor
      - Rejecting values above 127 removes only the gate that can never
        kill. The interface already says that a gate other than the
@@ -485,36 +490,41 @@ Nine faults could be shown (L1 to L9). Every other case held.
        the lowest table code only when the descriptor passes.
      - ``test_termination_outranks_table_codes``
    * - L9
-     - The noise-only budget of AL8 candidates at the AL8 values that the
-       BLER run recommends, recomputed at -7.0 dB with four RNTIs. At
-       (560, 8, 12) it is 0.606 (large) and 0.647 (small) over 40,000
-       candidates (et_index / N 0.913), against 0.60. This is the AL8 part
-       of E1, unchanged by the second profile.
-     - serious
-     - New AL8 values are to be chosen. The test turns into a plain test
-       once the recommended AL8 values differ from (560, 12).
-     - ``test_noise_cycles_al8_at_high_profile`` (expected failure at
-       (560, 12), 200 candidates). The 40,000-candidate run was outside
-       the make targets.
+     - The noise-only budget of AL8 candidates at the recommended AL8 values,
+       recomputed at -7.0 dB with four RNTIs. At (555, 8, 13) it is 0.541
+       (large) and 0.587 (small) over 40,000 candidates (et_index / N
+       0.895), against 0.60. At the former (560, 8, 12) it was 0.606 and
+       0.647 over 40,000 (E1).
+     - none
+     - The target held at the crossing, with a margin of 0.013 on the small
+       build. L3 shows how it moves with Es/N0.
+     - ``test_noise_cycles_al8_at_high_profile`` (200 candidates). The
+       40,000-candidate runs were outside the make targets.
    * - L10
      - False detections of noise-only candidates with four RNTIs in a mixed
        job. AL4 candidates keep (490, 8, 12), so the count of E5 (none of
-       40,000 at -4.25 dB) stands. At (560, 8, 12) none of 40,000 AL8
-       candidates at -7.0 dB was detected (77.2 % reach p_0, mean kill
-       probability 0.392 at the CRC bits, estimate 1.2e-4). With the
-       channel at the AL8 crossing, none of 40,000 AL4 candidates at
+       40,000 at -4.25 dB) stands. At (555, 8, 13) none of 40,000 AL8
+       candidates at -7.0 dB was detected (62.1 % reach p_0, mean kill
+       probability 0.392 at the CRC bits, estimate 9.7e-5), and at
+       (560, 8, 12) none of another 40,000 (77.2 %, 0.392, 1.2e-4). With
+       the channel at the AL8 crossing, none of 40,000 AL4 candidates at
        (490, 8, 12) was detected (100 % reach p_0, mean kill probability
-       0.363, estimate 4.4e-4). The kill probabilities come from 2,000
+       0.363, estimate 4.4e-4).
+       None of 20,000 AL16 candidates at -10.5 dB and (560, 8, 12) (99.6 %
+       reach p_0, 0.385, 2.0e-4) and none of 20,000 AL1 candidates at
+       +3.0 dB and (490, 8, 12) (100 %, 0.402, 1.2e-4) was detected. The
+       kill probabilities at the CRC bits come from 1,000 or 2,000
        candidates of each run decoded with no threshold and a gate that
-       never kills. None in 40,000 bounds each rate below 7.5e-5 (95 %),
-       under both estimates, because the estimate ignores the threshold,
-       which stops most noise paths that pass the CRC bits. The figures are
-       per task, and a candidate runs one task per payload size.
+       never kills. None in 40,000 bounds a rate below 7.5e-5 (95 %), and
+       none in 20,000 below 1.5e-4, under the estimates, because the
+       estimate ignores the threshold, which stops most noise paths that
+       pass the CRC bits. The figures are per task, and a candidate runs
+       one task per payload size.
      - none
      - The rule held. The floating-point CA-SCL's L R 2^-24 of 1.9e-6 is
        too small for runs of this size to resolve.
      - ``test_mixed_job_noise_not_detected`` (150 candidates a level). The
-       40,000-candidate runs were outside the make targets.
+       longer runs were outside the make targets.
    * - L11
      - Candidates on equal CCEs at different levels. An AL8 codeword at CCE
        0 of a two-symbol region, decoded in one job with AL4, AL8 and AL16
