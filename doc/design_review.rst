@@ -375,18 +375,20 @@ Eight faults could be shown (L1 to L8). Every other case held.
    * - L1
      - Above the crossing the ramp kills correct paths whose metric would
        end below THRESHOLD, so the BLER stops falling and rises again. Over
-       2,000 frames a point with one RNTI the recommended values lose 14
-       frames (0.70 %) at AL4 and -2.0 dB and 8 (0.40 %) at AL4 and
-       -1.0 dB, 32 (1.60 %) at AL8 and -5.0 dB and 36 (1.80 %) at AL8 and
-       -4.0 dB, and 50 (2.50 %) at AL16 and -8.0 dB under the AL8 values.
-       None of these frames is lost without the threshold, and 5 are lost
-       with a flat threshold of the same value. At (560, 8, 12) the losses
-       were 10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and
-       -8.0 dB. AL8 and AL16 thus cross BLER 1e-2 again 2 to 3 dB above
-       their crossings, which the BLER run cannot see because its AL8 grid
-       ends at -6.5 dB. The AL8 frame of seed (6248, 4) at -4.0 dB ends at
-       metric 478 and is killed at leaf 415. The two AL4 points share their
-       seeds.
+       2,000 frames a point with one RNTI, the AL8 BLER at (555, 8, 13) is
+       1.15, 1.60, 1.80, 1.90 and 0.70 % at -6.0, -5.0, -4.0, -3.0 and
+       -2.0 dB, against 0.05 % at -6.0 dB and none elsewhere without the
+       threshold. AL16 under the AL8 values loses 50 frames (2.50 %) at
+       -8.0 dB, and AL4 at (490, 8, 12) loses 14 (0.70 %) at -2.0 dB and 8
+       (0.40 %) at -1.0 dB, with none lost without the threshold. Of the 214
+       lost frames, 7 are also lost with a flat threshold of the same value,
+       and the others end below THRESHOLD. At (560, 8, 12) the losses were
+       10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and -8.0 dB.
+       The fixed-point AL8 curve thus stays above 1e-2 from -6.0 to
+       -3.0 dB, about 4.5 dB above the floating-point crossing, and the BLER
+       run cannot see it because its AL8 grid ends at -6.5 dB. The AL8 frame
+       of seed (6248, 4) at -4.0 dB ends at metric 478 and is killed at leaf
+       415. The two AL4 points share their seeds.
      - serious
      - The ramp was tuned on winners' traces near the crossing, while the
        metric of a correct path grows with the LLR scale. The values must
