@@ -382,8 +382,9 @@ Eight faults could be shown (L1 to L8). Every other case held.
        -8.0 dB, and AL4 at (490, 8, 12) loses 14 (0.70 %) at -2.0 dB and 8
        (0.40 %) at -1.0 dB, with none lost without the threshold. Of the 214
        lost frames, 7 are also lost with a flat threshold of the same value,
-       and the others end below THRESHOLD. At (560, 8, 12) the losses were
-       10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and -8.0 dB.
+       and the others end at or below THRESHOLD. At (560, 8, 12) the losses
+       were 10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and
+       -8.0 dB.
        The fixed-point AL8 curve thus stays above 1e-2 from -6.0 to
        -3.0 dB, about 4.5 dB above the floating-point crossing, and the BLER
        run cannot see it because its AL8 grid ends at -6.5 dB. The AL8 frame
