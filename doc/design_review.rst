@@ -384,12 +384,11 @@ Eight faults could be shown (L1 to L8). Every other case held.
        lost frames, 7 are also lost with a flat threshold of the same value,
        and the others end at or below THRESHOLD. At (560, 8, 12) the losses
        were 10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and
-       -8.0 dB.
-       The fixed-point AL8 curve thus stays above 1e-2 from -6.0 to
-       -3.0 dB, about 4.5 dB above the floating-point crossing, and the BLER
-       run cannot see it because its AL8 grid ends at -6.5 dB. The AL8 frame
-       of seed (6248, 4) at -4.0 dB ends at metric 478 and is killed at leaf
-       415. The two AL4 points share their seeds.
+       -8.0 dB. The fixed-point AL8 curve thus stays above 1e-2 from -6.0
+       to -3.0 dB, about 4.5 dB above the floating-point crossing, and the
+       BLER run cannot see it because its AL8 grid ends at -6.5 dB. The AL8
+       frame of seed (6248, 4) at -4.0 dB ends at metric 478 and is killed
+       at leaf 415. The two AL4 points share their seeds.
      - serious
      - The ramp was tuned on winners' traces near the crossing, while the
        metric of a correct path grows with the LLR scale. The values must
