@@ -422,14 +422,20 @@ Eight faults could be shown (L1 to L8). Every other case held.
        channel sits at the AL8 crossing, every AL4 candidate that carries no
        DCI therefore costs about 0.83 of a full decode. The limit is an
        absolute metric, and the metric of a noise path falls with the LLR
-       scale.
+       scale. Payload sizes move the tuned point in the same way. An AL4
+       noise-only task with A = 100 budgets 0.905 (large) and 0.911 (small)
+       over 200 candidates at -4.25 dB, so a job with sizes of 40 and 100
+       bits spends that on the second task of every such candidate. At the
+       A = 100 crossing near -1.0 dB the large figure is 0.296 (150
+       candidates), and at A = 12 and -4.25 dB it is 0.211 (200).
      - serious
-     - The noise-only target holds only near the Es/N0 at which each
-       profile was tuned. The specification should state that point, or
+     - The noise-only target holds only near the Es/N0 and payload size at
+       which each profile was tuned. The specification should state that point, or
        the host should pick the values from its own SNR estimate. Not
        fixed.
-     - ``test_noise_cycles_al4_at_al8_point`` (expected failure),
-       ``test_noise_cycles_al4_at_al4_point`` (100 candidates each)
+     - ``test_noise_cycles_al4_at_al8_point``,
+       ``test_noise_cycles_al4_large_payload`` (expected failures, 100 and
+       60 candidates), ``test_noise_cycles_al4_at_al4_point``
    * - L4
      - AL1 (N = 128, shortening) and AL2 (N = 256, puncturing) candidates
        take the AL4 values in a mixed job. Noise-only candidates at their

@@ -213,6 +213,19 @@ def test_noise_cycles_al4_at_al4_point(build):
     assert _noise_fraction(4, CROSSING[4], _profile(4, 8), build) <= 0.60
 
 
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only tasks of a 100-bit payload size, in a job "
+                   "whose channel sits at the 40-bit crossing, budget about 0.9 of a full decode")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_noise_cycles_al4_large_payload(build):
+    plan = _plan(4, 100)
+    fractions = []
+    for frame in range(60):
+        llrs = _noise_llrs(plan, CROSSING[4], np.random.default_rng([5250, frame]))
+        result = _decode(plan, llrs, _profile(4, 8))
+        fractions.append(budget.cycle_fraction(plan, build, result.et_index))
+    assert np.mean(fractions) <= 0.60
+
+
 @pytest.mark.xfail(strict=True, reason="AL1 (N = 128) and AL2 (N = 256) noise-only candidates at "
                    "their own crossings budget about 0.76 and 0.77 of a full decode at the AL4 "
                    "profile, because the per-leaf ramp leaves the limit high over the short code")
