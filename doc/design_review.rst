@@ -388,7 +388,9 @@ Eight faults could be shown (L1 to L8). Every other case held.
        to -3.0 dB, about 4.5 dB above the floating-point crossing, and the
        BLER run cannot see it because its AL8 grid ends at -6.5 dB. The AL8
        frame of seed (6248, 4) at -4.0 dB ends at metric 478 and is killed
-       at leaf 415. The two AL4 points share their seeds.
+       at leaf 415. The two AL4 points share their seeds. On fresh seeds
+       the AL4 BLER is 0.70 % at -3.0 dB (0.10 % without the threshold) and
+       0.40 % at -1.0 dB (none without it).
      - serious
      - The ramp was tuned on winners' traces near the crossing, while the
        metric of a correct path grows with the LLR scale. The values must
