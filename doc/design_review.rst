@@ -336,3 +336,231 @@ noise-only runs use fixed seeds apart from the BLER run.
      - ``test_rep_crc_bit_kill_at_l1``,
        ``test_rep_crc_bit_wrong_list_result_checks``,
        ``test_rep_crc_leaf_gate_at_l1``
+
+Review of the per-level threshold profile
+-----------------------------------------
+
+The second threshold profile (HIGH_LEVEL, THRESHOLD_HIGH and
+THRESHOLD_RAMP_HIGH), the BAD_TERMINATION check and the hard CRC rule at L = 1
+were reviewed after they were written into the specification, independently
+of their choice. We worked the cases below through the model at the values
+recommended for a job that mixes AL4 and AL8 (THRESHOLD 490, THRESHOLD_RAMP
+12, CRC_GATE 8, HIGH_LEVEL 8, THRESHOLD_HIGH 555, THRESHOLD_RAMP_HIGH 13),
+with L = 8, four RNTIs and A = 40 unless a row says otherwise. Some runs were
+made at the former AL8 values (560, 8, 12), and their rows say so. Expected
+CRCs and the leaf of every payload and CRC bit come from py3gpp, and expected
+L = 1 decisions from a separate leaf-by-leaf SC written for the review, with
+the CRC checked at the end.
+
+Noise-only candidates are taken at the Es/N0 where the level's fixed-point
+BLER is near 1e-2 (AL1 +3.0 dB, AL2 -1.0 dB, AL4 -4.25 dB, AL8 -7.0 dB, AL16
+-10.5 dB), at the total power of signal plus noise. The AL1, AL2 and AL16
+points come from our own runs of 400 frames a point with one RNTI. All runs
+use fixed seeds apart from the BLER run, and cycle fractions come from the
+budget model of the specification. Settings are written (THRESHOLD,
+CRC_GATE, THRESHOLD_RAMP). Runs of more than 200 candidates or frames were
+made outside the make targets, and the tests repeat each case on fewer.
+
+Eight faults could be shown (L1 to L8). Every other case held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 32
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - L1
+     - Above the crossing the ramp kills correct paths whose metric would
+       end below THRESHOLD, so the BLER stops falling and rises again. Over
+       2,000 frames a point with one RNTI, the AL8 BLER at (555, 8, 13) is
+       1.15, 1.60, 1.80, 1.90 and 0.70 % at -6.0, -5.0, -4.0, -3.0 and
+       -2.0 dB, against 0.05 % at -6.0 dB and none elsewhere without the
+       threshold. AL16 under the AL8 values loses 50 frames (2.50 %) at
+       -8.0 dB, and AL4 at (490, 8, 12) loses 14 (0.70 %) at -2.0 dB and 8
+       (0.40 %) at -1.0 dB, with none lost without the threshold. Of the 214
+       lost frames, 7 are also lost with a flat threshold of the same value,
+       and the others end at or below THRESHOLD. At (560, 8, 12) the losses
+       were 10 (0.50 %) at AL8 and -5.0 dB and 30 (1.50 %) at AL16 and
+       -8.0 dB. The fixed-point AL8 curve thus stays above 1e-2 from -6.0
+       to -3.0 dB, about 4.5 dB above the floating-point crossing, and the
+       BLER run cannot see it because its AL8 grid ends at -6.5 dB. The AL8
+       frame of seed (6248, 4) at -4.0 dB ends at metric 478 and is killed
+       at leaf 415. The two AL4 points share their seeds. On fresh seeds
+       the AL4 BLER is 0.70 % at -3.0 dB (0.10 % without the threshold) and
+       0.40 % at -1.0 dB (none without it).
+     - serious
+     - The ramp was tuned on winners' traces near the crossing, while the
+       metric of a correct path grows with the LLR scale. The values must
+       be checked over the whole Es/N0 range of each level, or the limit
+       must follow the LLR scale. Not fixed.
+     - ``test_above_crossing_profile_keeps_path`` (expected failure, AL4,
+       AL8 and AL16), ``test_above_crossing_flat_threshold_keeps_path``.
+       The 2,000-frame runs were outside the make targets.
+   * - L2
+     - A job with N_MAX 10 and a payload size above 40 bits gives its AL8 and
+       AL16 candidates N = 1,024. The first node is a rate-0 node over
+       leaves 0 to 255, and the limit of that pass is 16 x 555 - 13 x 768 =
+       -1,104 sixteenths at (555, 13) and -1,376 at (490, 12). A noiseless
+       AL8 or AL16 codeword with A = 100 at metric 0 is killed at leaf 255,
+       so no such candidate is ever detected. A flat 555 and no threshold
+       both report it at metric 0.
+     - serious
+     - The ramp is counted per leaf, so one pair of values fits one code
+       length. Either the ramp is scaled by 512 / N (a shift by n - 9) and
+       THRESHOLD is chosen per N, or the interface states that the
+       recommended values hold for N = 512 only and that a job with N_MAX 10
+       needs values of its own. Not fixed.
+     - ``test_n1024_first_pass_limit``,
+       ``test_n1024_clean_codeword_high_profile`` (expected failure),
+       ``test_n1024_clean_codeword_without_ramp``
+   * - L3
+     - AL4 noise-only candidates at (490, 8, 12) below the AL4 crossing.
+       Over 400 candidates each, the budget is 0.484 (large) and 0.536
+       (small) at -4.25 dB, 0.823 and 0.842 at -5.5 dB, and 0.826 and
+       0.844 at -7.0 dB (0.825 and 0.844 over 40,000). In a mixed job whose
+       channel sits at the AL8 crossing, every AL4 candidate that carries no
+       DCI therefore costs about 0.83 of a full decode. The limit is an
+       absolute metric, and the metric of a noise path falls with the LLR
+       scale. Payload sizes move the tuned point in the same way. An AL4
+       noise-only task with A = 100 budgets 0.905 (large) and 0.911 (small)
+       over 200 candidates at -4.25 dB, so a job with sizes of 40 and 100
+       bits spends that on the second task of every such candidate. At the
+       A = 100 crossing near -1.0 dB the large figure is 0.296 (150
+       candidates), and at A = 12 and -4.25 dB it is 0.211 (200).
+     - serious
+     - The noise-only target holds only near the Es/N0 and payload size at
+       which each profile was tuned. The specification should state that point, or
+       the host should pick the values from its own SNR estimate. Not
+       fixed.
+     - ``test_noise_cycles_al4_at_al8_point``,
+       ``test_noise_cycles_al4_large_payload`` (expected failures, 100 and
+       60 candidates), ``test_noise_cycles_al4_at_al4_point``
+   * - L4
+     - AL1 (N = 128, shortening) and AL2 (N = 256, puncturing) candidates
+       take the AL4 values in a mixed job. Noise-only candidates at their
+       crossings budget 0.760 and 0.766 (large), 0.763 and 0.777 (small)
+       over 400 candidates each (AL1 0.763 and 0.765 over 20,000). The ramp
+       over a short code leaves the limit of the first node at 406 and 346,
+       against 202 at N = 512. No correct decode was lost in 400 frames at
+       each of +1.0, +2.0, +3.0, +4.0, +6.0 and +9.0 dB (AL1) and -2.0,
+       -1.0, 0.0, +1.0, +3.0 and +6.0 dB (AL2).
+     - serious
+     - HIGH_LEVEL gives two profiles, so a search space with AL1, AL2 and
+       AL4 candidates cannot give each level its own values. A profile per
+       level or per N is needed, or one job per level. Not fixed.
+     - ``test_noise_cycles_low_levels`` (expected failure, 100
+       candidates), ``test_other_levels_keep_correct_paths``
+   * - L5
+     - AL16 candidates take the AL8 values under HIGH_LEVEL 8. AL16
+       noise-only candidates at -10.5 dB budget 0.793 (large) and 0.815
+       (small) over 400 candidates at (555, 8, 13), and 0.807 and 0.828
+       over 20,000 at (560, 8, 12), where 99.6 % of them reach p_0.
+     - serious
+     - As L4. Not fixed.
+     - ``test_noise_cycles_al16_at_high_profile`` (expected failure, 100
+       candidates)
+   * - L6
+     - At L = 1 the ramp kills a single path whose metric would end below
+       THRESHOLD. The AL8 frame of seed (5900, 320) with one RNTI stops at
+       leaf 319 at (555, 8, 13) and at leaf 351 at (560, 8, 12). SC with the
+       CRC checked at the end reports the sent payload, and a flat 555
+       gives exactly the SC result at metric 532. The interface says that
+       an L = 1 decode equals SC decoding with the CRC checked at the end.
+     - minor
+     - The payload is lost, never wrong. The interface should state that
+       the equality holds only with THRESHOLD_RAMP = 0 and a THRESHOLD that
+       the final metric meets, or the core should take the ramp as 0 at
+       L = 1 as it does the gate.
+     - ``test_list1_ramp_equals_sc`` (expected failure),
+       ``test_list1_flat_threshold_equals_sc``
+   * - L7
+     - CRC_GATE 127 passes validation, yet a mismatching CRC bit kills only
+       at abs(lambda) = 127. With THRESHOLD 0xFFFFFF and no ramp, each of
+       four AL4 noise-only candidates is reported with a random payload
+       whose CRC checks, as at 128 (E2). A gate of 127 keeps a path at
+       abs(lambda) 126 and kills it at 127.
+     - minor
+     - Rejecting values above 127 removes only the gate that can never
+       kill. The interface already says that a gate other than the
+       recommended one needs its own false-detection run, so no change.
+     - ``test_gate_127_noise_not_detected`` (expected failure),
+       ``test_gate_127_kills_only_at_127``
+   * - L8
+     - A descriptor with CRC_GATE 128 and HIGH_LEVEL 3 over a candidate table
+       with AGG_LEVEL 3. The interface says that the lowest failing code is
+       reported, which is BAD_AGG_LEVEL (0x1E), and also that the table is
+       read only when the descriptor passes, which gives BAD_TERMINATION
+       (0x22). Before 0x22 every descriptor code lay below every table code.
+     - minor
+     - The model reports BAD_TERMINATION with INFO word 7. The interface
+       should say that the lowest failing descriptor code is reported, and
+       the lowest table code only when the descriptor passes.
+     - ``test_termination_outranks_table_codes``
+   * - L9
+     - The noise-only budget of AL8 candidates at the recommended AL8 values,
+       recomputed at -7.0 dB with four RNTIs. At (555, 8, 13) it is 0.541
+       (large) and 0.587 (small) over 40,000 candidates (et_index / N
+       0.895), against 0.60. At the former (560, 8, 12) it was 0.606 and
+       0.647 over 40,000 (E1).
+     - none
+     - The target held at the crossing, with a margin of 0.013 on the small
+       build. L3 shows how it moves with Es/N0.
+     - ``test_noise_cycles_al8_at_high_profile`` (200 candidates). The
+       40,000-candidate runs were outside the make targets.
+   * - L10
+     - False detections of noise-only candidates with four RNTIs in a mixed
+       job. AL4 candidates keep (490, 8, 12), so the count of E5 (none of
+       40,000 at -4.25 dB) stands. At (555, 8, 13) none of 40,000 AL8
+       candidates at -7.0 dB was detected (62.1 % reach p_0, mean kill
+       probability 0.392 at the CRC bits, estimate 9.7e-5), and at
+       (560, 8, 12) none of another 40,000 (77.2 %, 0.392, 1.2e-4). With
+       the channel at the AL8 crossing, none of 40,000 AL4 candidates at
+       (490, 8, 12) was detected (100 % reach p_0, mean kill probability
+       0.363, estimate 4.4e-4).
+       None of 20,000 AL16 candidates at -10.5 dB and (560, 8, 12) (99.6 %
+       reach p_0, 0.385, 2.0e-4) and none of 20,000 AL1 candidates at
+       +3.0 dB and (490, 8, 12) (100 %, 0.402, 1.2e-4) was detected. The
+       kill probabilities at the CRC bits come from 1,000 or 2,000
+       candidates of each run decoded with no threshold and a gate that
+       never kills. None in 40,000 bounds a rate below 7.5e-5 (95 %), and
+       none in 20,000 below 1.5e-4, under the estimates, because the
+       estimate ignores the threshold, which stops most noise paths that
+       pass the CRC bits. The figures are per task, and a candidate runs
+       one task per payload size.
+     - none
+     - The rule held. The floating-point CA-SCL's L R 2^-24 of 1.9e-6 is
+       too small for runs of this size to resolve.
+     - ``test_mixed_job_noise_not_detected`` (150 candidates a level). The
+       longer runs were outside the make targets.
+   * - L11
+     - Candidates on equal CCEs at different levels. An AL8 codeword at CCE
+       0 of a two-symbol region, decoded in one job with AL4, AL8 and AL16
+       candidates at CCE 0 and an AL8 candidate at CCE 8, two payload sizes
+       each, at HIGH_LEVEL 0, 4, 8 and 16. THRESHOLD 100 with the ramp
+       kills at the first node, so every task shows which values it ran.
+       Every task of a candidate runs the values of the candidate's level,
+       the sent payload is reported only where AL8 takes THRESHOLD_HIGH, and
+       two jobs over the same candidate keep their own values. Tasks share
+       a channel slot only with equal aggregation levels, so they never
+       need different values.
+     - none
+     - The rule held. The scheduler's choice from the channel key was not
+       run in RTL by this review.
+     - ``test_nested_candidates_take_their_own_profile``,
+       ``test_jobs_sharing_a_candidate_keep_their_profiles``
+   * - L12
+     - L = 1 with CRC_GATE 8 and 127 against the separate SC, 24 AL8 frames
+       each from -9 to -5 dB with one to four RNTIs and no threshold.
+       Detection, decisions, payload, RNTI index and et_index (the first
+       CRC leaf that no listed RNTI agrees with) match. At the REP node at
+       u488, whose last leaf is p_2, decision LLRs of 0, 4 and 6 against
+       the expected bit stop one path at leaf 489 as SC's CRC check fails,
+       while two paths take the expected bit below the gate and report the
+       sent payload.
+     - none
+     - The rule held.
+     - ``test_list1_equals_sc_then_crc``,
+       ``test_list1_rep_crc_bit_below_gate``
