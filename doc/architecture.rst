@@ -944,8 +944,8 @@ We chose the values in these steps, all at an LLR scale of 4:
   crossing for the settings that stop noise early enough. We then counted
   the errors of the best of them past the crossing, from -6.0 to -4.0 dB.
   Every setting that met the noise-only target there lost 1 to 2 % of correct
-  AL8 frames. We kept (560, 8, 12), which loses fewer, and it misses the AL8
-  noise-only target (measured results below).
+  AL8 frames. We chose (565, 8, 12), which stays below 1 % there, and it
+  misses the AL8 noise-only target (measured results below).
 
 One profile cannot serve both levels. At the AL8 values, AL4 noise-only
 candidates stop late, and a threshold low enough for AL4 kills many correct
@@ -1001,18 +1001,20 @@ CRC bit and gives the k_j of the false-detection estimate for any gate.
 
 Each grid runs past its crossing (to -2.0 dB at both levels), and the run
 reports two crossings of 1e-2, the first fall through it and the last one,
-after which every point stays below. The figures below come from ``python3
-dv/bler/run_bler.py --workers 3``, which is ``make bler`` with three worker
-processes in place of four (the seeds and the figures do not depend on the
-worker count). The run took 772 s on a shared 8-core machine, with the
-floating-point results of the first points taken from the cache.
+after which every point stays below. The AL4 figures below come from
+``python3 dv/bler/run_bler.py --workers 3``, which is ``make bler`` with
+three worker processes in place of four (the seeds and the figures do not
+depend on the worker count). That run took 772 s on a shared 8-core machine.
+The AL8 figures come from ``python3 dv/bler/run_bler.py --levels 8`` at the
+recommended AL8 values, which took 190 s with the floating-point results
+taken from the cache of the first run.
 
 .. list-table:: Recommended values, ``make bler``, 2,000 frames a point
    :header-rows: 1
 
    * - figure
      - AL4 (490, 8, 12)
-     - AL8 (560, 8, 12)
+     - AL8 (565, 8, 12)
    * - Es/N0 points
      - -4.5, -4.25, -4.0, -3.75, -3.0, -2.0 dB
      - -7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0, -3.0, -2.0 dB
@@ -1021,28 +1023,28 @@ floating-point results of the first points taken from the cache.
      - 2.05, 0.75, 0.40, 0.15, 0.00, 0.00, 0.00, 0.00, 0.00, 0.00 %
    * - BLER of the fixed-point model
      - 2.35, 1.00, 0.90, 0.70, 0.50, 0.85 %
-     - 2.75, 1.25, 0.60, 0.90, 0.45, 0.55, 1.00, 1.10, 1.15, 0.20 %
+     - 2.75, 1.25, 0.55, 0.70, 0.40, 0.50, 0.80, 0.80, 0.80, 0.10 %
    * - Es/N0 at BLER 1e-2, floating point
      - -4.37 dB
      - -7.32 dB
    * - fixed point, first crossing and gap (target at most 0.3 dB)
      - -4.25 dB, 0.12 dB
-     - -7.17 dB, 0.15 dB
+     - -7.18 dB, 0.14 dB
    * - fixed point, last crossing and gap
      - -4.25 dB, 0.12 dB
-     - -2.92 dB, 4.40 dB
+     - -7.18 dB, 0.14 dB
 
 The settings are written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). AL4 meets the
 target, with little margin, since the model reaches exactly 1.00 % at -4.25 dB
-and stays between 0.50 and 0.90 % up to -2.0 dB. AL8 meets it only at the first
-crossing. Its curve flattens instead of falling with the floating-point one,
-and from -5.0 to -3.0 dB it is back at 1.00 to 1.15 %, so by the last crossing
-the gap is 4.40 dB and the AL8 target is missed. The floor comes mostly from
+and stays between 0.50 and 0.90 % up to -2.0 dB. AL8 meets it at both
+crossings, also with little margin. Both curves flatten instead of falling
+with the floating-point ones, and AL8 stays at 0.80 % from -5.0 to -3.0 dB,
+where the floating-point decoder makes no error. The floor comes mostly from
 correct paths that the threshold profile kills. We decoded the same 2,000
 frames of the -3.75 dB (AL4) and the -7.0 and -6.75 dB (AL8) points once more
 with CRC_GATE = 8 and without the threshold, by a script outside the
 repository. They had 7, 8 and 9 errors, against 14, 12 and 18 with the
-recommended values. The metric of a correct path need not fall as
+AL4 values and the former AL8 values (560, 8, 12). The metric of a correct path need not fall as
 Es/N0 rises, since the LLR scale grows with it.
 
 .. list-table:: Noise-only candidates, ``make bler``, 2,000 candidates a level
@@ -1056,18 +1058,18 @@ Es/N0 rises, since the LLR scale grows with it.
    * - et_index / N
      - 0.881
      - 0.881
-     - 0.915
-     - 0.915
+     - 0.923
+     - 0.923
    * - budgeted cycles, large and small (target at most 0.60)
      - 0.488, 0.539
      - 0.488, 0.539
-     - 0.613, 0.653
-     - 0.614, 0.653
+     - 0.647, 0.683
+     - 0.647, 0.683
    * - candidates with a path alive at p_0
      - 52.6 %
      - 52.6 %
-     - 77.4 %
-     - 77.4 %
+     - 83.5 %
+     - 83.5 %
    * - mean CRC kill probability k_j
      - 0.395
      - 0.395
@@ -1081,8 +1083,8 @@ Es/N0 rises, since the LLR scale grows with it.
    * - false-detection estimate
      - 1.9e-5
      - 7.5e-5
-     - 2.9e-5
-     - 1.2e-4
+     - 3.1e-5
+     - 1.3e-4
    * - floating-point CA-SCL, four RNTIs, false detections counted and estimate
      -
      - 0, 1.9e-6
@@ -1153,10 +1155,16 @@ core-level test measures the real cycles on 24 candidates a row (test plan,
      - not run
      - 0.504, 0.553 (same)
      - 0
-   * - (490, 8, 12), (560, 8, 12), recommended
+   * - (490, 8, 12), (560, 8, 12)
      - 2,000, 2,000
      - 0.12 dB
      - 0.15 dB at the first crossing, 4.40 dB at the last
+     - 0.488, 0.539 (same)
+     - 0
+   * - (490, 8, 12), (565, 8, 12), recommended
+     - 2,000, 2,000
+     - 0.12 dB
+     - 0.14 dB at both crossings
      - 0.488, 0.539 (same)
      - 0
 
@@ -1219,7 +1227,7 @@ detected in any row, with one RNTI or with four.
      - 0.27 dB
      - 0.525, 0.573 (same)
      - 8.3e-5
-   * - (560, 8, 12), recommended
+   * - (560, 8, 12)
      - 0.22 dB
      - 0.596, 0.637 (0.597, 0.638)
      - 1.1e-4
@@ -1288,7 +1296,7 @@ paths raises the BLER (the 520 and 540 rows above).
    * - (560, 8, 13)
      - 0.570, 0.613 (0.570, 0.614)
      - 9.5e-5
-   * - (565, 8, 12)
+   * - (565, 8, 12), recommended
      - 0.631, 0.669 (same)
      - 1.2e-4
    * - (570, 8, 12)
@@ -1345,7 +1353,7 @@ BLER run, with a script outside the repository.
      - 23
      - 37
      - 30
-   * - (560, 8, 12), recommended
+   * - (560, 8, 12)
      - 15
      - 19
      - 15
@@ -1353,7 +1361,7 @@ BLER run, with a script outside the repository.
      - 21
      - 28
      - 24
-   * - (565, 8, 12)
+   * - (565, 8, 12), recommended
      - 12
      - 14
      - 9
@@ -1378,12 +1386,13 @@ Every setting in this table that meets the AL8 noise-only target loses more
 than 1 % at some point past the crossing. The settings that stay below 1 %
 have a THRESHOLD of 560 or more with a ramp of 12, and they all miss the
 noise-only target (0.637, 0.669 and 0.704 on the small build for THRESHOLD
-560, 565 and 570). We kept (560, 8, 12), the former single profile, which had the smallest
-noise-only miss among the settings below 1 % in this table (0.596 and 0.637 in
-the sweep). On the frames of ``make bler`` it too reaches 1.00 to 1.15 % from
--5.0 to -3.0 dB (above), so neither AL8 target is met at the recommended
-values. A profile that is not linear in the leaf index, or a limit scaled to
-the channel, might meet both, and either needs a change of the
+560, 565 and 570). We chose (565, 8, 12). On the frames of ``make bler`` the
+former (560, 8, 12) reaches 1.00 to 1.15 % from -5.0 to -3.0 dB, so its last
+crossing of 1e-2 is 4.40 dB from the floating-point one, while (565, 8, 12)
+stays at 0.80 % there (above). The AL8 noise-only target is missed at the
+recommended values, by 0.047 on the large build and 0.083 on the small one.
+A profile that is not linear in the leaf index, or a limit scaled to the
+channel, might meet both targets, and either needs a change of the
 specification.
 
 With the AL8 values given to the AL4 candidates of a mixed job, as the single

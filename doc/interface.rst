@@ -1027,7 +1027,7 @@ so that an L = 1 decode equals SC decoding with the CRC checked at the end.
      - 0
      - ignored
    * - aggregation level 8 only
-     - 560, 12
+     - 565, 12
      - 8
      - 0
      - ignored
@@ -1035,13 +1035,14 @@ so that an L = 1 decode equals SC decoding with the CRC checked at the end.
      - 490, 12
      - 8
      - 8
-     - 560, 12
+     - 565, 12
 
 These values were chosen for N = 512 and K = 64, and ``make bler`` measures
 them (the figures are in the microarchitecture specification). The AL8
 values miss the noise-only cycle target, and past the AL8 crossing they kill
-about 1 % of correct AL8 paths. They scale with
-the LLR scale of the demapper. Other aggregation levels and code lengths were
+just under 1 % of correct AL8 paths. The values scale with the LLR scale of
+the demapper, and they hold for N_MAX 9 only (a job with N_MAX 10 needs its
+own, see the design review of the per-level profile). Other aggregation levels and code lengths were
 not evaluated.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.

@@ -30,7 +30,7 @@ CACHE = REPO / "build" / "bler"
 Setting = namedtuple("Setting", "threshold crc_gate threshold_ramp")
 
 # Recommended descriptor values per aggregation level at SCALE
-RECOMMENDED = {4: Setting(490, 8, 12), 8: Setting(560, 8, 12)}
+RECOMMENDED = {4: Setting(490, 8, 12), 8: Setting(565, 8, 12)}
 HARD_RULE = {4: Setting(512, 0, 0), 8: Setting(640, 0, 0)}
 
 

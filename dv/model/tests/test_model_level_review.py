@@ -242,9 +242,9 @@ def test_noise_cycles_al16_at_high_profile(build):
     assert _noise_fraction(16, CROSSING[16], _profile(16, 8), build) <= 0.60
 
 
-@pytest.mark.xfail(HIGH == (560, 12), strict=True, reason="AL8 noise-only candidates at the AL8 "
-                   "crossing budget about 0.61 (large) and 0.65 (small) of a full decode at the "
-                   "AL8 values (560, 8, 12)")
+@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates at the AL8 crossing budget "
+                   "about 0.64 (large) and 0.67 (small) of a full decode at the AL8 values "
+                   "(565, 8, 12)")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al8_at_high_profile(build):
     assert _noise_fraction(8, CROSSING[8], _profile(8, 8), build, count=200) <= 0.60
@@ -270,8 +270,8 @@ def test_other_levels_keep_correct_paths(level):
 
 
 # CORRECT PATHS ABOVE THE CROSSING
-ABOVE = {4: (-2.0, [6104, 335], 466), 8: (-4.0, [6248, 4], 478),
-         16: (-8.0, [6116, 329], 508)}  # Es/N0, seed and final metric without the threshold
+ABOVE = {4: (-2.0, [6104, 335], 466), 8: (-4.0, [6248, 67], 521),
+         16: (-8.0, [6116, 363], 519)}  # Es/N0, seed and final metric without the threshold
 
 
 @pytest.mark.parametrize("level", [4, 8, 16])
@@ -288,8 +288,8 @@ def test_above_crossing_flat_threshold_keeps_path(level):
 
 @pytest.mark.xfail(strict=True, reason="above the crossing the ramp kills correct paths that end "
                    "below THRESHOLD (AL4 at -2.0 dB, metric 466, killed at leaf 435; AL8 at -4.0 "
-                   "dB, metric 478, killed at leaf 415; AL16 at the AL8 values at -8.0 dB, metric "
-                   "508, killed at leaf 415)")
+                   "dB, metric 521, killed at leaf 351; AL16 at the AL8 values at -8.0 dB, metric "
+                   "519, killed at leaf 351)")
 @pytest.mark.parametrize("level", [4, 8, 16])
 def test_above_crossing_profile_keeps_path(level):
     es_n0, seed, _ = ABOVE[level]
