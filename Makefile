@@ -10,7 +10,7 @@ JOBS    ?= $(shell nproc)
 define_large :=
 define_small := GSK_BUILD_SMALL
 
-.PHONY: all lint test elab formal mutants bler synth clean
+.PHONY: all lint test elab formal mutants mutant-proofs mutant-runs bler synth clean
 
 all: lint test elab
 
@@ -25,7 +25,7 @@ lint-%:
 
 # TESTS
 test:
-	$(PYTEST) -n $(JOBS) dv
+	$(PYTEST) -n $(JOBS) --durations=20 dv
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS))
@@ -49,6 +49,13 @@ MUTANT_UNITS := host ingest sched rate_rec planner datapath path_mgr crc_sel dma
 
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+
+# The same rows in two parts, so that CI can prove the equivalent rows beside the tests
+mutant-proofs:
+	python3 dv/mutants/mutants.py run --only proofs --jobs $(JOBS) $(MUTANT_UNITS)
+
+mutant-runs:
+	python3 dv/mutants/mutants.py run --only runs --jobs $(JOBS) $(MUTANT_UNITS)
 
 # OUTSIDE CI
 bler:

@@ -170,9 +170,13 @@ def run_one(row, timeout):
     # builds its bench once and runs only those cases.
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                "-p", "no:xdist", *row["test"].split()]
+    # The copies share the object cache of the tree, which the tests have filled, so a
+    # copy recompiles only the C++ files that its changed line touches.
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR",
+                                                     str(ROOT / "build" / "ccache")))
     try:
         proc = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                              timeout=timeout)
+                              timeout=timeout, env=env)
         log = proc.stdout + proc.stderr
         code = proc.returncode
     except subprocess.TimeoutExpired as expired:
@@ -197,6 +201,7 @@ def run_one(row, timeout):
 def prove_one(row):
     proc = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "equiv.py"),
                            "--jobs", "2", row["id"]], cwd=ROOT, capture_output=True, text=True)
+    (ROOT / "build" / "mutants" / f"m{row['id']}.log").write_text(proc.stdout + proc.stderr)
     print(proc.stdout.strip())
     return row, row["resolution"].split(":")[0] if proc.returncode == 0 else "not proved", None
 
@@ -215,6 +220,15 @@ def run(args):
     if sum(row["resolution"].startswith("waived") for row in proved) > 2:
         print("more than two mutants waived")
         return 1
+    # The proofs take longest and build no testbench, so they start first. CI runs them
+    # beside the tests and the test runs afterwards, when the object cache is full.
+    if args.only == "proofs":
+        tested = []
+    elif args.only == "runs":
+        proved = []
+    if not tested + proved:
+        print("no mutants of that kind selected")
+        return 0
 
     def one(row):
         started = time.monotonic()
@@ -222,7 +236,7 @@ def run(args):
         return (*result, time.monotonic() - started)
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(one, tested + proved))
+        results = list(pool.map(one, proved + tested))
     results.sort(key=lambda result: int(result[0]["id"]))
     failed = 0
     known = 0
@@ -255,6 +269,8 @@ def main():
     p_run.add_argument("--jobs", type=int, default=os.cpu_count())
     p_run.add_argument("--timeout", type=int, default=3600, help="seconds per mutant")
     p_run.add_argument("--ids", type=int, nargs="*", help="only these rows")
+    p_run.add_argument("--only", choices=("proofs", "runs"),
+                       help="only the eqy proofs, or only the test runs")
     p_run.add_argument("units", nargs="+")
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))

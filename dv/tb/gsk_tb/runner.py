@@ -2,6 +2,7 @@ import fcntl
 import hashlib
 import json
 import os
+import shutil
 import sys
 from pathlib import Path
 
@@ -36,13 +37,49 @@ def build_jobs():
     return int(os.environ.get("GSK_BUILD_JOBS", 2))
 
 
+# Object cache for the C++ build, used when ccache is installed (GSK_CCACHE=0 turns it
+# off). Mutant copies of the tree change one RTL line, so most of their C++ files are the
+# same as those of the testbench already built, and ccache serves them. The cache is kept
+# under build/ccache unless CCACHE_DIR is set. It is set here, at import, because the
+# cocotb runner takes its build environment before it asks for the build command.
+OBJECT_CACHE = os.environ.get("GSK_CCACHE", "1") != "0" and shutil.which("ccache") is not None
+if OBJECT_CACHE:
+    os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+
+
+def object_cache():
+    return ["OBJCACHE=ccache"] if OBJECT_CACHE else []
+
+
+def relative_sources(command):
+    """Pass repository files to Verilator relative to its output folder.
+
+    Verilator writes source names into the C++ (assertion messages, scopes), so absolute
+    paths would make every file of a mutant copy differ from the original build. The
+    output folder sits at the same depth in both, so relative names are equal.
+    """
+    if "-Mdir" not in command:
+        return command
+    mdir = Path(command[command.index("-Mdir") + 1])
+    root = str(REPO) + os.sep
+    out = []
+    for arg in command:
+        prefix = next((flag for flag in ("-I", "") if arg.startswith(flag + root)), None)
+        if prefix is None:
+            out.append(arg)
+        else:
+            out.append(prefix + os.path.relpath(arg[len(prefix):], mdir))
+    return out
+
+
 def tune_build(commands):
-    """Set the job count and optimization of the make step of a Verilator build."""
+    """Set the job count, optimization and object cache of a Verilator build."""
+    commands = [relative_sources(list(commands[0]))] + list(commands[1:])
     make = list(commands[-1])
     if make and make[0] == "make":
         if "-j" in make:
             make[make.index("-j") + 1] = str(build_jobs())
-        make += [arg for arg in MAKE_ARGS if arg not in make]
+        make += [arg for arg in MAKE_ARGS + object_cache() if arg not in make]
         commands = list(commands[:-1]) + [make]
     return commands
 
