@@ -324,7 +324,8 @@ enc``, part of ``make mutants``). The one on the sub-block index of the
 reliability walk is killed. The one that moves the puncturing bound from
 4E >= 3N to 4E > 3N survives, because both pre-freezing rules give 3N/8 at
 4E = 3N. The unit sweep runs that boundary at N = 64 to
-1,024. The eqy run of the table's script does not finish a proof, because it
+1,024 in ``rate_matching_modes``, so the open row runs that test on both
+builds rather than the whole file. The eqy run of the table's script does not finish a proof, because it
 cuts the walk at the bound register, where E and N are free inputs, and finds
 that partition unequal. The row is open and listed among the known issues.
 
@@ -570,9 +571,18 @@ its reason given in the commit that removes it.
 A row counts as killed only when a test that it names fails. A copy that does
 not build, a node id that collects nothing, a crash before any test ran or a
 run past one hour fails the target, as does a survivor that is not listed as
-open. Rows marked equivalent or waived are proved again with eqy on every run.
-Rows whose test builds the core or the top level start first, so that they do
+open. Rows marked equivalent or waived are proved again on every run, and
+their proofs start first. ``make mutant-proofs`` and ``make mutant-runs`` run
+the proofs and the test runs of the same rows separately, and CI runs the
+proofs beside the tests and the test runs after them. Rows whose test builds
+the core or the top level start first among the test runs, so that they do
 not end up at the tail.
+
+Testbench builds compile through ccache when it is installed, with the cache
+under ``build/ccache``, and pass the sources to Verilator relative to the
+build folder. The C++ of a mutant copy then matches that of the tree in every
+file that its changed line leaves alone, and a copy compiles only the files
+that differ. ``GSK_CCACHE=0`` turns the cache off.
 
 Two unit tests were added for survivors:
 
@@ -583,12 +593,28 @@ Two unit tests were added for survivors:
   that place once, after a reset. A scan that starts at the wrong end keeps
   returning to two of the three slots and starves the third.
 
-Row 31 (the reset value of the copy counter in rate recovery) still survives
-and stays open. The value reaches only ``chan_wr_row_o`` and the row read while
-``chan_wr_valid_o`` is low, which the core ignores, and every copy start
-reloads the counter, so no test at the ports can see it. eqy cannot prove it
-either, because its partitions start unmatched registers from any state and
-not from reset.
+Row 31 (the reset value of the copy counter in rate recovery) is proved
+equivalent from reset. The value reaches only ``chan_wr_row_o`` and
+``chan_wr_data_o`` while ``chan_wr_valid_o`` is low, the core writes its
+channel RAM only with that valid, and every copy start reloads the counter, so
+no test at the ports can see it. eqy cannot prove it, because its partitions
+start unmatched registers from any state and not from reset. Instead
+``dv/mutants/equiv/gsk_rr_stage_miter.sv`` puts the original and the mutated
+module side by side on the same inputs, holds reset in the first cycle and
+asserts that ``idle_o``, ``chan_wr_valid_o``, ``chan_wr_slot_o`` and
+``copy_done_o`` are equal in every cycle, and the row and data whenever a
+write is valid. Rows and data are compared only then because the core ignores
+them otherwise. Both copies share one set of staging rows, whose next state
+does not depend on the copy counter, and the inputs obey the module's own rule
+that the code size lies in the build while a chunk or a copy is active.
+SymbiYosys proves the miter with PDR, unbounded, on both builds. On the small
+build the same miter fails, as it should, when the copy start leaves the busy
+flag low (the change of row 10).
+
+For row 20, eqy keeps the unchanged submodules of ``gsk_path_ctrl`` as black
+boxes, so that it partitions only the mutated module. Equal inputs to an
+unchanged instance give equal outputs, so the proof covers at least as much
+as one of the flattened module.
 
 No test was removed to shorten the run. The rate-recovery, planner, scheduler
 and recovery-controller tests were split into smaller items on one shared
