@@ -607,8 +607,8 @@ write is valid. Rows and data are compared only then because the core ignores
 them otherwise. Both copies share one set of staging rows, whose next state
 does not depend on the copy counter, and the inputs obey the module's own rule
 that the code size lies in the build while a chunk or a copy is active.
-SymbiYosys proves the miter with PDR, unbounded, on both builds. On the small
-build the same miter fails, as it should, when the copy start leaves the busy
+SymbiYosys proves the miter with PDR, unbounded, on both builds. The same
+miter fails on both builds, as it should, when the copy start leaves the busy
 flag low (the change of row 10).
 
 For row 20, eqy keeps the unchanged submodules of ``gsk_path_ctrl`` as black
