@@ -219,26 +219,28 @@ noise-only runs use fixed seeds apart from the BLER run.
        crossing (-7.0 dB) at the same values budget 0.604 and 0.645. The
        specification measures AL4 noise only.
      - serious
-     - Jobs are split by aggregation level and the mixed-level
-       recommendation is withdrawn, or THRESHOLD and THRESHOLD_RAMP are
-       chosen per level in the candidate table. ``make bler`` adds AL8
-       noise-only candidates near the AL8 crossing, and the target is listed
-       among the known issues until AL8 meets it.
-     - ``test_noise_cycles_al4_in_mixed_job``, ``test_noise_cycles_al8_values``
-       (model, expected failures, 200 candidates each), and
-       ``test_noise_cycles_al4_values``; the 2,000-candidate runs were
-       outside the make targets
+     - Fixed for mixed jobs by a second threshold profile from HIGH_LEVEL
+       (decode descriptor words 12 and 13), so AL4 candidates of a mixed job
+       run at the AL4 values. ``make bler`` adds AL8 noise-only candidates
+       near the AL8 crossing. The AL8 values (565, 8, 12) still miss the
+       target (0.647 and 0.683), which is listed among the known issues.
+     - ``test_noise_cycles_al4_in_mixed_job`` (model, passes through the
+       level selection), ``test_noise_cycles_al8_values`` (model, expected
+       failure), ``test_noise_cycles_al4_values``, core
+       ``test_noise_fraction_al8``, top ``test_top_level_profiles``; the
+       2,000-candidate runs were outside the make targets
    * - E2
      - CRC_GATE of 128 or more never kills, and the descriptor accepts any
        value. With THRESHOLD 0xFFFFFF and THRESHOLD_RAMP 0, each of four
        noise-only AL4 candidates (four RNTIs, L = 8) is reported with a
        random payload whose CRC checks, which is the fault of DR1 again.
      - minor
-     - Validation rejects a CRC_GATE above 127 with an error code. The
-       interface states that the gate lets a noise path pass a CRC bit with
-       a probability above 1/2, so a value other than the recommended one
-       needs its own false-detection run.
-     - ``test_wide_gate_noise_not_detected`` (model, expected failure)
+     - Fixed. Validation rejects a CRC_GATE above 127 with BAD_TERMINATION,
+       and the interface states that any gate above 0 needs its own
+       false-detection run.
+     - ``test_wide_gate_noise_not_detected`` (model, now through
+       validation), host ``illegal_fields_in_order``, top
+       ``test_top_termination_checks``
    * - E3
      - At L = 1 with CRC_GATE above 0, a CRC bit whose hard decision
        disagrees below the gate takes the expected bit and the decode goes
@@ -247,12 +249,11 @@ noise-only runs use fixed seeds apart from the BLER run.
        not detected at CRC_GATE 0 (SC with the CRC check). The requirements
        and the specification both say that L = 1 decides as SC.
      - minor
-     - The payload is correct and checks, so only the text is at fault. The
-       specification should state that L = 1 equals SC only at CRC_GATE = 0
-       and the deviation should be listed among the known issues, or
-       descriptors with L = 1 should carry CRC_GATE = 0.
+     - Fixed. The core takes CRC_GATE as 0 at L = 1. The threshold profile
+       still applies at L = 1 (row L6).
      - ``test_list1_crc_leaf_decides_as_sc``,
-       ``test_list1_frame_decides_as_sc`` (model, expected failures)
+       ``test_list1_frame_decides_as_sc`` (model), core
+       ``test_single_path_gate``, top ``test_top_termination_checks``
    * - E4
      - The AL4 noise-only candidate of seed (2718, 3722) at -4.25 dB with
        four RNTIs is reported with a random payload at metric 540 at the
@@ -263,9 +264,10 @@ noise-only runs use fixed seeds apart from the BLER run.
      - No change to the rule. One detection in 40,000 is below the AL4
        estimate of 7.5e-5, but the specification should give the
        false-detection figure of every recommended setting, and the fix of
-       E1 removes the case.
-     - ``test_noise_candidate_at_mixed_level_values`` (model, expected
-       failure), ``test_noise_candidate_at_al4_values``
+       E1 removes the case, since a mixed job now decodes AL4 candidates at
+       the AL4 values.
+     - ``test_noise_candidate_at_mixed_level_values`` (model, through the
+       level selection), ``test_noise_candidate_at_al4_values``
    * - E5
      - False detections of noise-only AL4 candidates at -4.25 dB with four
        RNTIs and L = 8, fixed seeds apart from the BLER run. At (490, 8, 12)
@@ -361,7 +363,12 @@ budget model of the specification. Settings are written (THRESHOLD,
 CRC_GATE, THRESHOLD_RAMP). Runs of more than 200 candidates or frames were
 made outside the make targets, and the tests repeat each case on fewer.
 
-Eight faults could be shown (L1 to L8). Every other case held.
+Eight faults could be shown (L1 to L8). Every other case held. Because of
+L1, the AL8 values were changed to (565, 8, 12) after this review, which
+keeps the AL8 BLER of ``make bler`` at 0.80 % from -5.0 to -3.0 dB but
+misses the AL8 noise-only target. The AL8 and AL16 frames of the L1 test
+were then found again at these values (seeds (6248, 67) and (6116, 363),
+killed at leaf 351 with final metrics 521 and 519 without the threshold).
 
 .. list-table::
    :header-rows: 1
@@ -470,10 +477,10 @@ Eight faults could be shown (L1 to L8). Every other case held.
        gives exactly the SC result at metric 532. The interface says that
        an L = 1 decode equals SC decoding with the CRC checked at the end.
      - minor
-     - The payload is lost, never wrong. The interface should state that
-       the equality holds only with THRESHOLD_RAMP = 0 and a THRESHOLD that
-       the final metric meets, or the core should take the ramp as 0 at
-       L = 1 as it does the gate.
+     - The payload is lost, never wrong. The interface now states that the
+       equality holds with THRESHOLD_RAMP = 0, with THRESHOLD applied to the
+       final metric. Taking the ramp as 0 at L = 1 in the core, as the gate
+       is, was not done.
      - ``test_list1_ramp_equals_sc`` (expected failure),
        ``test_list1_flat_threshold_equals_sc``
    * - L7
@@ -495,9 +502,10 @@ Eight faults could be shown (L1 to L8). Every other case held.
        read only when the descriptor passes, which gives BAD_TERMINATION
        (0x22). Before 0x22 every descriptor code lay below every table code.
      - minor
-     - The model reports BAD_TERMINATION with INFO word 7. The interface
-       should say that the lowest failing descriptor code is reported, and
-       the lowest table code only when the descriptor passes.
+     - Fixed in the interface text, which now says that the lowest failing
+       descriptor code is reported, and the lowest table code only when the
+       descriptor passes. The model and the RTL report BAD_TERMINATION with
+       INFO word 7.
      - ``test_termination_outranks_table_codes``
    * - L9
      - The noise-only budget of AL8 candidates at the recommended AL8 values,

@@ -1011,7 +1011,9 @@ at most 127 and such a gate would never kill at a CRC bit. Any gate above 0
 lets a noise path through a mismatching CRC bit, so each CRC bit stops it with
 a probability below 1/2. A gate other than the recommended one therefore needs
 its own false-detection run. At LIST_SIZE 1 the decoder takes CRC_GATE as 0,
-so that an L = 1 decode equals SC decoding with the CRC checked at the end.
+so that an L = 1 decode with THRESHOLD_RAMP 0 equals SC decoding with the CRC
+checked at the end and THRESHOLD applied to the final metric. With a ramp, an
+L = 1 path can be killed early whose final metric would meet THRESHOLD.
 
 .. list-table:: Recommended descriptor values (LLR scale of 4 per unit of exact LLR)
    :header-rows: 1
@@ -1446,10 +1448,10 @@ A validation error (0x10 to 0x22) means that no task of the job ran.
      - job
      - the job names an occasion older than its region's counter
 
-When several checks fail, the lowest code is reported. BAD_TERMINATION is a
-check of the descriptor alone, like the codes up to 0x1D. The candidate table
-is read only when the descriptor itself passes, and INFO then names the lowest
-candidate index that fails the reported check. An error response on the table
+When several checks of the descriptor fail (0x10 to 0x1D and 0x22), the
+lowest of their codes is reported. The candidate table is read only when the
+descriptor itself passes, so its codes (0x1E to 0x21) are reported only then,
+and INFO then names the lowest candidate index that fails the reported check. An error response on the table
 read outranks every check of the table. A DESC_READ_ERROR record has
 OPCODE 0 and JOB_TAG 0, since the descriptor was never seen. CAND_WRITE_ERROR
 replaces OK, LLR and parity outcomes only. A job that also ended with a code
