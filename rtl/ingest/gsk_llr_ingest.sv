@@ -101,37 +101,68 @@ module gsk_llr_ingest #(
   );
 
   // STATE
-  logic                             mid_q;  // inside a CCE, past its first beat
-  logic            [     BeatW-1:0] beat_q;  // index of the next beat
-  gsk_llr_user_t                    cce_user_q;
-  logic            [     SlotW-1:0] slot_q;
-  logic                             writing_q;
-  logic                             stale_q;
-  logic            [           3:0] bad_q;
-  logic            [     Slots-1:0] claimed_q;
-  logic            [   RegionW-1:0] slot_region_q                                [     Slots];
-  logic            [      OccW-1:0] occasion_q                                   [NumRegions];
-  logic                             pending_q;
-  logic            [     SlotW-1:0] pending_slot_q;
-  logic            [BeatCountW-1:0] beat_count_q;  // beats taken before this one
+  logic mid_q;  // inside a CCE, past its first beat
+  logic [BeatW-1:0] beat_q;  // index of the next beat
+  gsk_llr_user_t cce_user_q;
+  logic [SlotW-1:0] slot_q;
+  logic writing_q;
+  logic stale_q;
+  logic [3:0] bad_q;
+  logic [Slots-1:0] claimed_q;
+  logic [RegionW-1:0] slot_region_q[Slots];
+  logic [OccW-1:0] occasion_q[NumRegions];
+  logic pending_q;
+  logic [SlotW-1:0] pending_slot_q;
+  logic [BeatCountW-1:0] beat_count_q;  // beats taken before this one
+
+  // REGION SLOT RANGES
+  // The slot range of every region is copied into flops, so no path runs from the register file
+  // through the first-beat checks to the event outputs in one cycle. A region write reaches the
+  // checks one cycle later.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gsk_region_cfg_t region_cfg[NumRegions];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CceW-1:0] region_base_q[NumRegions];
+  logic [CceW:0] region_limit_q[NumRegions];  // CCE indices below it are in range
+  logic [CceW:0] slots_past_base[NumRegions];
+
+  assign region_cfg = region_cfg_i;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRegions; r++) begin
+      if ((CceW + 1)'(region_cfg[r].base_slot) >= (CceW + 1)'(Slots)) slots_past_base[r] = '0;
+      else slots_past_base[r] = (CceW + 1)'(Slots) - (CceW + 1)'(region_cfg[r].base_slot);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_base_q  <= '{default: '0};
+      region_limit_q <= '{default: '0};
+    end else begin
+      for (int unsigned r = 0; r < NumRegions; r++) begin
+        region_base_q[r] <= region_cfg[r].base_slot;
+        if ((CceW + 1)'(region_cfg[r].cce_count) < slots_past_base[r]) begin
+          region_limit_q[r] <= (CceW + 1)'(region_cfg[r].cce_count);
+        end else begin
+          region_limit_q[r] <= slots_past_base[r];
+        end
+      end
+    end
+  end
 
   // FIRST-BEAT CLASSIFICATION
-  logic                             first;
-  // Only the slot range of a region is read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  gsk_region_cfg_t                  region_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [        CceW:0] slot_sum;
-  logic                             in_range;
-  logic            [   OccTagW-1:0] tag_diff;
-  logic                             tag_current;
-  logic                             tag_newer;
-  logic                             tag_stale;
+  logic               first;
+  logic [  SlotW-1:0] slot_sum;
+  logic               in_range;
+  logic [OccTagW-1:0] tag_diff;
+  logic               tag_current;
+  logic               tag_newer;
+  logic               tag_stale;
 
   assign first       = !mid_q;
-  assign region_cfg  = region_cfg_i[beat.user.region];
-  assign slot_sum    = (CceW + 1)'(region_cfg.base_slot) + (CceW + 1)'(beat.user.cce);
-  assign in_range    = (beat.user.cce < region_cfg.cce_count) && (slot_sum < (CceW + 1)'(Slots));
+  assign slot_sum    = SlotW'(region_base_q[beat.user.region] + beat.user.cce);
+  assign in_range    = (CceW + 1)'(beat.user.cce) < region_limit_q[beat.user.region];
   assign tag_diff    = beat.user.occasion - occasion_q[beat.user.region][OccTagW-1:0];
   assign tag_current = (tag_diff == '0);
   assign tag_newer   = !tag_diff[OccTagW-1] && (tag_diff != '0);
@@ -154,7 +185,7 @@ module gsk_llr_ingest #(
 
   assign beat_index = first ? '0 : beat_q;
   assign cce_user   = first ? beat.user : cce_user_q;
-  assign slot       = first ? SlotW'(slot_sum) : slot_q;
+  assign slot       = first ? slot_sum : slot_q;
   assign writing    = first ? (tag_current && in_range) : writing_q;
   assign stale      = first ? tag_stale : stale_q;
 
@@ -184,8 +215,7 @@ module gsk_llr_ingest #(
   // one to reach the array, so slot_valid_o never runs ahead of the data.
   always_comb begin
     hold = 1'b0;
-    if (first && (tag_newer || (tag_current && in_range && claimed_q[SlotW'(slot_sum)])))
-      hold = 1'b1;
+    if (first && (tag_newer || (tag_current && in_range && claimed_q[slot_sum]))) hold = 1'b1;
     if (commit && pending_q && !commit_done_i) hold = 1'b1;
     if (do_write && !wr_ready_slice) hold = 1'b1;
   end
