@@ -1755,6 +1755,10 @@ Where requests meet
    * - a region register write and the validation of a job naming the region
      - the job may see the old or the new value, so software changes a region
        only while no job names it
+   * - a region register write and a CCE of that region on the LLR stream
+     - the CCE may be checked against the old or the new BASE_SLOT and
+       CCE_COUNT, so software changes a region only while none of its CCEs is
+       in the stream
    * - ENABLE = 0 and a descriptor arriving in the same cycle
      - the descriptor is accepted if ENABLE was still set in the cycle of its
        last beat
