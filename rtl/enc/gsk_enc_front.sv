@@ -224,13 +224,19 @@ module gsk_enc_front #(
   end
 
   // PLACEMENT
+  // Only the two lowest groups of the masks are read here, because the walk shifts them down.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NMax-1:0] info_mask;
   logic [NMax-1:0] pc_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PlaceGroupW-1:0] place_group_q;
   logic [PtrW-1:0] ptr_q;
   logic [PcClasses-1:0] pc_acc_q;
   logic [NMax-1:0] u_q;
   logic place_last;
+  logic place_step;
+
+  assign place_step = (state_q == StPlace) && !aborting && walk_done;
 
   gsk_enc_walk #(
       .Cfg(Cfg)
@@ -245,6 +251,7 @@ module gsk_enc_front #(
       .e_i      (job_q.e),
       .mode_i   (job_q.mode),
       .done_o   (walk_done),
+      .shift_i  (place_step),
       .info_o   (info_mask),
       .pc_o     (pc_mask)
   );
@@ -275,24 +282,37 @@ module gsk_enc_front #(
     end
   end
 
+  // The walk shifts its masks down a group at each placement step, so the group in place is
+  // always in the lowest lanes. Its data bits are counted one cycle ahead to keep the prefix
+  // count off the placement path.
   logic [Lanes-1:0] data_mask;
   logic [Lanes-1:0] pc_bits;
-  logic [Lanes-1:0][LaneW:0] data_below;
-  logic [LaneW:0] data_count;
+  logic [Lanes-1:0] next_data_mask;
+  logic [Lanes-1:0][LaneW:0] next_below;
+  logic [LaneW:0] next_count;
+  logic [Lanes-1:0][LaneW:0] data_below_q;
+  logic [LaneW:0] data_count_q;
   logic [Lanes-1:0] u_group;
   logic [PcClasses-1:0] pc_acc_end;
 
-  assign data_mask = info_mask[place_group_q*Lanes+:Lanes] & ~pc_mask[place_group_q*Lanes+:Lanes];
-  assign pc_bits   = pc_mask[place_group_q*Lanes+:Lanes];
+  assign data_mask = info_mask[Lanes-1:0] & ~pc_mask[Lanes-1:0];
+  assign pc_bits = pc_mask[Lanes-1:0];
+  assign next_data_mask = place_step ? info_mask[2*Lanes-1:Lanes] & ~pc_mask[2*Lanes-1:Lanes]
+                                     : data_mask;
 
   gsk_prefix_count #(
       .Width (Lanes),
       .CountW(LaneW + 1)
   ) u_data_count (
-      .bits_i (data_mask),
-      .below_o(data_below),
-      .total_o(data_count)
+      .bits_i (next_data_mask),
+      .below_o(next_below),
+      .total_o(next_count)
   );
+
+  always_ff @(posedge clk_i) begin
+    data_below_q <= next_below;
+    data_count_q <= next_count;
+  end
 
   // Parity-check register of TS 38.212 section 5.3.1.2: u_n of a parity-check position is the
   // XOR of the bits placed since the last parity-check position of the same class n mod 5.
@@ -305,7 +325,7 @@ module gsk_enc_front #(
         u_group[j] = acc[j%PcClasses];
         acc[j%PcClasses] = 1'b0;
       end else begin
-        u_group[j] = data_mask[j] && window[data_below[j][LaneW-1:0]];
+        u_group[j] = data_mask[j] && window[data_below_q[j][LaneW-1:0]];
         acc[j%PcClasses] = acc[j%PcClasses] ^ u_group[j];
       end
     end
@@ -421,7 +441,7 @@ module gsk_enc_front #(
             state_q  <= StHand;
           end else if (walk_done) begin
             place_group_q <= place_group_q + 1'b1;
-            ptr_q <= ptr_q + PtrW'(data_count);
+            ptr_q <= ptr_q + PtrW'(data_count_q);
             pc_acc_q <= {pc_acc_end[1:0], pc_acc_end[4:2]};
             stage_q <= '0;
             if (place_last) state_q <= StPolar;

@@ -1,24 +1,26 @@
 // Information and parity-check positions of an encode job, from the reliable end of the sequence.
 module gsk_enc_walk #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
+    parameter int unsigned ShiftW = 32,
     localparam int unsigned NMax = gsk_pkg::cfg_n_max(Cfg),
     localparam int unsigned CountW = gsk_pkg::EncAW + 2
 ) (
-    input  logic                                        clk_i,
+    input logic clk_i,
     // Assertions sample the reset synchronously in their disable condition.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                        rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                        start_i,
-    input  logic                  [gsk_pkg::NLog2W-1:0] n_log2_i,
-    input  logic                  [         CountW-1:0] k_i,        // K
-    input  logic                  [                1:0] n_pc_i,
-    input  logic                                        n_pc_wm_i,
-    input  logic                  [ gsk_pkg::EncEW-1:0] e_i,
-    input  gsk_pkg::gsk_rm_mode_e                       mode_i,
-    output logic                                        done_o,
-    output logic                  [           NMax-1:0] info_o,     // data and parity-check
-    output logic                  [           NMax-1:0] pc_o
+    input logic start_i,
+    input logic [gsk_pkg::NLog2W-1:0] n_log2_i,
+    input logic [CountW-1:0] k_i,  // K
+    input logic [1:0] n_pc_i,
+    input logic n_pc_wm_i,
+    input logic [gsk_pkg::EncEW-1:0] e_i,
+    input gsk_pkg::gsk_rm_mode_e mode_i,
+    output logic done_o,
+    input logic shift_i,  // drop the lowest ShiftW positions
+    output logic [NMax-1:0] info_o,  // data and parity-check
+    output logic [NMax-1:0] pc_o
 );
 
   import gsk_pkg::*;
@@ -163,6 +165,7 @@ module gsk_enc_walk #(
   logic [Lanes-1:0][LaneW:0] count_above_q;
   logic [LaneW:0] count_total_q;
   logic [Lanes-1:0][ReliabilityW-1:0] count_position_q;
+  logic [Lanes-1:0][WeightW-1:0] count_weight_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -190,7 +193,8 @@ module gsk_enc_walk #(
     count_total_q    <= usable_count;
     count_position_q <= usable_position_q;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      count_above_q[lane] <= above_reversed[Lanes-1-lane];
+      count_above_q[lane]  <= above_reversed[Lanes-1-lane];
+      count_weight_q[lane] <= WeightW'($countones(usable_position_q[lane]));
     end
   end
 
@@ -215,24 +219,43 @@ module gsk_enc_walk #(
   assign stop = done_q || picked_q >= total_q;
 
   // Minimum row weight among the K most reliable picks, the most reliable one on a tie
+  typedef struct packed {
+    logic                    found;
+    logic [WeightW-1:0]      weight;
+    logic [ReliabilityW-1:0] position;
+  } weight_pick_t;
+
+  // A higher lane is more reliable, so it wins a tie against a lower one.
+  function automatic weight_pick_t lighter(weight_pick_t low, weight_pick_t high);
+    if (high.found && (!low.found || high.weight <= low.weight)) return high;
+    return low;
+  endfunction
+
+  localparam int unsigned WeightLevels = $clog2(Lanes);
+
+  weight_pick_t [WeightLevels:0][Lanes-1:0] weight_tree;
   logic wm_lane_found;
   logic [WeightW-1:0] wm_lane_weight;
   logic [ReliabilityW-1:0] wm_lane_position;
 
   always_comb begin
-    wm_lane_found    = 1'b0;
-    wm_lane_weight   = '1;
-    wm_lane_position = '0;
+    weight_tree = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (take[lane] && (pick_index[lane] < k_i) && (!wm_lane_found || WeightW'($countones(
-              count_position_q[lane]
-          )) <= wm_lane_weight)) begin
-        wm_lane_found    = 1'b1;
-        wm_lane_weight   = WeightW'($countones(count_position_q[lane]));
-        wm_lane_position = count_position_q[lane];
+      weight_tree[0][lane].found    = take[lane] && (pick_index[lane] < k_i);
+      weight_tree[0][lane].weight   = count_weight_q[lane];
+      weight_tree[0][lane].position = count_position_q[lane];
+    end
+    for (int unsigned level = 1; level <= WeightLevels; level++) begin
+      for (int unsigned node = 0; node < (Lanes >> level); node++) begin
+        weight_tree[level][node] =
+            lighter(weight_tree[level-1][2*node], weight_tree[level-1][2*node+1]);
       end
     end
   end
+
+  assign wm_lane_found    = weight_tree[WeightLevels][0].found;
+  assign wm_lane_weight   = weight_tree[WeightLevels][0].weight;
+  assign wm_lane_position = weight_tree[WeightLevels][0].position;
 
   logic wm_found_q;
   logic [WeightW-1:0] wm_weight_q;
@@ -285,10 +308,24 @@ module gsk_enc_walk #(
 
   for (genvar position = 0; position < NMax; position++) begin : g_mask
     localparam int unsigned Order = int'(Rank[position]);
+    logic info_above;
+    logic pc_above;
+
+    if (position + ShiftW < NMax) begin : g_above
+      assign info_above = info_o[position+ShiftW];
+      assign pc_above   = pc_o[position+ShiftW];
+    end else begin : g_top
+      assign info_above = 1'b0;
+      assign pc_above   = 1'b0;
+    end
+
     always_ff @(posedge clk_i) begin
       if (start_i) begin
         info_o[position] <= 1'b0;
         pc_o[position]   <= 1'b0;
+      end else if (shift_i) begin
+        info_o[position] <= info_above;
+        pc_o[position]   <= pc_above;
       end else if (group_hot[Order/Lanes]) begin
         if (take[Order%Lanes]) info_o[position] <= 1'b1;
         if (take_plain[Order%Lanes]) pc_o[position] <= 1'b1;
@@ -323,6 +360,9 @@ module gsk_enc_walk #(
   n_in_build_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> n_log2_i >= NLog2W'(BlockLog2Min) && n_log2_i <= NLog2W'(Cfg.NMaxLog2));
+
+  shift_when_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_i |-> done_q && !start_i);
 
   enough_positions_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(done_q) |-> picked_q >= total_q);
