@@ -234,9 +234,11 @@ module gsk_enc_front #(
   logic [PcClasses-1:0] pc_acc_q;
   logic [NMax-1:0] u_q;
   logic place_last;
-  logic place_step;
+  logic mask_shift;
 
-  assign place_step = (state_q == StPlace) && !aborting && walk_done;
+  // The masks also shift in the cycle of an abort. That is harmless, because the next job clears
+  // them, and it keeps the ring-abort input off the path into the prefix count.
+  assign mask_shift = (state_q == StPlace) && walk_done;
 
   gsk_enc_walk #(
       .Cfg(Cfg)
@@ -251,7 +253,7 @@ module gsk_enc_front #(
       .e_i      (job_q.e),
       .mode_i   (job_q.mode),
       .done_o   (walk_done),
-      .shift_i  (place_step),
+      .shift_i  (mask_shift),
       .info_o   (info_mask),
       .pc_o     (pc_mask)
   );
@@ -297,7 +299,7 @@ module gsk_enc_front #(
 
   assign data_mask = info_mask[Lanes-1:0] & ~pc_mask[Lanes-1:0];
   assign pc_bits = pc_mask[Lanes-1:0];
-  assign next_data_mask = place_step ? info_mask[2*Lanes-1:Lanes] & ~pc_mask[2*Lanes-1:Lanes]
+  assign next_data_mask = mask_shift ? info_mask[2*Lanes-1:Lanes] & ~pc_mask[2*Lanes-1:Lanes]
                                      : data_mask;
 
   gsk_prefix_count #(
