@@ -198,28 +198,47 @@ module gsk_enc_front #(
     end
   end
 
+  // The valid lanes of a group depend only on A, so they are counted one cycle ahead, from the
+  // group in place in the next cycle.
+  logic [IlvGroupW-1:0] ilv_next_group;
+  logic [IlvLanes-1:0] ilv_next_valid;
+  logic [IlvLanes-1:0][$clog2(IlvLanes):0] ilv_next_below;
+  logic [$clog2(IlvLanes):0] ilv_next_count;
   logic [IlvLanes-1:0] ilv_bits;
-  logic [IlvLanes-1:0] ilv_valid;
-  logic [IlvLanes-1:0][$clog2(IlvLanes):0] ilv_below;
-  logic [$clog2(IlvLanes):0] ilv_count;
+  logic [IlvLanes-1:0] ilv_valid_q;
+  logic [IlvLanes-1:0][$clog2(IlvLanes):0] ilv_below_q;
+  logic [$clog2(IlvLanes):0] ilv_count_q;
   logic [IlvLanes-1:0] ilv_packed;
 
-  assign ilv_bits  = permuted[ilv_group_q*IlvLanes+:IlvLanes];
-  assign ilv_valid = permuted_valid[ilv_group_q*IlvLanes+:IlvLanes];
+  always_comb begin
+    ilv_next_group = '0;
+    if (state_q == StIlv && ilv_group_q != IlvGroupW'(IlvGroups - 1)) begin
+      ilv_next_group = ilv_group_q + 1'b1;
+    end
+  end
+
+  assign ilv_bits       = permuted[ilv_group_q*IlvLanes+:IlvLanes];
+  assign ilv_next_valid = permuted_valid[ilv_next_group*IlvLanes+:IlvLanes];
 
   gsk_prefix_count #(
       .Width (IlvLanes),
       .CountW($clog2(IlvLanes) + 1)
   ) u_ilv_count (
-      .bits_i (ilv_valid),
-      .below_o(ilv_below),
-      .total_o(ilv_count)
+      .bits_i (ilv_next_valid),
+      .below_o(ilv_next_below),
+      .total_o(ilv_next_count)
   );
+
+  always_ff @(posedge clk_i) begin
+    ilv_valid_q <= ilv_next_valid;
+    ilv_below_q <= ilv_next_below;
+    ilv_count_q <= ilv_next_count;
+  end
 
   always_comb begin
     ilv_packed = '0;
     for (int unsigned lane = 0; lane < IlvLanes; lane++) begin
-      if (ilv_valid[lane]) ilv_packed[ilv_below[lane][$clog2(IlvLanes)-1:0]] = ilv_bits[lane];
+      if (ilv_valid_q[lane]) ilv_packed[ilv_below_q[lane][$clog2(IlvLanes)-1:0]] = ilv_bits[lane];
     end
   end
 
@@ -429,7 +448,7 @@ module gsk_enc_front #(
         end
         StIlv: begin
           ilv_group_q <= ilv_group_q + 1'b1;
-          ilv_fill_q  <= ilv_fill_q + IlvFillW'(ilv_count);
+          ilv_fill_q  <= ilv_fill_q + IlvFillW'(ilv_count_q);
           if (aborting) begin
             status_q <= gsk_host_pkg::ErrJobAborted;
             state_q  <= StHand;
