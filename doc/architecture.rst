@@ -263,7 +263,11 @@ leave in dispatch order.
   runs one butterfly stage of N/2 XORs a cycle in place. The reliability walk
   (``gsk_enc_walk``) runs beside the payload read and takes 16 sequence
   entries a cycle from the reliable end, so the encoder never waits for the
-  decoder's planner.
+  decoder's planner. During placement the walk shifts its information and
+  parity-check masks down 32 positions a cycle, so the placement always
+  reads the lowest 32. The prefix counts of the placement and of the input
+  interleaver are taken one cycle ahead, from the group that is in place in
+  the next cycle, which costs no cycle because that group is known early.
 - The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
   cycle and writes the E output bits into one half of the output buffer.
   Without coded-bit interleaving it writes one 64-bit word a cycle. With it,
