@@ -18,10 +18,13 @@ module gsk_scrubber #(
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Words - 1);
 
   logic [IntervalW-1:0] idle_count_q;
+  logic [IntervalW-1:0] interval_q;
   logic                 waited;
   logic [    AddrW-1:0] addr_q;
 
-  assign waited = (idle_count_q >= interval_i);
+  // The interval register is copied into a flop, so no path runs from the register file to the
+  // wrap pulse in one cycle. A new interval takes effect one cycle later.
+  assign waited = (idle_count_q >= interval_q);
   assign due_o  = enable_i && waited;
   assign addr_o = addr_q;
   assign wrap_o = issue_i && (addr_q == LastAddr);
@@ -29,8 +32,11 @@ module gsk_scrubber #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_count_q <= '0;
+      interval_q   <= '0;
       addr_q       <= '0;
     end else begin
+      interval_q <= interval_i;
+
       if (issue_i) begin
         addr_q <= (addr_q == LastAddr) ? '0 : addr_q + 1'b1;
       end
