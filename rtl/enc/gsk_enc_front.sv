@@ -198,39 +198,66 @@ module gsk_enc_front #(
     end
   end
 
+  // The valid lanes of a group depend only on A, so they are counted one cycle ahead, from the
+  // group in place in the next cycle.
+  logic [IlvGroupW-1:0] ilv_next_group;
+  logic [IlvLanes-1:0] ilv_next_valid;
+  logic [IlvLanes-1:0][$clog2(IlvLanes):0] ilv_next_below;
+  logic [$clog2(IlvLanes):0] ilv_next_count;
   logic [IlvLanes-1:0] ilv_bits;
-  logic [IlvLanes-1:0] ilv_valid;
-  logic [IlvLanes-1:0][$clog2(IlvLanes):0] ilv_below;
-  logic [$clog2(IlvLanes):0] ilv_count;
+  logic [IlvLanes-1:0] ilv_valid_q;
+  logic [IlvLanes-1:0][$clog2(IlvLanes):0] ilv_below_q;
+  logic [$clog2(IlvLanes):0] ilv_count_q;
   logic [IlvLanes-1:0] ilv_packed;
 
-  assign ilv_bits  = permuted[ilv_group_q*IlvLanes+:IlvLanes];
-  assign ilv_valid = permuted_valid[ilv_group_q*IlvLanes+:IlvLanes];
+  always_comb begin
+    ilv_next_group = '0;
+    if (state_q == StIlv && ilv_group_q != IlvGroupW'(IlvGroups - 1)) begin
+      ilv_next_group = ilv_group_q + 1'b1;
+    end
+  end
+
+  assign ilv_bits       = permuted[ilv_group_q*IlvLanes+:IlvLanes];
+  assign ilv_next_valid = permuted_valid[ilv_next_group*IlvLanes+:IlvLanes];
 
   gsk_prefix_count #(
       .Width (IlvLanes),
       .CountW($clog2(IlvLanes) + 1)
   ) u_ilv_count (
-      .bits_i (ilv_valid),
-      .below_o(ilv_below),
-      .total_o(ilv_count)
+      .bits_i (ilv_next_valid),
+      .below_o(ilv_next_below),
+      .total_o(ilv_next_count)
   );
+
+  always_ff @(posedge clk_i) begin
+    ilv_valid_q <= ilv_next_valid;
+    ilv_below_q <= ilv_next_below;
+    ilv_count_q <= ilv_next_count;
+  end
 
   always_comb begin
     ilv_packed = '0;
     for (int unsigned lane = 0; lane < IlvLanes; lane++) begin
-      if (ilv_valid[lane]) ilv_packed[ilv_below[lane][$clog2(IlvLanes)-1:0]] = ilv_bits[lane];
+      if (ilv_valid_q[lane]) ilv_packed[ilv_below_q[lane][$clog2(IlvLanes)-1:0]] = ilv_bits[lane];
     end
   end
 
   // PLACEMENT
+  // Only the two lowest groups of the masks are read here, because the walk shifts them down.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NMax-1:0] info_mask;
   logic [NMax-1:0] pc_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PlaceGroupW-1:0] place_group_q;
   logic [PtrW-1:0] ptr_q;
   logic [PcClasses-1:0] pc_acc_q;
   logic [NMax-1:0] u_q;
   logic place_last;
+  logic mask_shift;
+
+  // The masks also shift in the cycle of an abort. That is harmless, because the next job clears
+  // them, and it keeps the ring-abort input off the path into the prefix count.
+  assign mask_shift = (state_q == StPlace) && walk_done;
 
   gsk_enc_walk #(
       .Cfg(Cfg)
@@ -245,6 +272,7 @@ module gsk_enc_front #(
       .e_i      (job_q.e),
       .mode_i   (job_q.mode),
       .done_o   (walk_done),
+      .shift_i  (mask_shift),
       .info_o   (info_mask),
       .pc_o     (pc_mask)
   );
@@ -275,24 +303,37 @@ module gsk_enc_front #(
     end
   end
 
+  // The walk shifts its masks down a group at each placement step, so the group in place is
+  // always in the lowest lanes. Its data bits are counted one cycle ahead to keep the prefix
+  // count off the placement path.
   logic [Lanes-1:0] data_mask;
   logic [Lanes-1:0] pc_bits;
-  logic [Lanes-1:0][LaneW:0] data_below;
-  logic [LaneW:0] data_count;
+  logic [Lanes-1:0] next_data_mask;
+  logic [Lanes-1:0][LaneW:0] next_below;
+  logic [LaneW:0] next_count;
+  logic [Lanes-1:0][LaneW:0] data_below_q;
+  logic [LaneW:0] data_count_q;
   logic [Lanes-1:0] u_group;
   logic [PcClasses-1:0] pc_acc_end;
 
-  assign data_mask = info_mask[place_group_q*Lanes+:Lanes] & ~pc_mask[place_group_q*Lanes+:Lanes];
-  assign pc_bits   = pc_mask[place_group_q*Lanes+:Lanes];
+  assign data_mask = info_mask[Lanes-1:0] & ~pc_mask[Lanes-1:0];
+  assign pc_bits = pc_mask[Lanes-1:0];
+  assign next_data_mask = mask_shift ? info_mask[2*Lanes-1:Lanes] & ~pc_mask[2*Lanes-1:Lanes]
+                                     : data_mask;
 
   gsk_prefix_count #(
       .Width (Lanes),
       .CountW(LaneW + 1)
   ) u_data_count (
-      .bits_i (data_mask),
-      .below_o(data_below),
-      .total_o(data_count)
+      .bits_i (next_data_mask),
+      .below_o(next_below),
+      .total_o(next_count)
   );
+
+  always_ff @(posedge clk_i) begin
+    data_below_q <= next_below;
+    data_count_q <= next_count;
+  end
 
   // Parity-check register of TS 38.212 section 5.3.1.2: u_n of a parity-check position is the
   // XOR of the bits placed since the last parity-check position of the same class n mod 5.
@@ -305,7 +346,7 @@ module gsk_enc_front #(
         u_group[j] = acc[j%PcClasses];
         acc[j%PcClasses] = 1'b0;
       end else begin
-        u_group[j] = data_mask[j] && window[data_below[j][LaneW-1:0]];
+        u_group[j] = data_mask[j] && window[data_below_q[j][LaneW-1:0]];
         acc[j%PcClasses] = acc[j%PcClasses] ^ u_group[j];
       end
     end
@@ -407,7 +448,7 @@ module gsk_enc_front #(
         end
         StIlv: begin
           ilv_group_q <= ilv_group_q + 1'b1;
-          ilv_fill_q  <= ilv_fill_q + IlvFillW'(ilv_count);
+          ilv_fill_q  <= ilv_fill_q + IlvFillW'(ilv_count_q);
           if (aborting) begin
             status_q <= gsk_host_pkg::ErrJobAborted;
             state_q  <= StHand;
@@ -421,7 +462,7 @@ module gsk_enc_front #(
             state_q  <= StHand;
           end else if (walk_done) begin
             place_group_q <= place_group_q + 1'b1;
-            ptr_q <= ptr_q + PtrW'(data_count);
+            ptr_q <= ptr_q + PtrW'(data_count_q);
             pc_acc_q <= {pc_acc_end[1:0], pc_acc_end[4:2]};
             stage_q <= '0;
             if (place_last) state_q <= StPolar;
