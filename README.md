@@ -73,7 +73,7 @@ packages are pinned in `dv/requirements.txt`.
 
 ```
 python3 -m pip install -r dv/requirements.txt
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | target | what it does |
@@ -82,7 +82,7 @@ make lint test elab mutants
 | `make test` | model, unit, core-level and top-level tests on both builds |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row |
-| `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker (outside CI) |
+| `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
 | `make bler` | fixed-point model against a floating-point CA-SCL at the recommended descriptor values (outside CI) |
 | `make synth` | ASAP7 synthesis with the OpenROAD flow and OpenSTA timing (outside CI) |
 
