@@ -69,6 +69,8 @@ module gsk_core #(
   logic                     run_push;
   logic                     que_push;
   logic                     promote;
+  logic                     accept_run;
+  logic                     accept_queue;
   logic                     parity_seen_q;
   logic                     engine_parity;
   logic                     psum_parity;
@@ -86,6 +88,10 @@ module gsk_core #(
   assign run_push = run_done || run_cancel;
   assign que_push = que_cancel_q && !run_push;
   assign promote = run_push && que_valid_q && !que_cancel_q && !que_cancel;
+
+  // A task taken in the cycle the running one leaves finds the queue empty, so it runs next.
+  assign accept_run = task_accept && (!run_valid_q || run_push);
+  assign accept_queue = task_accept && run_valid_q && !run_push;
   assign busy_o = run_valid_q || que_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,9 +107,9 @@ module gsk_core #(
 
       // run slot
       if (run_push) begin
-        run_valid_q   <= promote;
+        run_valid_q   <= promote || accept_run;
         run_started_q <= 1'b0;
-      end else if (task_accept && !run_valid_q) begin
+      end else if (accept_run) begin
         run_valid_q <= 1'b1;
       end
 
@@ -113,7 +119,7 @@ module gsk_core #(
         que_valid_q  <= 1'b0;
         que_cancel_q <= 1'b0;
       end
-      if (task_accept && run_valid_q) que_valid_q <= 1'b1;
+      if (accept_queue) que_valid_q <= 1'b1;
 
       // running task statistics
       if (start) begin
@@ -127,9 +133,9 @@ module gsk_core #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (task_accept && !run_valid_q) run_task_q <= task_i;
+    if (accept_run) run_task_q <= task_i;
     else if (promote) run_task_q <= que_task_q;
-    if (task_accept && run_valid_q) que_task_q <= task_i;
+    if (accept_queue) que_task_q <= task_i;
   end
 
   // RESULT QUEUE
@@ -505,6 +511,9 @@ module gsk_core #(
 
   occupancy_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= 2'd2);
+
+  accept_or_promote_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(promote && task_accept));
 
   queue_behind_run_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) que_valid_q && !que_cancel_q |->
