@@ -160,6 +160,12 @@ cover point that it lists.
        plan slot, result backpressure of 50%
      -
      -
+   * - ``test_accept_at_completion``
+     - a second task offered in each cycle from 8 before to 2 after the end of
+       the running task, with the queue slot empty, so that one is taken in
+       the cycle the running task leaves and must run next
+     -
+     -
    * - ``test_latency_target``
      - target code on an idle core, measured from the task handshake to
        ``result_valid_o``

@@ -632,6 +632,25 @@ class test_back_to_back(CoreTest):
         self.figures["max_latency_queued"] = max(i.latency for i in self.env.scoreboard.completed)
 
 
+@pyuvm.test()
+class test_accept_at_completion(CoreTest):
+    """A task offered in each cycle around the end of the running one, with the queue empty."""
+
+    async def body(self):
+        rng = np.random.default_rng(1414)
+        size = self.build.num_paths
+        first = self.dci_task("lead", 12, 108, size, rng)
+        await self.run_items([first])
+        span = first.latency
+        for offset in range(span - 8, span + 3):
+            lead = self.dci_task(f"lead, follower after {offset}", 12, 108, size, rng,
+                                 plan_slot=0, chan_slot=0)
+            follow = self.task(f"follower after {offset}", lead.plan, lead.llrs, size,
+                               rnti=(RNTI,), plan_slot=0, chan_slot=0, load_plan=False,
+                               load_chan=False)
+            await self.run_items([lead, offset, follow])
+
+
 # MEASUREMENTS
 @pyuvm.test()
 class test_latency_target(CoreTest):

@@ -26,6 +26,7 @@ TESTS = [
     "test_cancel_queued",
     "test_cancel_mismatch",
     "test_back_to_back",
+    "test_accept_at_completion",
     "test_latency_target",
     "test_noise_fraction",
     "test_noise_fraction_al8",
