@@ -432,7 +432,7 @@ module gsk_sched_dispatch
   end
 
   // THRESHOLD PROFILE
-  // Each entry picks its profile from registered state, so the choice stays off the send path.
+  // Each entry picks its profile from registered job fields and its own level.
   logic [NumEntries-1:0][ThresholdW-1:0] ent_threshold;
   logic [NumEntries-1:0][     RampW-1:0] ent_ramp;
 
