@@ -77,12 +77,7 @@ module gsk_host_check #(
 
   // TERMINATION FIELDS
   assign gate_bad           = crc_gate > gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax);
-  always_comb begin
-    unique case (high_level)
-      8'd0, 8'd1, 8'd2, 8'd4, 8'd8, 8'd16: high_level_bad = 1'b0;
-      default: high_level_bad = 1'b1;
-    endcase
-  end
+  assign high_level_bad     = (high_level != '0) && !gsk_host_pkg::level_code(high_level).legal;
 
   // CHECKS
   function automatic logic end_past_limit(input logic [63:0] base, input logic [15:0] bytes);

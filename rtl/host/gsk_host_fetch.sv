@@ -230,16 +230,8 @@ module gsk_host_fetch #(
       entry_index[slot] = CandW'(beat_q) * CandW'(EntriesPerBeat) + CandW'(slot);
       entry_in_job[slot] = ((CandW + 1)'(beat_q) * (CandW + 1)'(EntriesPerBeat) + (CandW + 1)'(slot))
           < (CandW + 1)'(cand_count);
-      entry_al_log2[slot] = '0;
-      entry_bad_agg[slot] = 1'b0;
-      unique case (level)
-        8'd1: entry_al_log2[slot] = 4'd0;
-        8'd2: entry_al_log2[slot] = 4'd1;
-        8'd4: entry_al_log2[slot] = 4'd2;
-        8'd8: entry_al_log2[slot] = 4'd3;
-        8'd16: entry_al_log2[slot] = 4'd4;
-        default: entry_bad_agg[slot] = 1'b1;
-      endcase
+      entry_al_log2[slot] = MaxAlLog2'(level_code(level).log2);
+      entry_bad_agg[slot] = !level_code(level).legal;
       entry_bad_range[slot] = !entry_bad_agg[slot]
           && ((9'(entry_start[slot]) + 9'(level)) > 9'(region_cces));
       entry_bad_align[slot] = !entry_bad_agg[slot] && ((entry_start[slot] & (level - 8'd1)) != '0);
@@ -553,13 +545,7 @@ module gsk_host_fetch #(
     dec_job_o.threshold_ramp = word[7][31:16];
     dec_job_o.crc_gate = word[7][7:0];
     dec_job_o.high_profile = (high_level != '0);
-    unique case (high_level)
-      8'd2: dec_job_o.high_al_log2 = gsk_pkg::AlW'(1);
-      8'd4: dec_job_o.high_al_log2 = gsk_pkg::AlW'(2);
-      8'd8: dec_job_o.high_al_log2 = gsk_pkg::AlW'(3);
-      8'd16: dec_job_o.high_al_log2 = gsk_pkg::AlW'(4);
-      default: dec_job_o.high_al_log2 = '0;
-    endcase
+    dec_job_o.high_al_log2 = level_code(high_level).log2;
     dec_job_o.threshold_high = word[12][23:0];
     dec_job_o.threshold_ramp_high = word[13][31:16];
     dec_job_o.result_addr = result_addr;
@@ -620,7 +606,9 @@ module gsk_host_fetch #(
   dec_job_termination_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (dec_job_valid_o != '0) |-> (dec_job_o.crc_gate <= gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax))
-      && (high_level inside {8'd0, 8'd1, 8'd2, 8'd4, 8'd8, 8'd16}));
+      && (high_level == '0 || level_code(
+      high_level
+  ).legal));
 
   single_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

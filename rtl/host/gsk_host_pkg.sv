@@ -178,4 +178,23 @@ package gsk_host_pkg;
     logic [15:0]        info;
   } gsk_resolve_t;
 
+  // AGGREGATION LEVELS
+  typedef struct packed {
+    logic                    legal;
+    logic [gsk_pkg::AlW-1:0] log2;
+  } level_code_t;
+
+  // 1, 2, 4, 8 or 16, as a candidate's AGG_LEVEL and a job's HIGH_LEVEL give it
+  function automatic level_code_t level_code(input logic [7:0] level);
+    level_code = '{legal: 1'b1, log2: '0};
+    unique case (level)
+      8'd1:    level_code.log2 = gsk_pkg::AlW'(0);
+      8'd2:    level_code.log2 = gsk_pkg::AlW'(1);
+      8'd4:    level_code.log2 = gsk_pkg::AlW'(2);
+      8'd8:    level_code.log2 = gsk_pkg::AlW'(3);
+      8'd16:   level_code.log2 = gsk_pkg::AlW'(4);
+      default: level_code.legal = 1'b0;
+    endcase
+  endfunction
+
 endpackage
