@@ -830,9 +830,8 @@ The block reads the descriptor at DESC_CONS while the ring is enabled, not
 empty and holds fewer than 8 accepted jobs. A descriptor is accepted when its
 64 bytes have arrived while the ring is still enabled and not aborting. On
 acceptance DESC_CONS advances by one and the job takes the ring's next
-sequence number (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). The urgent
-ring is fetched first when both have work. Every accepted job gets exactly one
-job record, whatever happens to it later.
+sequence number (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every
+accepted job gets exactly one job record, whatever happens to it later.
 
 Job records are written to the completion ring at CPL_PROD in sequence order
 of their ring. A record is written only while the completion ring has space,
@@ -840,6 +839,48 @@ that is while CPL_PROD + 1 differs from CPL_CONS modulo the size, so one entry
 always stays unused. When it is full the block waits and nothing is lost.
 CPL_PROD advances only after the B response of the job-record write, so the
 entry is in memory before software can see the new index.
+
+Ring priority
+~~~~~~~~~~~~~
+
+Both rings share one descriptor reader, which reads one descriptor and then,
+for a decode job, its candidate table. Each ring has its own dispatch stage
+behind the reader. A job that passes validation waits in its ring's stage
+until the scheduler takes it (decode) or the encoder takes it (encode), and
+the reader is free again as soon as the job has entered the stage. A ring is
+read only while its stage is empty, so each ring has at most one validated
+job waiting for dispatch.
+
+A job that waits in its stage never holds the other ring. In particular the
+urgent ring overtakes a normal-ring job that waits for capacity, that is for
+one of the scheduler's two decode-job slots of its ring or for the encoder.
+At the ports this means the following:
+
+- An urgent descriptor that is posted while a normal-ring job waits in its
+  stage is read, accepted, validated and dispatched, or rejected with its
+  error record, while the normal-ring job goes on waiting. Its descriptor
+  read waits at most for the job that the reader holds when the doorbell is
+  written, that is for one descriptor read, its checks and one candidate
+  table read.
+- The same holds the other way round. A normal-ring descriptor is read while
+  an urgent job waits for capacity.
+- A full completion ring, 8 accepted jobs, a disabled ring or an abort hold
+  up only their own ring.
+
+When the reader is idle and both rings can be read, the urgent ring goes
+first. The normal ring is read whenever the urgent ring is empty, disabled,
+aborting, holds 8 accepted jobs or has a job in its stage. When both stages
+hold an encode job, the encoder takes the urgent one first. Decode jobs of
+the two rings go to the scheduler on separate ports and may be taken in the
+same cycle.
+
+The following order guarantees remain:
+
+- Within a ring, acceptance, sequence numbers, dispatch and job records
+  follow ring order, and encode jobs of one ring stream in ring order.
+- Between rings no order holds. An urgent job posted after a normal-ring job
+  can be accepted, dispatched, streamed and completed before it, and its
+  job record is written independently of the other ring's.
 
 Interrupts
 ~~~~~~~~~~
@@ -861,7 +902,8 @@ Writing RING_CTRL.ABORT = 1 does the following on that ring only:
 - Fetch stops at once. A descriptor whose read is in flight is discarded
   when its data arrives, and DESC_CONS is not advanced for it.
 - Queued and running tasks of the ring are withdrawn, and an encode job's
-  open codeword packet is closed with the abort flag.
+  open codeword packet is closed with the abort flag. A job waiting in the
+  ring's dispatch stage is never dispatched.
 - Every accepted job of the ring whose job record has not yet been started
   gets a record with status JOB_ABORTED (0x30), in sequence order. A job
   whose record write has already started keeps its own status.
@@ -1710,7 +1752,9 @@ Where requests meet
      - a record write already started keeps its status, later ones read
        ABORTED
    * - both rings ready to fetch
-     - the urgent ring goes first
+     - the urgent ring goes first, unless its dispatch stage holds a job
+   * - both dispatch stages holding an encode job
+     - the urgent one goes to the encoder first
    * - both rings with a job record to write
      - order free between rings, in order within each ring
    * - host write of CPL_CONS and a record completing
