@@ -26,7 +26,7 @@ module gsk_host #(
     input  dma_rsp_t dma_rsp_i,
 
     // scheduler
-    output dec_job_t                 dec_job_o,
+    output dec_job_t                 dec_job_o       [NumRings],
     output logic      [NumRings-1:0] dec_job_valid_o,
     input  logic      [NumRings-1:0] dec_job_ready_i,
     output enc_job_t                 enc_job_o,
@@ -40,10 +40,10 @@ module gsk_host #(
     output logic                     job_done_ready_o,
     output logic      [NumRings-1:0] ring_abort_o,
 
-    // accepted decode job not yet taken by the scheduler
-    output logic                        held_valid_o,
-    output logic [gsk_pkg::RegionW-1:0] held_region_o,
-    output logic [            OccW-1:0] held_occasion_o,
+    // accepted decode jobs not yet taken by the scheduler
+    output logic [NumRings-1:0]                       held_valid_o,
+    output logic [NumRings-1:0][gsk_pkg::RegionW-1:0] held_region_o,
+    output logic [NumRings-1:0][            OccW-1:0] held_occasion_o,
 
     // engine soft reset
     output logic engine_clamp_o,
@@ -227,13 +227,12 @@ module gsk_host #(
   );
 
   // FETCH AND VALIDATION
-  logic                      alloc_valid;
-  gsk_alloc_t                alloc;
-  logic                      resolve_valid;
-  gsk_resolve_t              resolve;
-  logic                      dispatch_valid;
-  logic                      dispatch_ring;
-  logic         [EntryW-1:0] dispatch_entry;
+  logic                                    alloc_valid;
+  gsk_alloc_t                              alloc;
+  logic                                    resolve_valid;
+  gsk_resolve_t                            resolve;
+  logic         [NumRings-1:0]             dispatch_valid;
+  logic         [NumRings-1:0][EntryW-1:0] dispatch_entry;
 
   gsk_host_fetch #(
       .Cfg      (Cfg),
@@ -267,7 +266,6 @@ module gsk_host #(
       .resolve_valid_o (resolve_valid),
       .resolve_o       (resolve),
       .dispatch_valid_o(dispatch_valid),
-      .dispatch_ring_o (dispatch_ring),
       .dispatch_entry_o(dispatch_entry),
       .held_valid_o    (held_valid_o),
       .held_region_o   (held_region_o),
@@ -297,7 +295,6 @@ module gsk_host #(
       .resolve_valid_i (resolve_valid),
       .resolve_i       (resolve),
       .dispatch_valid_i(dispatch_valid),
-      .dispatch_ring_i (dispatch_ring),
       .dispatch_entry_i(dispatch_entry),
       .abort_start_i   (abort_start),
       .clamp_i         (clamp),

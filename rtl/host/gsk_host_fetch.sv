@@ -1,4 +1,4 @@
-// Descriptor fetch and validation for both rings, one descriptor at a time.
+// Descriptor reader shared by both rings, with one dispatch stage per ring.
 module gsk_host_fetch #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
     parameter type dec_job_t = gsk_pkg::gsk_dec_job_t,
@@ -44,21 +44,20 @@ module gsk_host_fetch #(
     output logic                    rd_data_ready_o,
 
     // tracker
-    output logic                                    alloc_valid_o,
-    output gsk_host_pkg::gsk_alloc_t                alloc_o,
-    output logic                                    resolve_valid_o,
-    output gsk_host_pkg::gsk_resolve_t              resolve_o,
-    output logic                                    dispatch_valid_o,
-    output logic                                    dispatch_ring_o,
-    output logic                       [EntryW-1:0] dispatch_entry_o,
+    output logic                                                  alloc_valid_o,
+    output gsk_host_pkg::gsk_alloc_t                              alloc_o,
+    output logic                                                  resolve_valid_o,
+    output gsk_host_pkg::gsk_resolve_t                            resolve_o,
+    output logic                       [NumRings-1:0]             dispatch_valid_o,
+    output logic                       [NumRings-1:0][EntryW-1:0] dispatch_entry_o,
 
-    // accepted decode job not yet taken by the scheduler
-    output logic                        held_valid_o,
-    output logic [gsk_pkg::RegionW-1:0] held_region_o,
-    output logic [   gsk_pkg::OccW-1:0] held_occasion_o,
+    // accepted decode jobs not yet taken by the scheduler
+    output logic [NumRings-1:0]                       held_valid_o,
+    output logic [NumRings-1:0][gsk_pkg::RegionW-1:0] held_region_o,
+    output logic [NumRings-1:0][   gsk_pkg::OccW-1:0] held_occasion_o,
 
     // jobs
-    output dec_job_t                dec_job_o,
+    output dec_job_t                dec_job_o      [NumRings],
     output logic     [NumRings-1:0] dec_job_valid_o,
     input  logic     [NumRings-1:0] dec_job_ready_i,
     output enc_job_t                enc_job_o,
@@ -90,75 +89,66 @@ module gsk_host_fetch #(
     FDecide,
     FTableCmd,
     FTableData,
-    FFinal,
-    FDispatch
+    FFinal
   } state_e;
 
-  // STATE
-  state_e                                              state_q;
-  logic                                                ring_q;
-  logic               [           SeqW-1:0]            seq_q;
-  logic               [         EntryW-1:0]            entry_q;
-  logic               [     TableBeatW-1:0]            beat_q;
-  logic               [  DescBeatsKept-1:0][BeatW-1:0] desc_q;
-  logic                                                read_error_q;
-  logic               [      FlagCount-1:0]            flags_q;
-  logic               [                7:0]            info_word_q;
-  logic               [                7:0]            max_a_q;
-  logic               [      MaxAlLog2-1:0]            min_al_q;
-  gsk_pkg::gsk_cand_t [       MaxCands-1:0]            cands_q;
-  logic               [          CandW-1:0]            first_agg_q;
-  logic               [          CandW-1:0]            first_range_q;
-  logic               [          CandW-1:0]            first_align_q;
-  logic                                                is_decode_q;
-  logic               [gsk_pkg::NLog2W-1:0]            enc_n_log2_q;
-  logic               [   gsk_pkg::EncAW:0]            enc_k_q;
-  logic               [                1:0]            enc_n_pc_q;
+  // READER STATE
+  state_e                                                              state_q;
+  logic                                                                ring_q;
+  logic               [TableBeatW-1:0]                                 beat_q;
+  logic                                                                read_error_q;
+  logic               [ FlagCount-1:0]                                 flags_q;
+  logic               [           7:0]                                 info_word_q;
+  logic               [           7:0]                                 max_a_q;
+  logic               [ MaxAlLog2-1:0]                                 min_al_q;
+  logic               [     CandW-1:0]                                 first_agg_q;
+  logic               [     CandW-1:0]                                 first_range_q;
+  logic               [     CandW-1:0]                                 first_align_q;
+
+  // PER-RING STATE
+  // The reader fills the state of the ring it serves, which is never a ring whose stage is full.
+  logic               [  NumRings-1:0][  DescBeatsKept-1:0][BeatW-1:0] desc_q;
+  gsk_pkg::gsk_cand_t [  NumRings-1:0][       MaxCands-1:0]            cands_q;
+  logic               [  NumRings-1:0][           SeqW-1:0]            seq_q;
+  logic               [  NumRings-1:0][         EntryW-1:0]            entry_q;
+  logic               [  NumRings-1:0]                                 is_decode_q;
+  logic               [  NumRings-1:0][gsk_pkg::NLog2W-1:0]            enc_n_log2_q;
+  logic               [  NumRings-1:0][   gsk_pkg::EncAW:0]            enc_k_q;
+  logic               [  NumRings-1:0][                1:0]            enc_n_pc_q;
+  logic               [  NumRings-1:0]                                 stage_q;
+
+  logic               [  NumRings-1:0]                                 stage_live;
+  logic               [  NumRings-1:0]                                 stage_open;
+  logic               [  NumRings-1:0]                                 stage_taken;
+  logic                                                                enc_ring;
 
   // DESCRIPTOR FIELDS
-  logic               [      DescWords-1:0][WordW-1:0] word;
+  logic               [  NumRings-1:0][      DescWords-1:0][WordW-1:0] ring_word;
+  logic               [ DescWords-1:0][          WordW-1:0]            word;
   always_comb begin
-    word = '0;
-    for (int unsigned index = 0; index < DescWords; index++) begin
-      word[index] = desc_q[index/EntriesPerBeat][WordW*(index%EntriesPerBeat)+:WordW];
+    ring_word = '0;
+    for (int unsigned ring = 0; ring < NumRings; ring++) begin
+      for (int unsigned index = 0; index < DescWords; index++) begin
+        ring_word[ring][index] =
+            desc_q[ring][index/EntriesPerBeat][WordW*(index%EntriesPerBeat)+:WordW];
+      end
     end
   end
+  assign word = ring_word[ring_q];
 
   logic [                    7:0] opcode;
-  logic                           last_of_occasion;
   logic [   gsk_pkg::JobTagW-1:0] job_tag;
-  logic [      gsk_pkg::OccW-1:0] occasion;
   logic [   gsk_pkg::RegionW-1:0] region;
   logic [gsk_pkg::CandCountW-1:0] cand_count;
-  logic [                    2:0] size_count;
-  logic [                    3:0] n_max;
-  logic [                    3:0] list_size;
-  logic [   gsk_pkg::NumRnti-1:0] rnti_valid;
   logic [              BaseW-1:0] table_addr;
   logic [              BaseW-1:0] result_addr;
-  logic [     gsk_pkg::EncAW-1:0] enc_a;
-  logic [     gsk_pkg::EncEW-1:0] enc_e;
-  logic                           enc_loopback;
-  logic                           enc_bit_interleave;
-  logic [                    7:0] high_level;
 
-  assign opcode             = word[0][7:0];
-  assign last_of_occasion   = word[0][8];
-  assign job_tag            = word[0][31:16];
-  assign occasion           = word[1][7:0];
-  assign region             = word[1][9:8];
-  assign cand_count         = word[1][22:16];
-  assign size_count         = word[1][26:24];
-  assign n_max              = word[2][3:0];
-  assign list_size          = word[2][11:8];
-  assign rnti_valid         = word[2][19:16];
-  assign table_addr         = {word[9][BaseW-33:0], word[8]};
-  assign result_addr        = {word[11][BaseW-33:0], word[10]};
-  assign enc_a              = word[1][9:0];
-  assign enc_e              = word[1][29:16];
-  assign enc_loopback       = word[2][0];
-  assign enc_bit_interleave = word[2][1];
-  assign high_level         = word[13][7:0];
+  assign opcode      = word[0][7:0];
+  assign job_tag     = word[0][31:16];
+  assign region      = word[1][9:8];
+  assign cand_count  = word[1][22:16];
+  assign table_addr  = {word[9][BaseW-33:0], word[8]};
+  assign result_addr = {word[11][BaseW-33:0], word[10]};
 
   // FIELD CHECKS
   logic [      FlagCount-1:0] check_flags;
@@ -192,7 +182,7 @@ module gsk_host_fetch #(
   endfunction
 
   // RING CHOICE
-  // The urgent ring goes first.
+  // The urgent ring goes first, and a ring whose stage is full waits.
   logic [NumRings-1:0] eligible;
   logic                chosen_ring;
 
@@ -203,7 +193,7 @@ module gsk_host_fetch #(
         mask[bit_index] = (Log2W'(bit_index) < desc_log2_i[ring]);
       end
     end
-    assign eligible[ring] = enable_i[ring] && !aborting_i[ring]
+    assign eligible[ring] = enable_i[ring] && !aborting_i[ring] && !stage_q[ring]
         && (((desc_prod_i[ring] ^ desc_cons_i[ring]) & mask) != '0)
         && (in_flight_i[ring] < InFlightW'(JobsPerRing));
   end
@@ -289,7 +279,7 @@ module gsk_host_fetch #(
   assign desc_last = rd_data_valid_i && rd_data_i.last;
   assign table_last = rd_data_valid_i && rd_data_i.last;
   assign accept_now = enable_i[ring_q] && !aborting_i[ring_q];
-  assign live = entry_live_i[ring_q][entry_q];
+  assign live = entry_live_i[ring_q][entry_q[ring_q]];
   assign table_beats = TableBeatW'((cand_count + 7'd3) >> 2);
   assign decide_code = first_code(flags_q);
   assign ke_bad = (13'(max_a_q) + 13'(DciCrcLen)) > (13'(CceLlrs) << min_al_q);
@@ -309,6 +299,7 @@ module gsk_host_fetch #(
       ring_q        <= 1'b0;
       seq_q         <= '0;
       entry_q       <= '0;
+      stage_q       <= '0;
       beat_q        <= '0;
       read_error_q  <= 1'b0;
       flags_q       <= '0;
@@ -318,11 +309,15 @@ module gsk_host_fetch #(
       first_agg_q   <= '0;
       first_range_q <= '0;
       first_align_q <= '0;
-      is_decode_q   <= 1'b0;
+      is_decode_q   <= '0;
       enc_n_log2_q  <= '0;
       enc_k_q       <= '0;
       enc_n_pc_q    <= '0;
     end else begin
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        if (stage_taken[ring] || !stage_live[ring]) stage_q[ring] <= 1'b0;
+      end
+
       unique case (state_q)
         FIdle: begin
           if (eligible != '0) begin
@@ -347,24 +342,24 @@ module gsk_host_fetch #(
               end else if (read_error_q || rd_data_i.error) begin
                 state_q <= FIdle;
               end else begin
-                seq_q   <= next_seq_i[ring_q];
-                entry_q <= next_seq_i[ring_q][EntryW-1:0];
-                state_q <= FCheck;
+                seq_q[ring_q]   <= next_seq_i[ring_q];
+                entry_q[ring_q] <= next_seq_i[ring_q][EntryW-1:0];
+                state_q         <= FCheck;
               end
             end
           end
         end
 
         FCheck: begin
-          flags_q      <= check_flags;
-          info_word_q  <= check_info_word;
-          max_a_q      <= max_a;
-          min_al_q     <= 4'(MaxAlLog2);
-          is_decode_q  <= (opcode == OpDecode);
-          enc_n_log2_q <= enc_n_log2;
-          enc_k_q      <= enc_k;
-          enc_n_pc_q   <= enc_n_pc;
-          state_q      <= FDecide;
+          flags_q              <= check_flags;
+          info_word_q          <= check_info_word;
+          max_a_q              <= max_a;
+          min_al_q             <= 4'(MaxAlLog2);
+          is_decode_q[ring_q]  <= (opcode == OpDecode);
+          enc_n_log2_q[ring_q] <= enc_n_log2;
+          enc_k_q[ring_q]      <= enc_k;
+          enc_n_pc_q[ring_q]   <= enc_n_pc;
+          state_q              <= FDecide;
         end
 
         FDecide: begin
@@ -374,10 +369,11 @@ module gsk_host_fetch #(
             state_q <= FIdle;
           end else if (decide_code != StOk) begin
             state_q <= FIdle;
-          end else if (is_decode_q) begin
+          end else if (is_decode_q[ring_q]) begin
             state_q <= FTableCmd;
           end else begin
-            state_q <= FDispatch;
+            stage_q[ring_q] <= 1'b1;
+            state_q         <= FIdle;
           end
         end
 
@@ -407,14 +403,8 @@ module gsk_host_fetch #(
         end
 
         FFinal: begin
-          if (!live || (final_code != StOk)) state_q <= FIdle;
-          else state_q <= FDispatch;
-        end
-
-        FDispatch: begin
-          if (!live) state_q <= FIdle;
-          else if (dec_job_valid_o[ring_q] && dec_job_ready_i[ring_q]) state_q <= FIdle;
-          else if (enc_job_valid_o && enc_job_ready_i) state_q <= FIdle;
+          if (live && (final_code == StOk)) stage_q[ring_q] <= 1'b1;
+          state_q <= FIdle;
         end
 
         default: state_q <= FIdle;
@@ -425,13 +415,13 @@ module gsk_host_fetch #(
   // Descriptor words and table entries are datapath state with no reset.
   always_ff @(posedge clk_i) begin
     if ((state_q == FDescData) && rd_data_valid_i && (beat_q < TableBeatW'(DescBeatsKept))) begin
-      desc_q[beat_q[1:0]] <= rd_data_i.data;
+      desc_q[ring_q][beat_q[1:0]] <= rd_data_i.data;
     end
     if ((state_q == FTableData) && rd_data_valid_i) begin
       for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
         if (entry_in_job[slot]) begin
-          cands_q[entry_index[slot]].start_cce <= entry_start[slot];
-          cands_q[entry_index[slot]].al_log2   <= gsk_pkg::AlW'(entry_al_log2[slot]);
+          cands_q[ring_q][entry_index[slot]].start_cce <= entry_start[slot];
+          cands_q[ring_q][entry_index[slot]].al_log2   <= gsk_pkg::AlW'(entry_al_log2[slot]);
         end
       end
     end
@@ -484,7 +474,7 @@ module gsk_host_fetch #(
     resolve_valid_o = 1'b0;
     resolve_o       = '0;
     resolve_o.ring  = ring_q;
-    resolve_o.entry = entry_q;
+    resolve_o.entry = entry_q[ring_q];
     if ((state_q == FDecide) && live) begin
       if (decide_code != StOk) begin
         resolve_valid_o  = 1'b1;
@@ -504,86 +494,134 @@ module gsk_host_fetch #(
     end
   end
 
-  // JOBS
-  logic dispatch_open;
-  assign dispatch_open = (state_q == FDispatch) && live && !clamp_i && !aborting_i[ring_q];
+  // DISPATCH STAGES
 
-  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_job_valid
-    assign dec_job_valid_o[ring] = dispatch_open && is_decode_q && (ring_q == ring);
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_stage
+    assign stage_live[ring] = entry_live_i[ring][entry_q[ring]];
+    assign stage_open[ring] = stage_q[ring] && stage_live[ring] && !clamp_i && !aborting_i[ring];
+    assign dec_job_valid_o[ring] = stage_open[ring] && is_decode_q[ring];
+    assign stage_taken[ring] = (dec_job_valid_o[ring] && dec_job_ready_i[ring])
+        || (enc_job_valid_o && enc_job_ready_i && (enc_ring == ring[0]));
+    assign dispatch_valid_o[ring] = stage_taken[ring];
+    assign dispatch_entry_o[ring] = entry_q[ring];
   end
-  assign enc_job_valid_o = dispatch_open && !is_decode_q;
 
-  assign dispatch_valid_o = (dec_job_valid_o[ring_q] && dec_job_ready_i[ring_q])
-      || (enc_job_valid_o && enc_job_ready_i);
-  assign dispatch_ring_o = ring_q;
-  assign dispatch_entry_o = entry_q;
+  // The encoder port shows the urgent stage whenever it holds an encode job.
+  assign enc_ring = !(stage_q[RingUrgent] && !is_decode_q[RingUrgent]);
+  assign enc_job_valid_o = stage_open[enc_ring] && !is_decode_q[enc_ring];
 
-  always_comb begin
-    dec_job_o                  = '0;
-    dec_job_o.ring             = ring_q;
-    dec_job_o.seq              = seq_q;
-    dec_job_o.tag              = job_tag;
-    dec_job_o.region           = region;
-    dec_job_o.occasion         = occasion;
-    dec_job_o.last_of_occasion = last_of_occasion;
-    dec_job_o.num_cands        = cand_count;
-    dec_job_o.cands            = cands_q;
-    dec_job_o.num_sizes        = size_count;
-    for (int unsigned size = 0; size < gsk_pkg::MaxSizes; size++) begin
-      dec_job_o.sizes[size] = word[4][8*size+:8];
-      dec_job_o.rnti[size]  = word[5+size/2][16*(size%2)+:16];
+  // DECODE JOBS
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_dec_job
+    logic     [DescWords-1:0][WordW-1:0] stage_word;
+    logic     [          3:0]            stage_list;
+    logic     [          7:0]            stage_high;
+    dec_job_t                            stage_job;
+
+    assign stage_word = ring_word[ring];
+    assign stage_list = stage_word[2][11:8];
+    assign stage_high = stage_word[13][7:0];
+
+    assign dec_job_o[ring] = stage_job;
+
+    always_comb begin
+      stage_job                  = '0;
+      stage_job.ring             = ring[0];
+      stage_job.seq              = seq_q[ring];
+      stage_job.tag              = stage_word[0][31:16];
+      stage_job.region           = stage_word[1][9:8];
+      stage_job.occasion         = stage_word[1][7:0];
+      stage_job.last_of_occasion = stage_word[0][8];
+      stage_job.num_cands        = stage_word[1][22:16];
+      stage_job.cands            = cands_q[ring];
+      stage_job.num_sizes        = stage_word[1][26:24];
+      for (int unsigned size = 0; size < gsk_pkg::MaxSizes; size++) begin
+        stage_job.sizes[size] = stage_word[4][8*size+:8];
+        stage_job.rnti[size]  = stage_word[5+size/2][16*(size%2)+:16];
+      end
+      stage_job.n_max_log2_ten = (stage_word[2][3:0] == 4'(NMaxUplink));
+      stage_job.rnti_valid     = stage_word[2][19:16];
+      unique case (stage_list)
+        4'd2: stage_job.list_log2 = 2'd1;
+        4'd4: stage_job.list_log2 = 2'd2;
+        4'd8: stage_job.list_log2 = 2'd3;
+        default: stage_job.list_log2 = 2'd0;
+      endcase
+      stage_job.threshold = stage_word[3][23:0];
+      stage_job.threshold_ramp = stage_word[7][31:16];
+      stage_job.crc_gate = stage_word[7][7:0];
+      stage_job.high_profile = (stage_high != '0);
+      stage_job.high_al_log2 = level_code(stage_high).log2;
+      stage_job.threshold_high = stage_word[12][23:0];
+      stage_job.threshold_ramp_high = stage_word[13][31:16];
+      stage_job.result_addr = {stage_word[11][BaseW-33:0], stage_word[10]};
     end
-    dec_job_o.n_max_log2_ten = (n_max == 4'(NMaxUplink));
-    dec_job_o.rnti_valid     = rnti_valid;
-    unique case (list_size)
-      4'd2: dec_job_o.list_log2 = 2'd1;
-      4'd4: dec_job_o.list_log2 = 2'd2;
-      4'd8: dec_job_o.list_log2 = 2'd3;
-      default: dec_job_o.list_log2 = 2'd0;
-    endcase
-    dec_job_o.threshold = word[3][23:0];
-    dec_job_o.threshold_ramp = word[7][31:16];
-    dec_job_o.crc_gate = word[7][7:0];
-    dec_job_o.high_profile = (high_level != '0);
-    dec_job_o.high_al_log2 = level_code(high_level).log2;
-    dec_job_o.threshold_high = word[12][23:0];
-    dec_job_o.threshold_ramp_high = word[13][31:16];
-    dec_job_o.result_addr = result_addr;
+
+`ifndef SYNTHESIS
+    // Compare the stage flops rather than the job struct, because Verilator's $stable reports
+    // a change of the generate-local struct where none is seen at the ports.
+    dec_job_stable_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dec_job_valid_o[ring] && !dec_job_ready_i[ring]
+        |=> ($stable(
+        desc_q[ring]
+    ) && $stable(
+        cands_q[ring]
+    ) && $stable(
+        seq_q[ring]
+    )) || !dec_job_valid_o[ring]);
+
+    dec_job_termination_legal_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dec_job_valid_o[ring]
+        |-> (stage_job.crc_gate <= gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax))
+        && (stage_high == '0 || level_code(
+        stage_high
+    ).legal));
+`endif
   end
+
+  // ENCODE JOB
+  logic [gsk_pkg::EncEW-1:0] enc_e;
+  assign enc_e = ring_word[enc_ring][1][29:16];
 
   always_comb begin
     enc_job_o = '0;
-    enc_job_o.ring = ring_q;
-    enc_job_o.seq = seq_q;
-    enc_job_o.tag = job_tag;
-    enc_job_o.loopback = enc_loopback;
-    enc_job_o.bit_interleave = enc_bit_interleave;
-    enc_job_o.a = enc_a;
-    enc_job_o.k = enc_k_q;
-    enc_job_o.n_pc = enc_n_pc_q;
+    enc_job_o.ring = enc_ring;
+    enc_job_o.seq = seq_q[enc_ring];
+    enc_job_o.tag = ring_word[enc_ring][0][31:16];
+    enc_job_o.loopback = ring_word[enc_ring][2][0];
+    enc_job_o.bit_interleave = ring_word[enc_ring][2][1];
+    enc_job_o.a = ring_word[enc_ring][1][9:0];
+    enc_job_o.k = enc_k_q[enc_ring];
+    enc_job_o.n_pc = enc_n_pc_q[enc_ring];
     enc_job_o.e = enc_e;
-    enc_job_o.n_log2 = enc_n_log2_q;
-    enc_job_o.mode = gsk_pkg::polar_rm_mode(enc_k_q[gsk_pkg::KW+1:0], enc_e, enc_n_log2_q);
-    enc_job_o.rnti = word[3][15:0];
-    enc_job_o.payload_addr = table_addr;
+    enc_job_o.n_log2 = enc_n_log2_q[enc_ring];
+    enc_job_o.mode =
+        gsk_pkg::polar_rm_mode(enc_k_q[enc_ring][gsk_pkg::KW+1:0], enc_e, enc_n_log2_q[enc_ring]);
+    enc_job_o.rnti = ring_word[enc_ring][3][15:0];
+    enc_job_o.payload_addr = {ring_word[enc_ring][9][BaseW-33:0], ring_word[enc_ring][8]};
   end
 
-  // HELD DECODE JOB
-  // The job counts towards its occasion's release from the cycle of its acceptance, so a
-  // release decided in that cycle already waits for it.
+  // HELD DECODE JOBS
+  // A job counts towards its occasion's release from the cycle of its acceptance, so a
+  // release decided in that cycle already waits for it. The reader and the stage of one ring
+  // never hold a job at the same time, and both keep it in that ring's descriptor words.
   logic held_state;
   logic held_accept;
 
   assign held_state = (state_q == FCheck) || (state_q == FDecide) || (state_q == FTableCmd) ||
-      (state_q == FTableData) || (state_q == FFinal) || (state_q == FDispatch);
+      (state_q == FTableData) || (state_q == FFinal);
   assign held_accept = (state_q == FDescData) && desc_last && accept_now && !read_error_q &&
       !rd_data_i.error;
-  assign held_valid_o = (held_state || held_accept) && (opcode == OpDecode);
-  assign held_region_o = region;
-  assign held_occasion_o = occasion;
 
-  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_active
-    assign fetch_active_o[ring] = (state_q != FIdle) && (ring_q == ring);
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_held
+    logic reader_held;
+    assign reader_held = (held_state || held_accept) && (ring_q == ring[0])
+        && (ring_word[ring][0][7:0] == OpDecode);
+    assign held_valid_o[ring] = reader_held || (stage_q[ring] && is_decode_q[ring]);
+    assign held_region_o[ring] = ring_word[ring][1][9:8];
+    assign held_occasion_o[ring] = ring_word[ring][1][7:0];
+    assign fetch_active_o[ring] = ((state_q != FIdle) && (ring_q == ring[0])) || stage_q[ring];
   end
 
   // ASSERTIONS
@@ -592,28 +630,28 @@ module gsk_host_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_o |-> in_flight_i[alloc_o.ring] < InFlightW'(JobsPerRing));
 
-  dispatch_is_live_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_valid_o |-> entry_live_i[ring_q][entry_q]);
+  for (genvar ring = 0; ring < NumRings; ring++) begin : gen_stage_asserts
+    dispatch_is_live_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dispatch_valid_o[ring] |-> entry_live_i[ring][entry_q[ring]]);
 
-  dec_job_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_job_valid_o[ring_q] && !dec_job_ready_i[ring_q]
-      |=> $stable(
-      dec_job_o
-  ) || (dec_job_valid_o == '0));
+    reader_skips_full_stage_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_q[ring] |-> (state_q == FIdle) || (ring_q != ring[0]));
 
-  dec_job_termination_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dec_job_valid_o != '0) |-> (dec_job_o.crc_gate <= gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax))
-      && (high_level == '0 || level_code(
-      high_level
-  ).legal));
+    stage_is_live_job_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_q[ring] && stage_live[ring] |-> in_flight_i[ring] != '0);
+  end
 
-  single_event_a :
+  single_reader_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {alloc_valid_o, resolve_valid_o, dispatch_valid_o}
+      {alloc_valid_o, resolve_valid_o}
   ));
+
+  encode_port_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enc_job_valid_o |-> stage_q[enc_ring] && !is_decode_q[enc_ring]);
 
   single_read_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> rd_data_i.tag == '0);

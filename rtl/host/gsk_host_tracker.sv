@@ -19,13 +19,12 @@ module gsk_host_tracker #(
     /* verilator lint_on SYNCASYNCNET */
 
     // fetch
-    input logic                                    alloc_valid_i,
-    input gsk_host_pkg::gsk_alloc_t                alloc_i,
-    input logic                                    resolve_valid_i,
-    input gsk_host_pkg::gsk_resolve_t              resolve_i,
-    input logic                                    dispatch_valid_i,
-    input logic                                    dispatch_ring_i,
-    input logic                       [EntryW-1:0] dispatch_entry_i,
+    input logic                                                  alloc_valid_i,
+    input gsk_host_pkg::gsk_alloc_t                              alloc_i,
+    input logic                                                  resolve_valid_i,
+    input gsk_host_pkg::gsk_resolve_t                            resolve_i,
+    input logic                       [NumRings-1:0]             dispatch_valid_i,
+    input logic                       [NumRings-1:0][EntryW-1:0] dispatch_entry_i,
 
     // ring control
     input  logic [NumRings-1:0]                abort_start_i,
@@ -325,8 +324,7 @@ module gsk_host_tracker #(
 
       assign hit_alloc = alloc_valid_i && (alloc_i.ring == ring) && (next_seq_q[ring][EntryW-1:0] == entry);
       assign hit_resolve = resolve_valid_i && (resolve_i.ring == ring) && (resolve_i.entry == entry);
-      assign hit_dispatch = dispatch_valid_i && (dispatch_ring_i == ring)
-          && (dispatch_entry_i == entry);
+      assign hit_dispatch = dispatch_valid_i[ring] && (dispatch_entry_i[ring] == entry);
       assign hit_done = job_done_valid_i && job_done_ready_o && (job_done_i.ring == ring)
           && (job_done_i.seq[EntryW-1:0] == entry);
       assign hit_cand = load_cand && !load_job && (cand_ring == ring) && (cand_entry == entry);

@@ -37,10 +37,10 @@ module gsk_sched
     input  logic            [  NumSlots-1:0] slot_valid_i,
     output logic            [NumRegions-1:0] release_o,
 
-    // Accepted decode job still at the host
-    input logic               held_valid_i,
-    input logic [RegionW-1:0] held_region_i,
-    input logic [   OccW-1:0] held_occasion_i,
+    // Accepted decode jobs still at the host, one per ring
+    input logic [NumRings-1:0]              held_valid_i,
+    input logic [NumRings-1:0][RegionW-1:0] held_region_i,
+    input logic [NumRings-1:0][   OccW-1:0] held_occasion_i,
 
     // Decoder cores
     output logic         [NumCores-1:0] task_valid_o,

@@ -21,14 +21,14 @@ module gsk_sched_jobs
     input logic [NumJobSlots-1:0] watchdog_i,
 
     // Regions and buffer state
-    input  gsk_region_cfg_t                  region_cfg_i   [NumRegions],
-    input  logic            [      OccW-1:0] occasion_i     [NumRegions],
-    input  logic            [  NumSlots-1:0] slot_valid_i,
-    output logic            [NumRegions-1:0] release_o,
-    output logic            [NumRegions-1:0] region_clear_o,
-    input  logic                             held_valid_i,
-    input  logic            [   RegionW-1:0] held_region_i,
-    input  logic            [      OccW-1:0] held_occasion_i,
+    input  gsk_region_cfg_t                               region_cfg_i   [NumRegions],
+    input  logic            [      OccW-1:0]              occasion_i     [NumRegions],
+    input  logic            [  NumSlots-1:0]              slot_valid_i,
+    output logic            [NumRegions-1:0]              release_o,
+    output logic            [NumRegions-1:0]              region_clear_o,
+    input  logic            [  NumRings-1:0]              held_valid_i,
+    input  logic            [  NumRings-1:0][RegionW-1:0] held_region_i,
+    input  logic            [  NumRings-1:0][   OccW-1:0] held_occasion_i,
 
     // Candidate table
     input  logic                               open_free_valid_i,
@@ -533,8 +533,13 @@ module gsk_sched_jobs
 
     // A job that the host has accepted but not handed over counts as unresolved.
     always_comb begin
-      peers_resolved = !(held_valid_i && (held_region_i == RegionW'(r)) &&
-          (held_occasion_i == pending_occ_q[r]));
+      peers_resolved = 1'b1;
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        if (held_valid_i[ring] && (held_region_i[ring] == RegionW'(r)) &&
+            (held_occasion_i[ring] == pending_occ_q[r])) begin
+          peers_resolved = 1'b0;
+        end
+      end
       for (int unsigned k = 0; k < NumJobSlots; k++) begin
         if (valid_q[k] && (job_q[k].region == RegionW'(r)) &&
             (job_q[k].occasion == pending_occ_q[r]) && !resolved[k]) begin

@@ -189,7 +189,7 @@ module gsk_top
   // HOST INTERFACE
   dma_req_t dma_req[NumDmaClients];
   dma_rsp_t dma_rsp[NumDmaClients];
-  dec_job_t host_job;
+  dec_job_t host_job[NumRings];
   logic [NumRings-1:0] host_job_valid;
   logic [NumRings-1:0] host_job_ready;
   gsk_host_pkg::gsk_enc_job_t enc_job;
@@ -204,9 +204,9 @@ module gsk_top
   gsk_host_pkg::gsk_job_done_t host_done;
   logic host_done_valid;
   logic [NumRings-1:0] ring_abort;
-  logic held_valid;
-  logic [RegionW-1:0] held_region;
-  logic [OccW-1:0] held_occasion;
+  logic [NumRings-1:0] held_valid;
+  logic [NumRings-1:0][RegionW-1:0] held_region;
+  logic [NumRings-1:0][OccW-1:0] held_occasion;
   gsk_region_cfg_t [NumRegions-1:0] region_cfg;
   logic [NumRegions-1:0] force_release;
   logic [NumRegions-1:0][OccW-1:0] occasion_packed;
@@ -538,10 +538,9 @@ module gsk_top
   logic         [                 JobSlotW-1:0] parity_job;
   logic         [gsk_sched_pkg::JobStatusW-1:0] job_done_status;
 
-  // The host presents one job bus for both rings and raises one valid at a time.
   for (genvar r = 0; r < NumRings; r++) begin : gen_ring
     assign job_valid[r] = host_job_valid[r] && !clamp;
-    assign job_list[r] = host_job;
+    assign job_list[r] = host_job[r];
     assign host_job_ready[r] = job_ready[r] && !clamp;
   end
 
@@ -603,7 +602,7 @@ module gsk_top
   );
 
   assign job_done.status = job_done_status;
-  assign job_done.info = '0;
+  assign job_done.info   = '0;
 
 
   // ERROR AND RECOVERY CONTROLLER

@@ -24,13 +24,13 @@ module gsk_sched_tb
     output logic          [      SeqW-1:0] job_done_seq_o,
     output logic          [JobStatusW-1:0] job_done_status_o,
 
-    input  gsk_region_cfg_t [NumRegions-1:0]           region_cfg_i,
-    input  logic            [NumRegions-1:0][OccW-1:0] occasion_i,
-    input  logic            [  NumSlots-1:0]           slot_valid_i,
-    output logic            [NumRegions-1:0]           release_o,
-    input  logic                                       held_valid_i,
-    input  logic            [   RegionW-1:0]           held_region_i,
-    input  logic            [      OccW-1:0]           held_occasion_i,
+    input  gsk_region_cfg_t [NumRegions-1:0]              region_cfg_i,
+    input  logic            [NumRegions-1:0][   OccW-1:0] occasion_i,
+    input  logic            [  NumSlots-1:0]              slot_valid_i,
+    output logic            [NumRegions-1:0]              release_o,
+    input  logic            [  NumRings-1:0]              held_valid_i,
+    input  logic            [  NumRings-1:0][RegionW-1:0] held_region_i,
+    input  logic            [  NumRings-1:0][   OccW-1:0] held_occasion_i,
 
     output logic             [MaxCores-1:0]               task_valid_o,
     // Core 1 inputs are unused in the one-core build.
