@@ -185,6 +185,8 @@ class Scheduler:
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.accept = True
+        self.ring_accept = [True, True]  # decode-job slots free, per ring
+        self.enc_accept = True
         self.auto_reply = True
         self.jobs = []
         self.enc_jobs = []
@@ -201,34 +203,38 @@ class Scheduler:
         cocotb.start_soon(self._take())
         cocotb.start_soon(self._reply())
 
-    def _read_dec(self):
+    def _read_dec(self, ring):
         d = self.dut
-        cands_word = int(d.dec_cands_o.value)
-        count = int(d.dec_num_cands_o.value)
+
+        def field(name, width):
+            return (int(getattr(d, name).value) >> (width * ring)) & ((1 << width) - 1)
+
+        cands_word = field("dec_cands_o", 704)
+        count = field("dec_num_cands_o", 7)
         cands = []
         for index in range(count):
             entry = (cands_word >> (11 * index)) & 0x7FF
             cands.append(((entry >> 3) & 0xFF, 1 << (entry & 0x7)))
-        sizes_word = int(d.dec_sizes_o.value)
-        rnti_word = int(d.dec_rnti_o.value)
+        sizes_word = field("dec_sizes_o", 32)
+        rnti_word = field("dec_rnti_o", 64)
         return {
-            "ring": int(d.dec_ring_o.value), "seq": int(d.dec_seq_o.value),
-            "tag": int(d.dec_tag_o.value), "region": int(d.dec_region_o.value),
-            "occasion": int(d.dec_occasion_o.value), "last": int(d.dec_last_o.value),
-            "cands": cands, "num_sizes": int(d.dec_num_sizes_o.value),
+            "ring": field("dec_ring_o", 1), "seq": field("dec_seq_o", 16),
+            "tag": field("dec_tag_o", 16), "region": field("dec_region_o", 2),
+            "occasion": field("dec_occasion_o", 8), "last": field("dec_last_o", 1),
+            "cands": cands, "num_sizes": field("dec_num_sizes_o", 3),
             "sizes": [(sizes_word >> (8 * i)) & 0xFF for i in range(4)],
-            "n_max_ten": int(d.dec_nmax_ten_o.value),
-            "rnti_valid": int(d.dec_rnti_valid_o.value),
+            "n_max_ten": field("dec_nmax_ten_o", 1),
+            "rnti_valid": field("dec_rnti_valid_o", 4),
             "rntis": [(rnti_word >> (16 * i)) & 0xFFFF for i in range(4)],
-            "list_log2": int(d.dec_list_log2_o.value),
-            "threshold": int(d.dec_threshold_o.value),
-            "threshold_ramp": int(d.dec_threshold_ramp_o.value),
-            "crc_gate": int(d.dec_crc_gate_o.value),
-            "high_profile": int(d.dec_high_profile_o.value),
-            "high_al_log2": int(d.dec_high_al_log2_o.value),
-            "threshold_high": int(d.dec_threshold_high_o.value),
-            "threshold_ramp_high": int(d.dec_threshold_ramp_high_o.value),
-            "result_addr": int(d.dec_result_addr_o.value),
+            "list_log2": field("dec_list_log2_o", 2),
+            "threshold": field("dec_threshold_o", 24),
+            "threshold_ramp": field("dec_threshold_ramp_o", 16),
+            "crc_gate": field("dec_crc_gate_o", 8),
+            "high_profile": field("dec_high_profile_o", 1),
+            "high_al_log2": field("dec_high_al_log2_o", 3),
+            "threshold_high": field("dec_threshold_high_o", 24),
+            "threshold_ramp_high": field("dec_threshold_ramp_high_o", 16),
+            "result_addr": field("dec_result_addr_o", 40),
         }
 
     def _read_enc(self):
@@ -254,13 +260,19 @@ class Scheduler:
                 continue
             take = self.accept and self.random.random() < self.ready_prob
             valid = int(d.dec_valid_o.value)
-            d.dec_ready_i.value = 0b11 if take else 0
-            if take and valid:
-                job = self._read_dec()
-                self.jobs.append(job)
-                self._plan_replies(job)
+            ready = 0
+            for ring in range(2):
+                if take and self.ring_accept[ring]:
+                    ready |= 1 << ring
+            d.dec_ready_i.value = ready
+            for ring in range(2):
+                if valid & ready & (1 << ring):
+                    job = self._read_dec(ring)
+                    self.jobs.append(job)
+                    self._plan_replies(job)
             enc_valid = int(d.enc_valid_o.value)
-            d.enc_ready_i.value = 1 if take else 0
+            d.enc_ready_i.value = 1 if take and self.enc_accept else 0
+            take = take and self.enc_accept
             if take and enc_valid:
                 job = self._read_enc()
                 self.enc_jobs.append(job)

@@ -292,6 +292,81 @@ async def ring_fetch_decode(dut):
     await env.write(H["GSK_IRQ_ENABLE"], 0)
 
 
+async def wait_cons(env, ring, value, cycles=3000):
+    for _ in range(cycles // 10):
+        if await env.read(ring_reg(ring, H["GSK_RING_DESC_CONS"])) == value:
+            return
+        await ClockCycles(env.dut.clk_i, 10)
+    cons = await env.read(ring_reg(ring, H["GSK_RING_DESC_CONS"]))
+    assert cons == value, f"ring {ring}: DESC_CONS {cons}, expected {value}"
+
+
+@cocotb.test()
+async def urgent_ring_overtakes(dut):
+    """A job waiting for scheduler slots or the encoder never holds the other ring."""
+    env = HostEnv(dut, seed=61)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_region(1, base=16, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2), (4, 4)]))
+
+    def dec(tag, region=0, occasion=0):
+        return decode_descriptor(tag=tag, region=region, occasion=occasion,
+                                 cands=[(0, 2), (4, 4)], result_addr=RESULT_BASE + 0x100 * tag)
+
+    # the normal ring's scheduler slots are full, so its first job waits in its stage
+    env.sched.ring_accept[1] = False
+    await env.post(1, [dec(0x10 + i, region=1, occasion=7) for i in range(3)])
+    await wait_cons(env, 1, 1)
+    await ClockCycles(dut.clk_i, 100)
+    assert await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"])) == 1
+    assert int(dut.held_valid_o.value) == 0b10
+    assert (int(dut.held_region_o.value) >> 2) & 0x3 == 1
+    assert (int(dut.held_occasion_o.value) >> 8) & 0xFF == 7
+
+    # urgent decode and encode jobs pass it and complete
+    await env.post(0, [dec(0x01), encode_descriptor(tag=0x02), dec(0x03)])
+    records = await env.wait_records(0, 3)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 1, OK), (1, 2, OK), (2, 3, OK)]
+    assert not [j for j in env.sched.jobs if j["ring"] == 1]
+    assert await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"])) == 1
+    assert int(dut.held_valid_o.value) == 0b10
+
+    # once slots free up, the normal ring runs in its own order
+    env.sched.ring_accept[1] = True
+    records = await env.wait_records(1, 3)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(i, 0x10 + i, OK) for i in range(3)]
+    assert [j["seq"] for j in env.sched.jobs if j["ring"] == 1] == [0, 1, 2]
+
+    # the other way round: a waiting urgent job does not hold the normal ring
+    env.sched.ring_accept[0] = False
+    await env.post(0, [dec(0x04), dec(0x05)])
+    await wait_cons(env, 0, 4)
+    await env.post(1, [dec(0x13, region=1)])
+    records = await env.wait_records(1, 1)
+    assert records[0].tag == 0x13 and records[0].status == OK
+    assert await env.read(ring_reg(0, H["GSK_RING_DESC_CONS"])) == 4
+    env.sched.ring_accept[0] = True
+    records = await env.wait_records(0, 2)
+    assert [r.tag for r in records] == [4, 5]
+
+    # with both stages holding an encode job, the encoder port takes the urgent one first
+    env.sched.enc_accept = False
+    env.sched.enc_jobs.clear()
+    await env.post(1, [encode_descriptor(tag=0x14)])
+    await wait_cons(env, 1, 5)
+    await env.post(0, [encode_descriptor(tag=0x06)])
+    await wait_cons(env, 0, 6)
+    await ClockCycles(dut.clk_i, 20)
+    assert int(dut.enc_valid_o.value) == 1 and int(dut.enc_ring_o.value) == 0
+    env.sched.enc_accept = True
+    await env.wait_records(0, 1)
+    await env.wait_records(1, 1)
+    assert [(j["ring"], j["tag"]) for j in env.sched.enc_jobs] == [(0, 0x06), (1, 0x14)]
+
+
 def illegal_cases():
     """(descriptor, table or None, expected status, expected info or None), from the spec."""
     n10 = 10 if not SMALL else None

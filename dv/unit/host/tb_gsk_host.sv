@@ -64,30 +64,30 @@ module tb_gsk_host #(
     input logic [39:0] inject_rd_addr_i,
 
     // decode jobs
-    output logic [  1:0] dec_valid_o,
-    input  logic [  1:0] dec_ready_i,
-    output logic         dec_ring_o,
-    output logic [ 15:0] dec_seq_o,
-    output logic [ 15:0] dec_tag_o,
-    output logic [  1:0] dec_region_o,
-    output logic [  7:0] dec_occasion_o,
-    output logic         dec_last_o,
-    output logic [  6:0] dec_num_cands_o,
-    output logic [703:0] dec_cands_o,
-    output logic [  2:0] dec_num_sizes_o,
-    output logic [ 31:0] dec_sizes_o,
-    output logic         dec_nmax_ten_o,
-    output logic [  3:0] dec_rnti_valid_o,
-    output logic [ 63:0] dec_rnti_o,
-    output logic [  1:0] dec_list_log2_o,
-    output logic [ 23:0] dec_threshold_o,
-    output logic [ 15:0] dec_threshold_ramp_o,
-    output logic [  7:0] dec_crc_gate_o,
-    output logic         dec_high_profile_o,
-    output logic [  2:0] dec_high_al_log2_o,
-    output logic [ 23:0] dec_threshold_high_o,
-    output logic [ 15:0] dec_threshold_ramp_high_o,
-    output logic [ 39:0] dec_result_addr_o,
+    output logic [1:0] dec_valid_o,
+    input logic [1:0] dec_ready_i,
+    output logic [1:0] dec_ring_o,
+    output logic [1:0][15:0] dec_seq_o,
+    output logic [1:0][15:0] dec_tag_o,
+    output logic [1:0][1:0] dec_region_o,
+    output logic [1:0][7:0] dec_occasion_o,
+    output logic [1:0] dec_last_o,
+    output logic [1:0][6:0] dec_num_cands_o,
+    output logic [1:0][703:0] dec_cands_o,
+    output logic [1:0][2:0] dec_num_sizes_o,
+    output logic [1:0][31:0] dec_sizes_o,
+    output logic [1:0] dec_nmax_ten_o,
+    output logic [1:0][3:0] dec_rnti_valid_o,
+    output logic [1:0][63:0] dec_rnti_o,
+    output logic [1:0][1:0] dec_list_log2_o,
+    output logic [1:0][23:0] dec_threshold_o,
+    output logic [1:0][15:0] dec_threshold_ramp_o,
+    output logic [1:0][7:0] dec_crc_gate_o,
+    output logic [1:0] dec_high_profile_o,
+    output logic [1:0][2:0] dec_high_al_log2_o,
+    output logic [1:0][23:0] dec_threshold_high_o,
+    output logic [1:0][15:0] dec_threshold_ramp_high_o,
+    output logic [1:0][39:0] dec_result_addr_o,
 
     // encode jobs
     output logic        enc_valid_o,
@@ -131,24 +131,24 @@ module tb_gsk_host #(
     input  logic [ 7:0] done_status_i,
 
     // other units
-    output logic [ 1:0] ring_abort_o,
-    output logic        held_valid_o,
-    output logic [ 1:0] held_region_o,
-    output logic [ 7:0] held_occasion_o,
-    output logic        engine_clamp_o,
-    output logic        engine_rst_no,
-    output logic [ 3:0] force_release_o,
-    input  logic [ 7:0] occasion0_i,
-    input  logic        buffer_init_busy_i,
-    input  logic        ecc_corrected_i,
-    input  logic        ecc_uncorrectable_i,
-    input  logic        malformed_cce_i,
-    input  logic        stale_cce_i,
-    input  logic        log_valid_i,
-    output logic        log_ready_o,
-    input  logic [ 7:0] log_code_i,
-    input  logic [31:0] log_info_i,
-    output logic [ 1:0] irq_o
+    output logic [ 1:0]      ring_abort_o,
+    output logic [ 1:0]      held_valid_o,
+    output logic [ 1:0][1:0] held_region_o,
+    output logic [ 1:0][7:0] held_occasion_o,
+    output logic             engine_clamp_o,
+    output logic             engine_rst_no,
+    output logic [ 3:0]      force_release_o,
+    input  logic [ 7:0]      occasion0_i,
+    input  logic             buffer_init_busy_i,
+    input  logic             ecc_corrected_i,
+    input  logic             ecc_uncorrectable_i,
+    input  logic             malformed_cce_i,
+    input  logic             stale_cce_i,
+    input  logic             log_valid_i,
+    output logic             log_ready_o,
+    input  logic [ 7:0]      log_code_i,
+    input  logic [31:0]      log_info_i,
+    output logic [ 1:0]      irq_o
 );
 
   localparam gsk_pkg::gsk_cfg_t Cfg = Small ? gsk_pkg::GskCfgSmall : gsk_pkg::GskCfgLarge;
@@ -157,7 +157,7 @@ module tb_gsk_host #(
   gsk_pkg::gsk_axil_rsp_t                       axil_rsp;
   gsk_pkg::gsk_dma_req_t                        dma_req;
   gsk_pkg::gsk_dma_rsp_t                        dma_rsp;
-  gsk_pkg::gsk_dec_job_t                        dec_job;
+  gsk_pkg::gsk_dec_job_t                        dec_job         [2];
   gsk_host_pkg::gsk_enc_job_t                   enc_job;
   gsk_pkg::gsk_cand_rec_t                       cand_rec;
   gsk_host_pkg::gsk_job_done_t                  job_done;
@@ -286,42 +286,44 @@ module tb_gsk_host #(
   end
 
   // SCHEDULER SIDE
-  assign dec_ring_o                = dec_job.ring;
-  assign dec_seq_o                 = dec_job.seq;
-  assign dec_tag_o                 = dec_job.tag;
-  assign dec_region_o              = dec_job.region;
-  assign dec_occasion_o            = dec_job.occasion;
-  assign dec_last_o                = dec_job.last_of_occasion;
-  assign dec_num_cands_o           = dec_job.num_cands;
-  assign dec_cands_o               = dec_job.cands;
-  assign dec_num_sizes_o           = dec_job.num_sizes;
-  assign dec_sizes_o               = dec_job.sizes;
-  assign dec_nmax_ten_o            = dec_job.n_max_log2_ten;
-  assign dec_rnti_valid_o          = dec_job.rnti_valid;
-  assign dec_rnti_o                = dec_job.rnti;
-  assign dec_list_log2_o           = dec_job.list_log2;
-  assign dec_threshold_o           = dec_job.threshold;
-  assign dec_threshold_ramp_o      = dec_job.threshold_ramp;
-  assign dec_crc_gate_o            = dec_job.crc_gate;
-  assign dec_high_profile_o        = dec_job.high_profile;
-  assign dec_high_al_log2_o        = dec_job.high_al_log2;
-  assign dec_threshold_high_o      = dec_job.threshold_high;
-  assign dec_threshold_ramp_high_o = dec_job.threshold_ramp_high;
-  assign dec_result_addr_o         = dec_job.result_addr;
+  for (genvar ring = 0; ring < 2; ring++) begin : gen_dec_fields
+    assign dec_ring_o[ring] = dec_job[ring].ring;
+    assign dec_seq_o[ring] = dec_job[ring].seq;
+    assign dec_tag_o[ring] = dec_job[ring].tag;
+    assign dec_region_o[ring] = dec_job[ring].region;
+    assign dec_occasion_o[ring] = dec_job[ring].occasion;
+    assign dec_last_o[ring] = dec_job[ring].last_of_occasion;
+    assign dec_num_cands_o[ring] = dec_job[ring].num_cands;
+    assign dec_cands_o[ring] = dec_job[ring].cands;
+    assign dec_num_sizes_o[ring] = dec_job[ring].num_sizes;
+    assign dec_sizes_o[ring] = dec_job[ring].sizes;
+    assign dec_nmax_ten_o[ring] = dec_job[ring].n_max_log2_ten;
+    assign dec_rnti_valid_o[ring] = dec_job[ring].rnti_valid;
+    assign dec_rnti_o[ring] = dec_job[ring].rnti;
+    assign dec_list_log2_o[ring] = dec_job[ring].list_log2;
+    assign dec_threshold_o[ring] = dec_job[ring].threshold;
+    assign dec_threshold_ramp_o[ring] = dec_job[ring].threshold_ramp;
+    assign dec_crc_gate_o[ring] = dec_job[ring].crc_gate;
+    assign dec_high_profile_o[ring] = dec_job[ring].high_profile;
+    assign dec_high_al_log2_o[ring] = dec_job[ring].high_al_log2;
+    assign dec_threshold_high_o[ring] = dec_job[ring].threshold_high;
+    assign dec_threshold_ramp_high_o[ring] = dec_job[ring].threshold_ramp_high;
+    assign dec_result_addr_o[ring] = dec_job[ring].result_addr;
+  end
 
-  assign enc_ring_o                = enc_job.ring;
-  assign enc_seq_o                 = enc_job.seq;
-  assign enc_tag_o                 = enc_job.tag;
-  assign enc_loopback_o            = enc_job.loopback;
-  assign enc_bit_interleave_o      = enc_job.bit_interleave;
-  assign enc_a_o                   = enc_job.a;
-  assign enc_k_o                   = enc_job.k;
-  assign enc_n_pc_o                = enc_job.n_pc;
-  assign enc_e_o                   = enc_job.e;
-  assign enc_n_log2_o              = enc_job.n_log2;
-  assign enc_mode_o                = enc_job.mode;
-  assign enc_rnti_o                = enc_job.rnti;
-  assign enc_payload_addr_o        = enc_job.payload_addr;
+  assign enc_ring_o           = enc_job.ring;
+  assign enc_seq_o            = enc_job.seq;
+  assign enc_tag_o            = enc_job.tag;
+  assign enc_loopback_o       = enc_job.loopback;
+  assign enc_bit_interleave_o = enc_job.bit_interleave;
+  assign enc_a_o              = enc_job.a;
+  assign enc_k_o              = enc_job.k;
+  assign enc_n_pc_o           = enc_job.n_pc;
+  assign enc_e_o              = enc_job.e;
+  assign enc_n_log2_o         = enc_job.n_log2;
+  assign enc_mode_o           = enc_job.mode;
+  assign enc_rnti_o           = enc_job.rnti;
+  assign enc_payload_addr_o   = enc_job.payload_addr;
 
   always_comb begin
     cand_rec                      = '0;

@@ -20,6 +20,7 @@ TESTS = [
     "registers_reset_and_access",
     "error_log_fifo",
     "ring_fetch_decode",
+    "urgent_ring_overtakes",
     "illegal_fields_in_order",
     "termination_fields",
     "read_errors",
