@@ -215,10 +215,12 @@ module gsk_err_ctrl
       log_o
   ));
 
-  watchdog_only_for_active_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (watchdog_o & ~$past(
-      job_active_i
-  )) == '0);
+  // The check is written across two cycles, so the reset that follows a random start
+  // disables it before it completes.
+  for (genvar j = 0; j < NumJobSlots; j++) begin : gen_watchdog_asserts
+    watchdog_only_for_active_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !job_active_i[j] |=> !watchdog_o[j]);
+  end
 `endif
 
 endmodule

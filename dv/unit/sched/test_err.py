@@ -2,11 +2,15 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "sched" / "err"
+for path in (REPO / "dv" / "tb", REPO / "dv" / "model"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+from gsk_tb import runner  # noqa: E402
+
 TESTS = ["watchdog_counts_task_cycles", "isolation_stops_watchdog", "parity_events_logged",
          "parity_injection_once", "flush_follows_abort", "watchdog_fires_at_limit"]
 
@@ -21,19 +25,4 @@ def sources():
 @pytest.mark.parametrize("testcase", TESTS)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_err(build, testcase):
-    build_dir = BUILD / build / "sim"
-    runner = get_runner("verilator")
-    runner.build(sources=sources(), hdl_toplevel="gsk_err_ctrl_tb", build_dir=build_dir,
-                 defines={"GSK_BUILD_SMALL": 1} if build == "small" else {},
-                 build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-                 timescale=("1ns", "1ps"))
-    for path in (REPO / "dv" / "tb", REPO / "dv" / "model", HERE):
-        if str(path) not in sys.path:
-            sys.path.insert(0, str(path))
-    results = runner.test(hdl_toplevel="gsk_err_ctrl_tb", test_module="err_tests",
-                          testcase=testcase, build_dir=build_dir,
-                          test_dir=BUILD / build / testcase,
-                          extra_env={"GSK_BUILD": build},
-                          plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"])
-    total, failed = get_results(results)
-    assert total == 1 and failed == 0, f"{testcase} failed"
+    runner.run("err", build, "gsk_err_ctrl_tb", sources(), HERE / "err_tests.py", testcase)

@@ -235,9 +235,6 @@ for. At the CPU time above, two cores need at least 49 minutes.
   table (`make mutants`): row 34 (the encoder's puncturing pre-freeze bound
   made strict, which gives the same set at 4E = 3N for every N, not proved
   equivalent). It is reported but does not fail the target.
-- The recovery-controller bench keeps every signal public, because with only
-  its ports public an assertion (`watchdog_only_for_active_a`) fires before
-  reset from a random initial state.
 - CI takes 16 minutes on 8 cores, against the ten minutes aimed at. The
   top-level tests of both builds and the proof behind mutant row 20 (about
   9 minutes) set the length.The time of a whole run on two cores was
