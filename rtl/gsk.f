@@ -1,5 +1,6 @@
 rtl/pkg/gsk_pkg.sv
 rtl/pkg/gsk_tables_pkg.sv
+rtl/front/gsk_front_pkg.sv
 rtl/host/gsk_host_pkg.sv
 rtl/core/gsk_core_pkg.sv
 rtl/sched/gsk_sched_pkg.sv

@@ -1,5 +1,6 @@
 rtl/host/gsk_host_pkg.sv
 rtl/enc/gsk_enc_pkg.sv
+rtl/front/gsk_front_pkg.sv
 rtl/front/gsk_prefix_count.sv
 rtl/enc/gsk_enc_crc.sv
 rtl/enc/gsk_enc_walk.sv

@@ -31,10 +31,9 @@ module gsk_enc_walk #(
   localparam int unsigned Groups = NumReliability / Lanes;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned BlockLog2Min = 5;
-  localparam int unsigned PosW = ReliabilityW + 1;
+  localparam int unsigned PosW = gsk_front_pkg::PosW;
   localparam int unsigned WeightW = $clog2(ReliabilityW + 1);
   localparam gsk_reliability_t Rank = reliability_rank();
-  localparam gsk_subblock_t SubblockInverse = subblock_inverse();
 
   // JOB LIMITS
   // Pre-freezing applies only when E < N, so E fits the position width there.
@@ -66,25 +65,6 @@ module gsk_enc_walk #(
       plain_from_q <= k_i + CountW'(n_pc_wm_i);
     end
   end
-
-  // Pre-frozen test of a u position through the inverse of J(n)
-  function automatic logic prefrozen(logic [ReliabilityW-1:0] position, logic [NLog2W-1:0] n_log2,
-                                     gsk_rm_mode_e mode, logic [PosW-1:0] bound,
-                                     logic [PosW-1:0] punctured, logic [PosW-1:0] kept);
-    logic [NLog2W-1:0] block_log2;
-    logic [SubblockW-1:0] block;
-    logic [ReliabilityW-1:0] offset_mask;
-    logic [PosW-1:0] rate_index;
-    block_log2 = n_log2 - NLog2W'(BlockLog2Min);
-    block = SubblockW'(position >> block_log2);
-    offset_mask = ~(ReliabilityW'('1) << block_log2);
-    rate_index = (PosW'(SubblockInverse[block]) << block_log2) | PosW'(position & offset_mask);
-    unique case (mode)
-      RmPuncture: return rate_index < punctured || PosW'(position) < bound;
-      RmShorten: return rate_index >= kept;
-      default: return 1'b0;
-    endcase
-  endfunction
 
   // WALK
   logic issue_q;
@@ -150,8 +130,8 @@ module gsk_enc_walk #(
     usable_group_q    <= read_group_q;
     usable_position_q <= read_position_q;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      usable_q[lane] <= (PosW'(read_position_q[lane]) < n_value) &&
-          !prefrozen(read_position_q[lane], n_log2_i, mode_i, bound_q, punctured_q, kept_q);
+      usable_q[lane] <= (PosW'(read_position_q[lane]) < n_value) && !gsk_front_pkg::prefrozen(
+          read_position_q[lane], n_log2_i, mode_i, bound_q, punctured_q, kept_q);
     end
   end
 

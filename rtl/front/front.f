@@ -1,5 +1,6 @@
 rtl/pkg/gsk_pkg.sv
 rtl/pkg/gsk_tables_pkg.sv
+rtl/front/gsk_front_pkg.sv
 rtl/front/gsk_lowest_one.sv
 rtl/front/gsk_prefix_count.sv
 rtl/front/gsk_plan_scan.sv

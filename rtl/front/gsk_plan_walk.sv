@@ -25,10 +25,9 @@ module gsk_plan_walk #(
   localparam int unsigned Groups = NumReliability / Lanes;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned BlockLog2Min = 5;  // 32 sub-blocks
-  localparam int unsigned PosW = ReliabilityW + 1;
+  localparam int unsigned PosW = gsk_front_pkg::PosW;
   localparam int unsigned CountW = ReliabilityW + 1;
   localparam gsk_reliability_t Rank = reliability_rank();
-  localparam gsk_subblock_t SubblockInverse = subblock_inverse();
 
   // RATE-MATCHING LIMITS
   // Puncturing freezes u_j below ceil(3N/4 - E/2) when E >= 3N/4, else below ceil(9N/16 - E/4).
@@ -54,25 +53,6 @@ module gsk_plan_walk #(
       kept_q <= PosW'(e_i);
     end
   end
-
-  // Rate-matching index of a u position, the inverse of J(n) of TS 38.212 section 5.4.1.1
-  function automatic logic prefrozen(logic [ReliabilityW-1:0] position, logic [NLog2W-1:0] n_log2,
-                                     gsk_rm_mode_e mode, logic [PosW-1:0] bound,
-                                     logic [PosW-1:0] punctured, logic [PosW-1:0] kept);
-    logic [NLog2W-1:0] block_log2;
-    logic [SubblockW-1:0] block;
-    logic [ReliabilityW-1:0] offset_mask;
-    logic [PosW-1:0] rate_index;
-    block_log2 = n_log2 - NLog2W'(BlockLog2Min);
-    block = SubblockW'(position >> block_log2);
-    offset_mask = ~(ReliabilityW'('1) << block_log2);
-    rate_index = (PosW'(SubblockInverse[block]) << block_log2) | PosW'(position & offset_mask);
-    unique case (mode)
-      RmPuncture: return rate_index < punctured || PosW'(position) < bound;
-      RmShorten: return rate_index >= kept;
-      default: return 1'b0;
-    endcase
-  endfunction
 
   // WALK
   logic issue_q;
@@ -137,8 +117,8 @@ module gsk_plan_walk #(
   always_ff @(posedge clk_i) begin
     usable_group_q <= read_group_q;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      usable_q[lane] <= (PosW'(read_position_q[lane]) < n_value) &&
-          !prefrozen(read_position_q[lane], n_log2_i, mode_i, bound_q, punctured_q, kept_q);
+      usable_q[lane] <= (PosW'(read_position_q[lane]) < n_value) && !gsk_front_pkg::prefrozen(
+          read_position_q[lane], n_log2_i, mode_i, bound_q, punctured_q, kept_q);
     end
   end
 
