@@ -328,12 +328,10 @@ to the model and the model equal to the py3gpp chain for every job
 run against ``dv/unit/enc/test_enc.py`` (``python3 dv/mutants/mutants.py run
 enc``, part of ``make mutants``). The one on the sub-block index of the
 reliability walk is killed. The one that moves the puncturing bound from
-4E >= 3N to 4E > 3N survives, because both pre-freezing rules give 3N/8 at
-4E = 3N. The unit sweep runs that boundary at N = 64 to
-1,024 in ``rate_matching_modes``, so the open row runs that test on both
-builds rather than the whole file. The eqy run of the table's script does not finish a proof, because it
-cuts the walk at the bound register, where E and N are free inputs, and finds
-that partition unequal. The row is open and listed among the known issues.
+4E >= 3N to 4E > 3N (row 34) survives, because both pre-freezing rules give
+3N/8 at 4E = 3N. The unit sweep runs that boundary at N = 64 to 1,024 in
+``rate_matching_modes``. The row is proved equivalent by a miter, as
+described under Mutants below.
 
 The seven top-level encode tests pass on both builds
 (``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_encode``, 14 runs).
@@ -665,6 +663,20 @@ that the code size lies in the build while a chunk or a copy is active.
 SymbiYosys proves the miter with PDR, unbounded, on both builds. The same
 miter fails on both builds, as it should, when the copy start leaves the busy
 flag low (the change of row 10).
+
+Row 34 (the encoder's puncturing bound taken at 4E > 3N instead of
+4E >= 3N) is proved equivalent in the same way. The two rules meet at
+4E = 3N, where both give 3N/8, and the changed comparison drives only
+``bound_q``, which a start loads from N and E alone. eqy does not finish the
+proof, because it cuts the walk at that register and its strategy finds the
+partition unequal. ``dv/mutants/equiv/gsk_enc_walk_miter.sv`` holds reset in
+the first cycle and asserts that the two copies hold equal ``bound_q`` in
+every cycle after the first start. Before a start every valid of the walk is
+held low by reset, so the register reaches no port, and after it no other
+register of the two copies can differ, because they share every other line.
+SymbiYosys proves the miter
+with PDR, unbounded, on both builds. The same miter fails on both builds
+when the comparison is moved to 4E >= 2N.
 
 For row 20, eqy keeps the unchanged submodules of ``gsk_path_ctrl`` as black
 boxes, so that it partitions only the mutated module. Equal inputs to an

@@ -39,6 +39,7 @@ BLACKBOXED = {
 # learn that two copies stay equal.
 MITER = {
     31: "stage_q",
+    34: "",
 }
 
 SBY = """[tasks]
@@ -108,6 +109,8 @@ def prove_from_reset(row, work):
     mutant.write_text(re.sub(rf"^module {top}\b", f"module {top}_mutant", mutated_text(row),
                              count=1, flags=re.M))
     paths = [ROOT / "rtl" / "pkg" / "gsk_pkg.sv", ROOT / "rtl" / "pkg" / "gsk_tables_pkg.sv",
+             ROOT / "rtl" / "front" / "gsk_front_pkg.sv",
+             ROOT / "rtl" / "front" / "gsk_prefix_count.sv",
              source, mutant, ROOT / "dv" / "mutants" / "equiv" / f"{top}_miter.sv"]
     config = work / "equiv.sby"
     share = ""
