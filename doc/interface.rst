@@ -560,9 +560,19 @@ Global registers
      - RO
      - 0
      - candidate records written
+   * - 0x078
+     - CNT_SCRUB_PASSES
+     - [31:0]
+     -
+     - RO
+     - 0
+     - scrub passes over the whole candidate buffer
 
 Counters saturate at 0xFFFF_FFFF. Events that arrive in the cycle of a
-COUNTER_CLEAR write are lost.
+COUNTER_CLEAR write are lost. CNT_SCRUB_PASSES counts a pass when the scrub
+read of the last buffer word is issued. The scrub walk starts at word 0 after
+``rst_ni`` and after an engine soft reset, and a pass in progress when
+SCRUB_ENABLE is cleared resumes where it stopped.
 
 A buffer word holds 96 data bits and 8 check bits. The extended Hamming code
 places data bit j at the j-th Hamming position that is not a power of two,

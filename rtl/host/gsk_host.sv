@@ -70,6 +70,7 @@ module gsk_host #(
     input logic ecc_uncorrectable_i,
     input logic malformed_cce_i,
     input logic stale_cce_i,
+    input logic scrub_pass_i,
 
     // error log, sources 1 and up
     input  gsk_host_pkg::gsk_log_event_t [NumUnitSources-1:0] log_event_i,
@@ -209,6 +210,7 @@ module gsk_host #(
       .stale_cce_i         (stale_cce_i),
       .job_record_i        (job_record),
       .cand_record_i       (cand_record),
+      .scrub_pass_i        (scrub_pass_i),
       .log_head_i          (log_head),
       .log_count_i         (log_count),
       .log_overflow_i      (log_overflow),

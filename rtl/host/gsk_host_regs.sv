@@ -75,6 +75,7 @@ module gsk_host_regs #(
     input logic stale_cce_i,
     input logic job_record_i,
     input logic cand_record_i,
+    input logic scrub_pass_i,
 
     // error log
     input  gsk_host_pkg::gsk_log_entry_t                 log_head_i,
@@ -108,6 +109,7 @@ module gsk_host_regs #(
   localparam logic [AddrW-1:0] AddrCntStale = 12'h06C;
   localparam logic [AddrW-1:0] AddrCntJobs = 12'h070;
   localparam logic [AddrW-1:0] AddrCntCandidates = 12'h074;
+  localparam logic [AddrW-1:0] AddrCntScrubPasses = 12'h078;
 
   // ring blocks at 0x100 and 0x140, region blocks at 0x200 + 0x10 k
   localparam logic [AddrW-8:0] RingBlockTag = 5'b00010;
@@ -139,7 +141,7 @@ module gsk_host_regs #(
   localparam int unsigned CceSlots = gsk_pkg::cfg_cce_slots(Cfg);
   localparam int unsigned ShiftIndexMax = 274;
   localparam int unsigned EntryLog2 = EntryBytesLog2;
-  localparam int unsigned CounterCount = 6;
+  localparam int unsigned CounterCount = 7;
 
   localparam logic [31:0] Build0Value = {
     12'h0, 4'(Cfg.NMaxLog2), 8'(Cfg.NumPe), 4'(Cfg.NumCores), 4'(Cfg.NumPaths)
@@ -282,7 +284,13 @@ module gsk_host_regs #(
   logic [CounterCount-1:0][31:0] counter_q;
 
   assign counter_event = {
-    cand_record_i, job_record_i, stale_cce_i, malformed_cce_i, ecc_uncorrectable_i, ecc_corrected_i
+    scrub_pass_i,
+    cand_record_i,
+    job_record_i,
+    stale_cce_i,
+    malformed_cce_i,
+    ecc_uncorrectable_i,
+    ecc_corrected_i
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,7 +569,7 @@ module gsk_host_regs #(
         AddrBuild0, AddrBuild1, AddrCtrl, AddrEngineReset, AddrStatus, AddrIrqEnable,
         AddrIrqStatus, AddrWatchdog, AddrScrub, AddrEccInject, AddrParityInject, AddrLogStatus,
         AddrLogCode, AddrLogInfo, AddrLogPop, AddrCntEccCorrected, AddrCntEccUncorrectable,
-        AddrCntMalformed, AddrCntStale, AddrCntJobs, AddrCntCandidates:
+        AddrCntMalformed, AddrCntStale, AddrCntJobs, AddrCntCandidates, AddrCntScrubPasses:
         wr_hit_o = 1'b1;
         default: wr_hit_o = 1'b0;
       endcase
@@ -674,6 +682,7 @@ module gsk_host_regs #(
         AddrCntStale: rd_data_o = counter_q[3];
         AddrCntJobs: rd_data_o = counter_q[4];
         AddrCntCandidates: rd_data_o = counter_q[5];
+        AddrCntScrubPasses: rd_data_o = counter_q[6];
         default: rd_hit_o = 1'b0;
       endcase
     end

@@ -115,6 +115,8 @@ module gsk_cand_mem #(
   logic             write_hit;
   logic             fix_valid_q;
   logic             fix_write;
+  logic             scrub_wrap;
+  logic             scrub_wrap_q;
 
   gsk_scrubber #(
       .Words    (Words),
@@ -128,8 +130,16 @@ module gsk_cand_mem #(
       .due_o     (scrub_due),
       .addr_o    (scrub_addr),
       .issue_i   (scrub_issue),
-      .wrap_o    (scrub_wrap_o)
+      .wrap_o    (scrub_wrap)
   );
+
+  // The pass pulse leaves through a flop, because the issue depends on the read request port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scrub_wrap_q <= 1'b0;
+    else scrub_wrap_q <= scrub_wrap;
+  end
+
+  assign scrub_wrap_o = scrub_wrap_q;
 
   // PORT ARBITRATION
   // Scrub reads and write-backs only take cycles that no stream write or read wants. A stream

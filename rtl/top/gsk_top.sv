@@ -224,6 +224,7 @@ module gsk_top
   logic [cfg_buf_addr_w(Cfg)-1:0] ecc_uncorrectable_addr;
   logic malformed;
   logic stale;
+  logic scrub_pass;
   gsk_host_pkg::gsk_log_event_t [NumUnitSources-1:0] log_event;
   logic [NumUnitSources-1:0] log_valid;
   logic [NumUnitSources-1:0] log_ready;
@@ -277,6 +278,7 @@ module gsk_top
       .ecc_uncorrectable_i (ecc_uncorrectable && !clamp),
       .malformed_cce_i     (malformed && !clamp),
       .stale_cce_i         (stale && !clamp),
+      .scrub_pass_i        (scrub_pass && !clamp),
       .log_event_i         (log_event),
       .log_valid_i         (log_valid),
       .log_ready_o         (log_ready),
@@ -418,7 +420,7 @@ module gsk_top
       .corrected_o          (ecc_corrected),
       .uncorrectable_o      (ecc_uncorrectable),
       .uncorrectable_addr_o (ecc_uncorrectable_addr),
-      .scrub_wrap_o         (),
+      .scrub_wrap_o         (scrub_pass),
       .malformed_o          (malformed_event),
       .malformed_region_o   (),
       .malformed_cce_o      (),

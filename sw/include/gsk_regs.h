@@ -119,6 +119,7 @@
 #define GSK_CNT_STALE_CCE 0x06cu
 #define GSK_CNT_JOBS 0x070u
 #define GSK_CNT_CANDIDATES 0x074u
+#define GSK_CNT_SCRUB_PASSES 0x078u
 #define GSK_CNT_RESET 0x00000000u
 
 /* RING REGISTERS, offsets within a ring block */

@@ -39,6 +39,7 @@ def global_registers():
         ("CNT_STALE_CCE", H["GSK_CNT_STALE_CCE"], H["GSK_CNT_RESET"], 0),
         ("CNT_JOBS", H["GSK_CNT_JOBS"], H["GSK_CNT_RESET"], 0),
         ("CNT_CANDIDATES", H["GSK_CNT_CANDIDATES"], H["GSK_CNT_RESET"], 0),
+        ("CNT_SCRUB_PASSES", H["GSK_CNT_SCRUB_PASSES"], H["GSK_CNT_RESET"], 0),
     ]
 
 
@@ -150,14 +151,18 @@ async def registers_reset_and_access(dut):
         await FallingEdge(dut.clk_i)
         dut.ecc_corrected_i.value = 1
         dut.stale_cce_i.value = 1
+        dut.scrub_pass_i.value = 1
     await FallingEdge(dut.clk_i)
     dut.ecc_corrected_i.value = 0
     dut.stale_cce_i.value = 0
+    dut.scrub_pass_i.value = 0
     assert await env.read(H["GSK_CNT_ECC_CORRECTED"]) == 3
     assert await env.read(H["GSK_CNT_STALE_CCE"]) == 3
+    assert await env.read(H["GSK_CNT_SCRUB_PASSES"]) == 3
     assert await env.read(H["GSK_CNT_MALFORMED_CCE"]) == 0
     await env.write(H["GSK_CTRL"], H["GSK_CTRL_COUNTER_CLEAR_MASK"])
     assert await env.read(H["GSK_CNT_ECC_CORRECTED"]) == 0
+    assert await env.read(H["GSK_CNT_SCRUB_PASSES"]) == 0
 
 
 @cocotb.test()

@@ -84,6 +84,7 @@ class Env:
         self.accepted_beats = 0
         self.stall_cycles = 0
         self.cycle = 0
+        self.scrub_passes = []  # cycle of every pass pulse
 
     async def start(self, regions):
         dut = self.dut
@@ -141,6 +142,8 @@ class Env:
                 if int(dut.stale_o.value):
                     self.events["stale"].append(int(dut.stale_region_o.value))
                     self.event_info["stale"].append(info[0])
+                if int(dut.scrub_wrap_o.value):
+                    self.scrub_passes.append(self.cycle)
                 if int(dut.buf_req_valid_i.value) and int(dut.buf_req_ready_o.value):
                     self.read_queue.pop(0)
             await RisingEdge(dut.clk_i)
@@ -693,13 +696,19 @@ async def scrub_enable_and_interval(dut):
     await env.drain(extra=5)
     await ClockCycles(dut.clk_i, 4 * words)
     assert int(dut.corrected_count_o.value) == 0, "scrub ran while disabled"
+    assert not env.scrub_passes, "scrub pass counted while disabled"
 
     # Enabled with interval 0: every idle cycle may scrub, so one pass finds it.
     dut.scrub_enable_i.value = 1
     await ClockCycles(dut.clk_i, 4 * words)
     assert int(dut.corrected_count_o.value) == 1, "scrub at interval 0 did not correct"
+    assert env.scrub_passes, "no scrub pass in 4 idle cycles a word"
     await ClockCycles(dut.clk_i, 4 * words)
     assert int(dut.corrected_count_o.value) == 1, "scrub did not write back"
+
+    # A pass reads every word once, at most one a cycle, so passes lie a buffer apart.
+    gaps = [b - a for a, b in zip(env.scrub_passes, env.scrub_passes[1:])]
+    assert len(gaps) >= 1 and min(gaps) >= words, f"pass pulses at {env.scrub_passes}"
 
     # Full traffic with errors planted in the stream: no stall, data intact.
     async def plant():
