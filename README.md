@@ -40,11 +40,14 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   | small (`GSK_BUILD_SMALL`) | 4 | 1 | 16 | 512 | 512 words |
 
 - AXI4-Lite registers, two job rings (urgent and normal) with completion rings
-  and one level interrupt each, descriptor validation with error records.
+  and one level interrupt each, descriptor validation with error records. Each
+  ring has its own dispatch stage, so a job waiting for the scheduler or the
+  encoder never holds the other ring.
 - AXI4 128-bit manager with 8 reads outstanding and bursts that never cross 4 KiB.
 - AXI4-Stream LLR input with CORESET regions (1 to 3 symbols, interleaved or
-  not), occasion tags, SECDED candidate buffer with background scrubbing and
-  error injection at any bit of the code word.
+  not), occasion tags, SECDED candidate buffer with background scrubbing
+  (passes counted in `CNT_SCRUB_PASSES`) and error injection at any bit of the
+  code word.
 - Blind search over candidates and payload sizes, shared rate recovery and
   planning, least-loaded dispatch to the cores, withdrawal after a detection.
 - Min-sum SCL with rate-0, repetition, rate-1 and SPC nodes, lock-step
@@ -231,10 +234,6 @@ for. At the CPU time above, two cores need at least 49 minutes.
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- One of the 30 mutants survives its test and is listed as an open row in the
-  table (`make mutants`): row 34 (the encoder's puncturing pre-freeze bound
-  made strict, which gives the same set at 4E = 3N for every N, not proved
-  equivalent). It is reported but does not fail the target.
 - CI takes 16 minutes on 8 cores, against the ten minutes aimed at. The
   top-level tests of both builds and the proof behind mutant row 20 (about
   9 minutes) set the length.The time of a whole run on two cores was
