@@ -26,6 +26,10 @@ DESCRIPTOR_CHECKS = {"BAD_CAND_COUNT": 0x12, "BAD_SIZE_COUNT": 0x13, "BAD_PAYLOA
 TABLE_CHECKS = {"BAD_AGG_LEVEL": 0x1E, "BAD_CCE_RANGE": 0x1F, "BAD_CCE_ALIGN": 0x20,
                 "BAD_K_E": 0x21}
 
+# Descriptor word that INFO[7:0] names for a table error: TABLE_ADDR for a bad entry, and
+# the payload sizes when K is above E
+TABLE_CHECK_WORDS = {"BAD_AGG_LEVEL": 8, "BAD_CCE_RANGE": 8, "BAD_CCE_ALIGN": 8, "BAD_K_E": 4}
+
 Rejection = namedtuple("Rejection", "name code info")
 
 
@@ -106,7 +110,8 @@ class DecodeJob:
         """Rejection of the job (name, code, INFO), or None when its tasks run.
 
         The table is checked only when the descriptor passes. The lowest code is reported,
-        and a table error names the lowest failing candidate in INFO[15:8].
+        and a table error names its descriptor word in INFO[7:0] and the lowest failing
+        candidate in INFO[15:8].
         """
         found = dict(self.descriptor_failures(list_max, n_max_log2_max))
         if found:
@@ -117,7 +122,7 @@ class DecodeJob:
             return None
         name = min((name for name, _ in failures), key=TABLE_CHECKS.get)
         index = min(index for failed, index in failures if failed == name)
-        return Rejection(name, TABLE_CHECKS[name], index << 8)
+        return Rejection(name, TABLE_CHECKS[name], TABLE_CHECK_WORDS[name] | index << 8)
 
 
 @dataclass

@@ -174,7 +174,7 @@ def test_termination_fields(gate, high_level, info):
 def test_termination_is_a_descriptor_check():
     # a bad table is never read when the descriptor fails
     table = [Candidate(0, 4), Candidate(2, 3)]
-    assert _job(candidates=table).check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)
+    assert _job(candidates=table).check() == ("BAD_AGG_LEVEL", 0x1E, 0x0108)
     assert _job(candidates=table, crc_gate=128).check() == ("BAD_TERMINATION", 0x22, 7)
 
     # lower descriptor codes win
@@ -188,11 +188,13 @@ def test_termination_is_a_descriptor_check():
     (dict(n_max_log2=8), ("BAD_N_MAX", 0x15, 2)),
     (dict(candidates=[]), ("BAD_CAND_COUNT", 0x12, 1)),
     (dict(candidates=[Candidate(0, 1)] * 65), ("BAD_CAND_COUNT", 0x12, 1)),
-    (dict(candidates=[Candidate(0, 4), Candidate(16, 1)]), ("BAD_CCE_RANGE", 0x1F, 1 << 8)),
+    (dict(candidates=[Candidate(0, 4), Candidate(16, 1)]), ("BAD_CCE_RANGE", 0x1F, 0x0108)),
     (dict(candidates=[Candidate(0, 1), Candidate(4, 4), Candidate(2, 4)]),
-     ("BAD_CCE_ALIGN", 0x20, 2 << 8)),
+     ("BAD_CCE_ALIGN", 0x20, 0x0208)),
     (dict(candidates=[Candidate(1, 1), Candidate(0, 1)], sizes=[100]),
-     ("BAD_K_E", 0x21, 0)),
+     ("BAD_K_E", 0x21, 0x0004)),
+    (dict(candidates=[Candidate(0, 4), Candidate(4, 1)], sizes=[40, 100]),
+     ("BAD_K_E", 0x21, 0x0104)),
 ])
 def test_other_checks(fields, expected):
     assert _job(**fields).check() == expected

@@ -492,4 +492,4 @@ def test_termination_outranks_table_codes():
     job.crc_gate = 127
     assert job.check() == ("BAD_TERMINATION", 0x22, 13)
     job.high_level = 16
-    assert job.check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)
+    assert job.check() == ("BAD_AGG_LEVEL", 0x1E, 0x0108)

@@ -312,19 +312,27 @@ def illegal_cases():
         (dict(result_addr=RESULT_BASE + 0x20), ok_cands, H["GSK_ERR_BAD_ALIGNMENT"], 10),
         (dict(table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 8),
         (dict(result_addr=(1 << 40) - 64), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 10),
-        (dict(), [(0, 2), (4, 3), (8, 4)], H["GSK_ERR_BAD_AGG_LEVEL"], 0x0108),
-        (dict(), [(0, 2), (15, 2)], H["GSK_ERR_BAD_CCE_RANGE"], 0x0108),
-        (dict(), [(0, 2), (4, 4), (2, 4)], H["GSK_ERR_BAD_CCE_ALIGN"], 0x0208),
-        (dict(sizes=(40, 100)), [(0, 1)], H["GSK_ERR_BAD_K_E"], 4),
         (dict(sizes=(84,)), [(0, 1)], OK, None),
         (dict(cand_count=0, rnti_valid=0), ok_cands, H["GSK_ERR_BAD_CAND_COUNT"], 1),
-        (dict(), [(0, 2), (16, 1), (4, 5), (1, 2)], H["GSK_ERR_BAD_AGG_LEVEL"], 0x0208),
         (dict(list_size=1), ok_cands, OK, None),
         (dict(list_size=8), ok_cands, OK if not SMALL else H["GSK_ERR_BAD_LIST_SIZE"],
          None if not SMALL else 2),
         (dict(n_max=10), ok_cands, OK if n10 else H["GSK_ERR_BAD_N_MAX"], None if n10 else 2),
     ]
-    return cases + termination_cases(ok_cands)
+    return cases + table_cases() + termination_cases(ok_cands)
+
+
+def table_cases():
+    """Candidate-table errors, with status and INFO from the model's job checks."""
+    tables = [
+        (dict(), [(0, 2), (4, 3), (8, 4)]),
+        (dict(), [(0, 2), (15, 2)]),
+        (dict(), [(0, 2), (4, 4), (2, 4)]),
+        (dict(sizes=(40, 100)), [(0, 1)]),
+        (dict(sizes=(40, 100)), [(0, 4), (4, 2), (8, 1)]),
+        (dict(), [(0, 2), (16, 1), (4, 5), (1, 2)]),
+    ]
+    return [(fields, cands) + model_outcome(fields, cands) for fields, cands in tables]
 
 
 def model_outcome(fields, cands, region_cces=16):
@@ -349,8 +357,7 @@ def termination_cases(ok_cands):
     """CRC_GATE and HIGH_LEVEL against their limits and against the other checks.
 
     Status and INFO come from the model, except where a region, alignment or address check
-    decides, which the model does not cover, and for the INFO of a table error, whose word
-    index (8) the model leaves out.
+    decides, which the model does not cover.
     """
     gate_max = H["GSK_DEC_CRC_GATE_MAX"]
     modelled = [
@@ -367,6 +374,7 @@ def termination_cases(ok_cands):
         # the table is not read once a descriptor check fails
         (dict(high_level=3), [(0, 2), (4, 3)]),
         (dict(crc_gate=128, sizes=(40, 100)), [(0, 1)]),
+        (dict(high_level=8, threshold_high=1, threshold_ramp_high=0xFFFF), [(0, 2), (15, 2)]),
     ]
     cases = [(fields, cands) + model_outcome(fields, cands) for fields, cands in modelled]
     return cases + [
@@ -374,8 +382,6 @@ def termination_cases(ok_cands):
         (dict(crc_gate=128, result_addr=RESULT_BASE + 0x20), ok_cands,
          H["GSK_ERR_BAD_ALIGNMENT"], 10),
         (dict(high_level=12, table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 8),
-        (dict(high_level=8, threshold_high=1, threshold_ramp_high=0xFFFF), [(0, 2), (15, 2)],
-         H["GSK_ERR_BAD_CCE_RANGE"], 0x0108),
     ]
 
 
