@@ -108,12 +108,14 @@ def build_code(k, e, n_max_log2, n_pc=0, n_pc_wm=0):
     order = [int(q) for q in reliability_order(n) if int(q) not in prefrozen]
     if len(order) < k + n_pc:
         raise ValueError("too few unfrozen positions")
-    chosen = order[len(order) - (k + n_pc):]  # increasing reliability
+    chosen = order[len(order) - (k + n_pc):]  # Q_I, increasing reliability
     pc = []
     if n_pc:
         pc = chosen[: n_pc - n_pc_wm]
         if n_pc_wm:
-            top = chosen[len(chosen) - k - n_pc_wm:]
+            # The weight search covers the K most reliable indices of Q_I only, so the
+            # least reliable n_PC are never candidates, even when one is lighter.
+            top = chosen[n_pc:]
             weight = min(bin(q).count("1") for q in top)
             light = [q for q in top if bin(q).count("1") == weight]
             pc += light[len(light) - n_pc_wm:]

@@ -38,33 +38,12 @@ def parity_counts(mode, a, e):
     return 3, 1 if e - k + 3 > 192 else 0
 
 
-def row_weight(index):
-    return bin(index).count("1")
-
-
 @lru_cache(maxsize=None)
 def uplink_code(a, e):
-    """PolarCode of an uplink payload with the parity-check placement of TS 38.212 5.3.1.2.
-
-    The weight-based bit is the most reliable index of minimum row weight among the
-    |Q_I| - n_PC = K most reliable indices of Q_I.
-    """
+    """PolarCode of an uplink payload with the parity-check placement of TS 38.212 5.3.1.2."""
     k = a + crc_lib.uci_crc_length(a)
     n_pc, n_pc_wm = parity_counts(UPLINK, a, e)
-    n = 1 << coding.select_n_log2(k, e, N_MAX_LOG2[UPLINK])
-    prefrozen = coding.prefrozen_set(n, k, e)
-    order = [int(q) for q in coding.reliability_order(n) if int(q) not in prefrozen]
-    if len(order) < k + n_pc:
-        raise ValueError("too few unfrozen positions")
-    chosen = order[len(order) - (k + n_pc):]  # Q_I, increasing reliability
-    pc = list(chosen[:n_pc - n_pc_wm])
-    if n_pc_wm:
-        tilde = chosen[n_pc:]
-        lightest = min(row_weight(q) for q in tilde)
-        pc.append([q for q in tilde if row_weight(q) == lightest][-1])
-    info = sorted(set(chosen) - set(pc))
-    return coding.PolarCode(n, k, e, coding.rm_mode(k, e, n), tuple(info), tuple(sorted(pc)),
-                            tuple(sorted(prefrozen)))
+    return coding.build_code(k, e, N_MAX_LOG2[UPLINK], n_pc, n_pc_wm)
 
 
 def encode_code(mode, a, e):

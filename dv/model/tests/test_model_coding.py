@@ -148,8 +148,14 @@ def test_uplink_parity_weight_bit():
     assert len(coding.uci_code(15, 300).pc_positions) == 3
     low = coding.uci_code(15, 100)
     high = coding.uci_code(15, 300)
-    weights = [bin(q).count("1") for q in high.pc_positions]
-    assert min(weights) <= min(bin(q).count("1") for q in high.info_positions)
+    reliability = {int(q): rank for rank, q in enumerate(coding.reliability_order(high.n))}
+    q_i = sorted(high.info_positions + high.pc_positions, key=reliability.get)
+    most_reliable = q_i[len(q_i) - high.k:]
+
+    # two PC bits on the least reliable, the third of least row weight among the K others
+    weights = {q: bin(q).count("1") for q in most_reliable}
+    lightest = [q for q in most_reliable if weights[q] == min(weights.values())]
+    assert sorted(high.pc_positions) == sorted(q_i[:2] + lightest[-1:])
     assert low.pc_positions != high.pc_positions
 
 

@@ -61,13 +61,33 @@ def test_parity_check_positions(a, e):
     assert not set(code.pc_positions) & set(code.info_positions)
 
 
+def _wider_parity_positions(a, e):
+    """The weight-based bit searched over the K + 1 most reliable indices of Q_I."""
+    k = a + 6
+    n = 1 << coding.select_n_log2(k, e, 10)
+    prefrozen = coding.prefrozen_set(n, k, e)
+    q_i = [int(q) for q in reversed(coding.reliability_order(n)) if int(q) not in prefrozen]
+    q_i = q_i[:k + 3]
+    wider = q_i[:k + 1]
+    weight = min(bin(q).count("1") for q in wider)
+    return sorted(q_i[k + 1:] + [next(q for q in wider if bin(q).count("1") == weight)])
+
+
 def test_weight_bit_differs_from_the_k_plus_one_rule():
     # At A=15, E=211 the lightest index among the K+1 most reliable is the third least
     # reliable of Q_I, which TS 38.212 leaves out of the weight search.
     assert encoder.parity_counts(UPLINK, 15, 211) == (3, 1)
-    ts = encoder.uplink_code(15, 211)
-    wider = coding.build_code(21, 211, 10, 3, 1)
-    assert ts.pc_positions != wider.pc_positions
+    ts = _ts_parity_positions(15, 211)
+    assert _wider_parity_positions(15, 211) != ts
+    assert list(encoder.uplink_code(15, 211).pc_positions) == ts
+    assert list(coding.uci_code(15, 211).pc_positions) == ts
+
+
+@pytest.mark.parametrize("a,e", [(a, e) for a in range(12, 20) for e in range(a + 9, 1100, 7)
+                                 if e - a - 3 > 192])
+def test_uplink_and_chain_codes_agree(a, e):
+    assert list(coding.uci_code(a, e).pc_positions) == _ts_parity_positions(a, e)
+    assert coding.uci_code(a, e) == encoder.uplink_code(a, e)
 
 
 def test_descriptor_checks():
