@@ -6,9 +6,12 @@ import numpy as np
 from . import coding
 from . import coreset
 from . import planner
-from .decoder import INT_MAX, MAX_PATHS, THRESHOLD_OFF, decode
+from .decoder import INT_MAX, MAX_PATHS, METRIC_NONE, THRESHOLD_OFF, decode
 
 STATUS_OK = 0x00
+STATUS_LLR_ERROR = 0x01
+STATUS_PARITY_ERROR = 0x02
+STATUS_TIMEOUT = 0x04
 
 AGG_LEVELS = (1, 2, 4, 8, 16)
 HIGH_LEVELS = (0,) + AGG_LEVELS
@@ -176,11 +179,25 @@ def decode_task(job, candidate, size_index, channel_llrs):
                   crc_gate=job.crc_gate, threshold_ramp=ramp)
 
 
-def decode_candidate(job, candidate, cce_llrs):
-    """Record of one candidate: the lowest detected size index, later sizes withdrawn."""
+def error_record(status, tasks=()):
+    """Record of a candidate left without a result: its status, and no path active."""
+    return CandidateRecord(status, False, 0, 0, 0, 0, 0, np.zeros(0, dtype=np.int8),
+                           [METRIC_NONE] * MAX_PATHS, list(tasks))
+
+
+def decode_candidate(job, candidate, cce_llrs, errors=None):
+    """Record of one candidate, decided by the lowest size index that is detected or fails.
+
+    errors maps a size index to the status its task ended with (LLR_ERROR, PARITY_ERROR
+    after the retry, or TIMEOUT when the watchdog withdrew it). Sizes above the deciding
+    one are withdrawn, so their errors have no effect.
+    """
+    errors = errors or {}
     channel = candidate_llrs(job.region, candidate, cce_llrs)
     tasks = []
     for size_index in range(len(job.sizes)):
+        if size_index in errors:
+            return error_record(errors[size_index], tasks)
         result = decode_task(job, candidate, size_index, channel)
         tasks.append(result)
         if result.detected:
@@ -191,10 +208,13 @@ def decode_candidate(job, candidate, cce_llrs):
                            list(last.path_metrics), tasks)
 
 
-def run_job(job, cce_llrs):
+def run_job(job, cce_llrs, errors=None):
     """Candidate records of a decode job, in candidate order.
 
     cce_llrs maps a CCE number of the job's region to its 108 stream LLRs (8-bit values are
-    saturated to 6 bits here, as on ingest).
+    saturated to 6 bits here, as on ingest). errors maps a candidate index to the errors of
+    its tasks, as decode_candidate takes them.
     """
-    return [decode_candidate(job, candidate, cce_llrs) for candidate in job.candidates]
+    errors = errors or {}
+    return [decode_candidate(job, candidate, cce_llrs, errors.get(index))
+            for index, candidate in enumerate(job.candidates)]

@@ -46,6 +46,35 @@ def test_record_image():
     assert image[40:43] == bytes([7, 0, 0]) and image[43:46] == b"\xff\xff\xff"
 
 
+@pytest.mark.parametrize("status", [blind.STATUS_LLR_ERROR, blind.STATUS_PARITY_ERROR,
+                                    blind.STATUS_TIMEOUT])
+def test_error_record_image(status):
+    image = blind.error_record(status).to_bytes()
+    assert image == bytes([status]) + bytes(39) + b"\xff" * 24
+
+
+def test_first_size_that_detects_or_fails_decides():
+    region = Region(cce_count=16)
+    payload = np.random.default_rng(4).integers(0, 2, 40)
+    streams = stimulus.candidate_streams(region, 4, 4, _strong(coding.dci_encode(payload, 0x77,
+                                                                              432)))
+    job = DecodeJob(region, [Candidate(4, 4)], [30, 40, 52], [0x77])
+    clean = blind.run_job(job, streams)[0]
+    assert clean.detected and clean.size_index == 1
+
+    # an error below the detection decides, one above it is withdrawn
+    llr_error = blind.STATUS_LLR_ERROR
+    for errors, status in [({0: llr_error}, llr_error), ({1: llr_error}, llr_error),
+                           ({2: llr_error}, 0), ({0: blind.STATUS_TIMEOUT, 1: llr_error},
+                                                 blind.STATUS_TIMEOUT)]:
+        record = blind.run_job(job, streams, {0: errors})[0]
+        if status:
+            assert record.to_bytes() == blind.error_record(status).to_bytes()
+            assert len(record.tasks) == min(errors)
+        else:
+            assert record.to_bytes() == clean.to_bytes()
+
+
 def test_loopback_encode_is_the_dci_chain():
     payload = np.random.default_rng(2).integers(0, 2, 40)
     bits = encoder.encode(encoder.LOOPBACK, payload, 864, rnti=0x55, bit_interleave=False)
