@@ -1296,8 +1296,37 @@ before the job record.
      - PATH_METRIC[0..7], 3 bytes each, path p at bytes 40 + 3p, 0xFFFFFF for
        an inactive path (every path at or above the list size is inactive)
 
-When DETECTED is clear the payload, RNTI_INDEX, METRIC and SELECTED_PATH are
-0, and SIZE_INDEX, ET_INDEX and CYCLES describe the last task that ran.
+A candidate's record is decided by its payload sizes in increasing index
+order. The first size whose task is detected, or ends with an error, decides
+the record, and the candidate's tasks at higher sizes are withdrawn. A result
+or an error at a higher size has no effect on the record.
+When no size decides it, every size was decoded without a detection and the
+record has STATUS OK with DETECTED clear. Then the payload, RNTI_INDEX, METRIC
+and SELECTED_PATH are 0, and SIZE_INDEX, ET_INDEX, CYCLES and PATH_METRIC
+describe the last task that ran.
+
+A task ends with an error in three ways:
+
+- LLR_ERROR, when its rate recovery reads a buffer word with an uncorrectable
+  ECC error. The task is not retried, because the word reads the same again.
+- PARITY_ERROR, when it meets a stage-memory parity error and its retry meets
+  one too.
+- TIMEOUT, when the watchdog withdraws it before it resolves, whether it was
+  running, queued or waiting for its CCEs.
+
+An error record carries no decode result. Its STATUS holds the code, every
+PATH_METRIC reads 0xFFFFFF as no path is active, and every other field is 0,
+including DETECTED, SIZE_INDEX, ET_INDEX and CYCLES. The error log names the
+buffer word or the core.
+
+When the watchdog ends a job, every task of the job that has not resolved
+ends with TIMEOUT, and the records not yet written are decided by the rule
+above. A candidate whose deciding size had resolved keeps its result, and
+the others read TIMEOUT, so every candidate of the job gets a record. The
+WATCHDOG job record is written after all of them, like any job record. Its
+CAND_RECORDS equals CAND_COUNT unless a candidate-record write failed, and
+CAND_ERRORS counts the TIMEOUT records with every other error record of the
+job.
 
 Status and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
