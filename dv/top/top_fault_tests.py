@@ -50,48 +50,13 @@ class FaultTest(TopTest):
         return False
 
     # RECORDS
-    def fields(self, data):
-        regmap = self.bench.map
-        word0 = int.from_bytes(data[0:4], "little")
-        return dict(status=regmap.decode("CREC", word0, "STATUS"),
-                    detected=regmap.decode("CREC", word0, "DETECTED"),
-                    rnti_index=regmap.decode("CREC", word0, "RNTI_INDEX"),
-                    selected_path=regmap.decode("CREC", word0, "SELECTED_PATH"),
-                    metric=int.from_bytes(data[4:8], "little") & 0xFFFFFF,
-                    payload=bytes(data[16:34]))
-
-    def check_error_record(self, label, data, status):
-        """An undetected record with its status: payload, RNTI, metric and path are 0."""
-        want = dict(status=status, detected=0, rnti_index=0, selected_path=0, metric=0,
-                    payload=bytes(18))
-        seen = self.fields(data)
-        if seen != want:
-            self.failures.append((label, want, seen))
-
-    def check_mixed_job(self, spec, record, errors):
-        """Job record and candidate records of a job whose candidates in errors failed.
-
-        errors maps a candidate index to the status its record must carry. Every other
-        candidate must match the model bit for bit.
-        """
-        label = f"ring {spec.ring} seq {spec.seq}"
-        good = [i for i in range(len(spec.candidates)) if i not in errors]
-        want = dict(seq=spec.seq, tag=spec.tag, status=0, opcode=spec.opcode, failed_writes=0,
-                    cand_records=len(spec.candidates),
-                    detected=sum(int(spec.records[i].detected) for i in good),
-                    cand_errors=len(errors), info=0)
-        seen = {key: record[key] for key in want}
-        if seen != want:
-            self.failures.append((f"{label} job record", want, seen))
-        data = self.bench.candidate_records(spec)
-        for index in good:
-            expected = spec.records[index].to_bytes()
-            if masked_record(data[index]) != expected:
-                self.failures.append((f"{label} candidate {index} {spec.candidates[index]}",
-                                      expected.hex(), masked_record(data[index]).hex()))
-        for index, status in errors.items():
-            self.check_error_record(f"{label} candidate {index} {spec.candidates[index]}",
-                                    data[index], status)
+    def status(self, name):
+        """Model status code of a candidate error, checked against the register header."""
+        value = getattr(model.blind, f"STATUS_{name}")
+        if self.bench.map.code(name) != value:
+            self.failures.append((f"status {name}", f"header code {value:#x}",
+                                  f"{self.bench.map.code(name):#x}"))
+        return value
 
     # CORES
     def cores(self):
@@ -156,8 +121,8 @@ class test_top_fault_ecc_double_mid_decode(FaultTest):
         llrs = occasion_llrs(setup.region, sent, self.rng)
         spec = self.spec(setup, 0, cands, last_of_occasion=False)
         beside = self.spec(setup, 0, other)
-        for job in (spec, beside):
-            job.predict(llrs)
+        spec.predict(llrs, errors={1: {0: self.status("LLR_ERROR")}})
+        beside.predict(llrs)
         jobs = [(1, spec), (0, beside)]
         await PostJobsSequence("post", bench, jobs).start()
         await bench.stream(0, 0, llrs, order=range(4))
@@ -179,7 +144,7 @@ class test_top_fault_ecc_double_mid_decode(FaultTest):
 
         records = {ring: await bench.collect(ring, 1, LIMIT) for ring in (0, 1)}
         check_job(bench, beside, records[0][0], self.failures)
-        self.check_mixed_job(spec, records[1][0], {1: code("LLR_ERROR")})
+        check_job(bench, spec, records[1][0], self.failures)
         uncorrectable = await bench.regs.read("CNT_ECC_UNCORRECTABLE")
         if uncorrectable < 1:
             self.failures.append(("double flip", "CNT_ECC_UNCORRECTABLE >= 1", uncorrectable))
@@ -235,7 +200,8 @@ class test_top_fault_ecc_inject_bit(FaultTest):
             sent = [(cand, self.payload(40), RNTI, 6.0, 9) for cand in cands]
             llrs = occasion_llrs(setup.region, sent, self.rng)
             spec = self.spec(setup, occasion, cands)
-            spec.predict(llrs)
+            spec.predict(llrs, errors={0: {0: self.status("LLR_ERROR")}} if kind == "DOUBLE"
+                         else None)
             await PostJobsSequence("post", bench, [(1, spec)]).start()
             await bench.stream(0, occasion, llrs)
             done = await bench.regs.read("ECC_INJECT")
@@ -246,15 +212,14 @@ class test_top_fault_ecc_inject_bit(FaultTest):
             corrected = await bench.regs.read("CNT_ECC_CORRECTED") - corrected
             uncorrectable = await bench.regs.read("CNT_ECC_UNCORRECTABLE") - uncorrectable
             entries = await self.drain_log()
+            check_job(bench, spec, record, self.failures)
             if kind == "SINGLE":
-                check_job(bench, spec, record, self.failures)
                 flipped = bit <= 103
                 if (corrected >= 1) != flipped or uncorrectable or entries:
                     want = "corrected at least once" if flipped else "no correction"
                     self.failures.append((label, f"{want}, nothing logged",
                                           (corrected, uncorrectable, entries)))
             else:
-                self.check_mixed_job(spec, record, {0: code("LLR_ERROR")})
                 words = range(setup.region.base_slot * WORDS_PER_SLOT,
                               (setup.region.base_slot + 1) * WORDS_PER_SLOT)
                 if (uncorrectable < 1 or not entries or any(
@@ -302,7 +267,7 @@ class test_top_fault_parity_retry(FaultTest):
         cand = Candidate(8, 8)
         llrs = occasion_llrs(setup.region, [(cand, self.payload(40), RNTI, 6.0, 9)], self.rng)
         spec = self.spec(setup, 1, [cand])
-        spec.predict(llrs)
+        spec.predict(llrs, errors={0: {0: self.status("PARITY_ERROR")}})
         await bench.stream(0, 1, llrs)
         if self.build.num_cores > 1:
             # Every core takes one flip, so the retry on the other core fails too.
@@ -319,7 +284,7 @@ class test_top_fault_parity_retry(FaultTest):
             await ClockCycles(cocotb.top.clk_i, 40)
             await bench.regs.write_fields("PARITY_INJECT", ARM=1, CORE_MASK=1)
         record = (await bench.collect(0, 1, LIMIT))[0]
-        self.check_mixed_job(spec, record, {0: code("PARITY_ERROR")})
+        check_job(bench, spec, record, self.failures)
         entries = await self.drain_log()
         seen = sorted(e["info"] for e in entries if e["code"] == code("PARITY")
                       and e["source"] == recovery)
@@ -387,7 +352,7 @@ class test_top_fault_watchdog(FaultTest):
                     check_job(bench, spec, record, self.failures)
                 else:
                     fired.append((ring, spec.seq))
-                    self._check_timed_out(label, spec, record)
+                    self._check_timed_out(label, spec, record, llrs)
         if (1, slow.seq) not in fired:
             self.failures.append(("32 tasks against a limit of 3000 cycles", "WATCHDOG record",
                                   "none"))
@@ -401,30 +366,36 @@ class test_top_fault_watchdog(FaultTest):
         await self.region_occasion(0, 1, "after the watchdog")
         await self.good_traffic(setups, 0, 1)
 
-    def _check_timed_out(self, label, spec, record):
-        """Written candidate records are TIMEOUT or exact, and the job record counts them."""
-        code = self.bench.map.code
-        written = 0
-        errors = 0
-        timed_out = 0
+    def _check_timed_out(self, label, spec, record, llrs):
+        """Every candidate has a record, the model's or TIMEOUT, and the job record counts them.
+
+        Which tasks had resolved when the watchdog fired is not known here, so a candidate
+        may read TIMEOUT at any of its payload sizes, as the model decides it.
+        """
+        job = spec.model_job()
+        timeout = self.status("TIMEOUT")
+        detected = errors = timed_out = 0
         for index, data in enumerate(self.bench.candidate_records(spec)):
-            if data == FILL:
+            candidate = spec.candidates[index]
+            outcomes = [spec.records[index]] + [
+                model.blind.decode_candidate(job, candidate, llrs, {size: timeout})
+                for size in range(len(spec.sizes))]
+            match = next((outcome for outcome in outcomes if outcome.to_bytes() == (
+                data if outcome.status else masked_record(data))), None)
+            if match is None:
+                self.failures.append((f"{label} candidate {index} {candidate}",
+                                      "the model's record or its TIMEOUT record",
+                                      "not written" if data == FILL else data.hex()))
                 continue
-            written += 1
-            fields = self.fields(data)
-            if fields["status"] == code("TIMEOUT"):
-                errors += 1
-                timed_out += 1
-                self.check_error_record(f"{label} candidate {index}", data, code("TIMEOUT"))
-            elif masked_record(data) != spec.records[index].to_bytes():
-                errors += int(fields["status"] != 0)
-                self.failures.append((f"{label} candidate {index}", "TIMEOUT or the model's",
-                                      masked_record(data).hex()))
-        if timed_out + (len(spec.candidates) - written) == 0:
+            detected += int(match.detected)
+            errors += int(match.status != 0)
+            timed_out += int(match.status == timeout)
+        self.figures.update(timeout_records=timed_out, detected_records=detected)
+        if not timed_out:
             self.failures.append((label, "a candidate withdrawn by the watchdog",
-                                  "every candidate completed"))
-        want = dict(opcode=spec.opcode, tag=spec.tag, cand_records=written, cand_errors=errors,
-                    failed_writes=0, info=0)
+                                  "no TIMEOUT record"))
+        want = dict(opcode=spec.opcode, tag=spec.tag, cand_records=len(spec.candidates),
+                    detected=detected, cand_errors=errors, failed_writes=0, info=0)
         seen = {key: record[key] for key in want}
         if seen != want:
             self.failures.append((f"{label} WATCHDOG job record", want, seen))

@@ -135,8 +135,9 @@ class DecodeSpec:
                                      high_level=self.high_level,
                                      threshold_ramp_high=self.threshold_ramp_high)
 
-    def predict(self, cce_llrs):
-        self.records = model.blind.run_job(self.model_job(), cce_llrs)
+    def predict(self, cce_llrs, errors=None):
+        """Model records; errors maps a candidate index to {size index: status} of failed tasks."""
+        self.records = model.blind.run_job(self.model_job(), cce_llrs, errors)
         return self.records
 
     def predict_other(self, candidate, cce_llrs):
@@ -556,8 +557,8 @@ def check_job(bench, spec, record, failures):
     seen = dict(record)
     if spec.expect_status == 0 and spec.records is not None:
         expected.update(opcode=spec.opcode, failed_writes=0, cand_records=len(spec.records),
-                        detected=sum(int(r.detected) for r in spec.records), cand_errors=0,
-                        info=0)
+                        detected=sum(int(r.detected) for r in spec.records),
+                        cand_errors=sum(int(r.status != 0) for r in spec.records), info=0)
     elif spec.expect_status:
         opcode = getattr(spec, "expect_opcode", None)
         mask = getattr(spec, "info_mask", 0xFFFFFFFF)
@@ -571,9 +572,11 @@ def check_job(bench, spec, record, failures):
         failures.append((label, "job record words 4 to 15 zero", record["rest"]))
     if spec.expect_status == 0 and spec.records is not None:
         for index, (want, got) in enumerate(zip(spec.records, bench.candidate_records(spec))):
-            if masked_record(got) != want.to_bytes():
+            # An error record has CYCLES 0, so it is compared whole.
+            got = got if want.status else masked_record(got)
+            if got != want.to_bytes():
                 failures.append((f"{label} candidate {index} {spec.candidates[index]}",
-                                 want.to_bytes().hex(), masked_record(got).hex()))
+                                 want.to_bytes().hex(), got.hex()))
 
 
 def find_cores(dut):
