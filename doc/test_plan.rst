@@ -467,33 +467,35 @@ test only.
      - E2, E3
    * - ``test_top_fault_ecc_double_mid_decode``
      - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
-       decodes: that candidate's record reads LLR_ERROR, the job counts one
-       candidate error, every other record of both rings is exact,
+       decodes: that candidate's record is the model's LLR_ERROR record (64
+       bytes, CYCLES included), the job counts one candidate error, every
+       other record of both rings is exact,
        CNT_ECC_UNCORRECTABLE and an ECC_UNCORRECTABLE log entry in CCE 4's
        slot, then good traffic
      -
    * - ``test_top_fault_ecc_inject_bit``
      - with scrubbing off, ECC_INJECT with BIT 37 (data) and BIT 100 (check
        bit), each corrected and counted with the decode exact, BIT 110
-       (nothing corrected), then DOUBLE with BIT 50 (LLR_ERROR and a log
-       entry). BIT reads back, and SINGLE or DOUBLE reads 1 until the next
-       stream word is written
+       (nothing corrected), then DOUBLE with BIT 50 (the model's LLR_ERROR
+       record and a log entry). BIT reads back, and SINGLE or DOUBLE reads 1
+       until the next stream word is written
      -
    * - ``test_top_fault_parity_retry``
      - PARITY_INJECT on core 0 under two candidates: one PARITY log entry
        and both records exact from the retry. Then a flip on the task and
        on its retry (every core in the large build, re-armed after the first
-       error in the small build): PARITY_ERROR record, two log entries from
-       distinct cores (large) or core 0 twice (small), ARM clear after each
-       step, then good traffic
+       error in the small build): the model's PARITY_ERROR record, two log
+       entries from distinct cores (large) or core 0 twice (small), ARM clear
+       after each step, then good traffic
      -
    * - ``test_top_fault_watchdog``
      - WATCHDOG_LIMIT 3,000 with a 32-task job between two short jobs on
        both rings: the long job ends with WATCHDOG, every job gets one record
        in ring order (OK and exact, or WATCHDOG), one log entry per WATCHDOG
-       record, written candidate records exact or TIMEOUT and counted in the
-       job record, the occasion released, then good traffic with the
-       watchdog still on
+       record. Every candidate of the WATCHDOG job has a record, which is the
+       model's record or the model's TIMEOUT record at one of its sizes, at
+       least one reads TIMEOUT, and the job record counts them. Then the
+       occasion is released and good traffic runs with the watchdog still on
      -
    * - ``test_top_fault_engine_reset_busy``
      - ENGINE_RESET while every core decodes: every job accepted before it
@@ -509,6 +511,15 @@ test only.
        job must be decoded (not STALE_OCCASION) and the region released
        after it
      - DR3
+   * - ``test_top_urgent_overtakes``
+     - four decode jobs on the normal ring whose CCEs have not arrived (two
+       fill the ring's scheduler slots and one waits in its dispatch stage,
+       so DESC_CONS stays at 3), then two urgent decode jobs whose CCEs are
+       in the buffer. Both urgent records must arrive within 60,000 cycles
+       while the normal ring has written no record and still holds three
+       jobs. The normal ring's CCEs are then sent, and both rings complete in
+       ring order with every record equal to the model's
+     -
    * - ``test_top_encode_mixed``
      - encode jobs on both rings among a decode job, records in ring order,
        packets in dispatch order within each ring, N = 32 included

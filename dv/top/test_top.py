@@ -84,3 +84,29 @@ ENCODE_TESTS = [
 def test_top_encode(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_encode_tests.py", testcase)
+
+
+RING_TESTS = [
+    "test_top_urgent_overtakes",
+]
+
+# Keyed by test, for both builds.
+URGENT_WAITS = ("the urgent ring does not overtake a normal-ring job that waits for "
+                "scheduler capacity, so the urgent jobs wait for the normal ring's LLRs")
+RING_KNOWN_FAILING = {
+    "test_top_urgent_overtakes": URGENT_WAITS,
+}
+
+
+def ring_cases():
+    for testcase in RING_TESTS:
+        for build in ("large", "small"):
+            reason = RING_KNOWN_FAILING.get(testcase)
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", ring_cases())
+def test_top_ring(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_ring_tests.py", testcase)

@@ -223,6 +223,12 @@ for. At the CPU time above, two cores need at least 49 minutes.
   later.
 - The path-manager testbench drives no CRC pass with a nonzero gate or ramp.
   The gate and the ramp are tested in the core-level and top-level tests.
+- The urgent ring does not overtake a normal-ring job that waits for
+  scheduler capacity. With two normal-ring decode jobs waiting for their CCEs
+  and a third in the ring's dispatch stage, two urgent jobs whose CCEs are in
+  the buffer get no record within 60,000 cycles and complete only after the
+  normal ring's CCEs are sent (`test_top_urgent_overtakes`, an expected
+  failure on both builds).
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
