@@ -86,6 +86,31 @@ def test_top_encode(build, testcase):
     runner.run("top", build, "gsk_top", sources, HERE / "top_encode_tests.py", testcase)
 
 
+REJECTION_TESTS = [
+    "test_top_table_error_index",
+]
+
+K_E_INDEX = ("BAD_K_E names candidate 0 in INFO[15:8] when only a later candidate has K "
+             "above its E")
+REJECTION_KNOWN_FAILING = {
+    "test_top_table_error_index": K_E_INDEX,
+}
+
+
+def rejection_cases():
+    for testcase in REJECTION_TESTS:
+        for build in ("large", "small"):
+            reason = REJECTION_KNOWN_FAILING.get(testcase)
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", rejection_cases())
+def test_top_rejection(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_rejection_tests.py", testcase)
+
+
 RING_TESTS = [
     "test_top_urgent_overtakes",
 ]

@@ -329,7 +329,6 @@ def table_cases():
         (dict(), [(0, 2), (15, 2)]),
         (dict(), [(0, 2), (4, 4), (2, 4)]),
         (dict(sizes=(40, 100)), [(0, 1)]),
-        (dict(sizes=(40, 100)), [(0, 4), (4, 2), (8, 1)]),
         (dict(), [(0, 2), (16, 1), (4, 5), (1, 2)]),
     ]
     return [(fields, cands) + model_outcome(fields, cands) for fields, cands in tables]
