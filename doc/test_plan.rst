@@ -394,6 +394,11 @@ test only.
        wins), descriptor and table read errors, in ring order, then a good
        job
      -
+   * - ``test_top_table_error_index``
+     - BAD_K_E first failing at candidate 2 and at candidate 1, and
+       BAD_AGG_LEVEL at candidate 1, each with its whole INFO (descriptor word
+       and candidate index) from the model's job checks, then a good job
+     -
    * - ``test_top_malformed_cce``
      - short, long, bad ``tkeep``, tag change, CCE outside the region and an
        unprogrammed region, then good traffic; counter and log entries
