@@ -230,8 +230,8 @@ for. At the CPU time above, two cores need at least 49 minutes.
   normal ring's CCEs are sent (`test_top_urgent_overtakes`, an expected
   failure on both builds).
 - A BAD_K_E record names candidate 0 in INFO[15:8] even when only a later
-  candidate has K above its E (a table of AL4, AL2 and AL1 candidates with
-  A = 100 gives INFO 0x0004 for 0x0204), against the specification's lowest
+  candidate has K above its E (AL4, AL2 and AL1 candidates with payload
+  sizes 40 and 100 give INFO 0x0004 for 0x0204), against the specification's lowest
   failing candidate (`test_top_table_error_index`, an expected failure on
   both builds).
 - Within one ring, software must post the jobs of one region in occasion
