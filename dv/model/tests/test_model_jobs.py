@@ -46,6 +46,35 @@ def test_record_image():
     assert image[40:43] == bytes([7, 0, 0]) and image[43:46] == b"\xff\xff\xff"
 
 
+@pytest.mark.parametrize("status", [blind.STATUS_LLR_ERROR, blind.STATUS_PARITY_ERROR,
+                                    blind.STATUS_TIMEOUT])
+def test_error_record_image(status):
+    image = blind.error_record(status).to_bytes()
+    assert image == bytes([status]) + bytes(39) + b"\xff" * 24
+
+
+def test_first_size_that_detects_or_fails_decides():
+    region = Region(cce_count=16)
+    payload = np.random.default_rng(4).integers(0, 2, 40)
+    streams = stimulus.candidate_streams(region, 4, 4, _strong(coding.dci_encode(payload, 0x77,
+                                                                              432)))
+    job = DecodeJob(region, [Candidate(4, 4)], [30, 40, 52], [0x77])
+    clean = blind.run_job(job, streams)[0]
+    assert clean.detected and clean.size_index == 1
+
+    # an error below the detection decides, one above it is withdrawn
+    llr_error = blind.STATUS_LLR_ERROR
+    for errors, status in [({0: llr_error}, llr_error), ({1: llr_error}, llr_error),
+                           ({2: llr_error}, 0), ({0: blind.STATUS_TIMEOUT, 1: llr_error},
+                                                 blind.STATUS_TIMEOUT)]:
+        record = blind.run_job(job, streams, {0: errors})[0]
+        if status:
+            assert record.to_bytes() == blind.error_record(status).to_bytes()
+            assert len(record.tasks) == min(errors)
+        else:
+            assert record.to_bytes() == clean.to_bytes()
+
+
 def test_loopback_encode_is_the_dci_chain():
     payload = np.random.default_rng(2).integers(0, 2, 40)
     bits = encoder.encode(encoder.LOOPBACK, payload, 864, rnti=0x55, bit_interleave=False)
@@ -174,7 +203,7 @@ def test_termination_fields(gate, high_level, info):
 def test_termination_is_a_descriptor_check():
     # a bad table is never read when the descriptor fails
     table = [Candidate(0, 4), Candidate(2, 3)]
-    assert _job(candidates=table).check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)
+    assert _job(candidates=table).check() == ("BAD_AGG_LEVEL", 0x1E, 0x0108)
     assert _job(candidates=table, crc_gate=128).check() == ("BAD_TERMINATION", 0x22, 7)
 
     # lower descriptor codes win
@@ -188,11 +217,13 @@ def test_termination_is_a_descriptor_check():
     (dict(n_max_log2=8), ("BAD_N_MAX", 0x15, 2)),
     (dict(candidates=[]), ("BAD_CAND_COUNT", 0x12, 1)),
     (dict(candidates=[Candidate(0, 1)] * 65), ("BAD_CAND_COUNT", 0x12, 1)),
-    (dict(candidates=[Candidate(0, 4), Candidate(16, 1)]), ("BAD_CCE_RANGE", 0x1F, 1 << 8)),
+    (dict(candidates=[Candidate(0, 4), Candidate(16, 1)]), ("BAD_CCE_RANGE", 0x1F, 0x0108)),
     (dict(candidates=[Candidate(0, 1), Candidate(4, 4), Candidate(2, 4)]),
-     ("BAD_CCE_ALIGN", 0x20, 2 << 8)),
+     ("BAD_CCE_ALIGN", 0x20, 0x0208)),
     (dict(candidates=[Candidate(1, 1), Candidate(0, 1)], sizes=[100]),
-     ("BAD_K_E", 0x21, 0)),
+     ("BAD_K_E", 0x21, 0x0004)),
+    (dict(candidates=[Candidate(0, 4), Candidate(4, 1)], sizes=[40, 100]),
+     ("BAD_K_E", 0x21, 0x0104)),
 ])
 def test_other_checks(fields, expected):
     assert _job(**fields).check() == expected
