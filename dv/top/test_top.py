@@ -84,3 +84,18 @@ ENCODE_TESTS = [
 def test_top_encode(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_encode_tests.py", testcase)
+
+
+RING_TESTS = [
+    pytest.param("test_top_ring_crossed_occasions", marks=pytest.mark.xfail(
+        strict=True, reason="R1: jobs of a region's next occasion fill both rings' slots and "
+        "each ring's closing job waits in its stage, so neither region is released")),
+    "test_top_ring_stage_holds_release",
+]
+
+
+@pytest.mark.parametrize("testcase", RING_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_ring(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_ring_tests.py", testcase)
