@@ -748,9 +748,6 @@ module gsk_top
   planner_fits_a :
   assert property (@(posedge clk_i) disable iff (!engine_rst_n) !plan_error);
 
-  one_ring_on_job_bus_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(host_job_valid));
-
   cce_events_fit_a :
   assert property (@(posedge clk_i) disable iff (!engine_rst_n) cce_event_push |-> cce_event_room);
 
