@@ -965,3 +965,80 @@ async def engine_soft_reset(dut):
     assert [(r.seq, r.status) for r in records0] == [(0, reset_code), (1, reset_code), (2, OK)], records0
     assert [(r.seq, r.status) for r in records1] == [(0, reset_code), (1, reset_code)], records1
     assert records0[0].written == 2, records0[0]
+
+
+@cocotb.test()
+async def stage_jobs_under_abort_and_reset(dut):
+    """Both dispatch stages full: disable, abort and engine reset reach only their own jobs."""
+    env = HostEnv(dut, seed=83)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2), (4, 4)]))
+    aborted = H["GSK_ERR_JOB_ABORTED"]
+    busy = H["GSK_RING_STATUS_BUSY_MASK"]
+
+    def dec(tag):
+        return decode_descriptor(tag=tag, cands=[(0, 2), (4, 4)],
+                                 result_addr=RESULT_BASE + 0x100 * tag)
+
+    # each ring's first job waits in its stage, and its second is not read
+    env.sched.ring_accept = [False, False]
+    await env.post(0, [dec(0x01), dec(0x02)])
+    await env.post(1, [dec(0x11), dec(0x12)])
+    await wait_cons(env, 0, 1)
+    await wait_cons(env, 1, 1)
+    await ClockCycles(dut.clk_i, 50)
+    assert int(dut.held_valid_o.value) == 0b11
+    for ring in range(2):
+        assert await env.read(ring_reg(ring, H["GSK_RING_DESC_CONS"])) == 1
+
+    # ENABLE cleared on ring 1 keeps its stage job, BUSY set and DESC_CONS locked
+    await env.write(ring_reg(1, H["GSK_RING_CTRL"]), 0)
+    assert await env.read(ring_reg(1, H["GSK_RING_STATUS"])) & busy
+    await env.write(ring_reg(1, H["GSK_RING_DESC_CONS"]), 5)
+    assert await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"])) == 1
+
+    # an abort of ring 0 ends its stage job with ABORTED and leaves ring 1's stage alone
+    await env.write(ring_reg(0, H["GSK_RING_CTRL"]),
+                    H["GSK_RING_CTRL_ENABLE_MASK"] | H["GSK_RING_CTRL_ABORT_MASK"])
+    records = await env.wait_records(0, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0x01, aborted)], records
+    for _ in range(100):
+        if not await env.read(ring_reg(0, H["GSK_RING_CTRL"])):
+            break
+    assert await env.read(ring_reg(0, H["GSK_RING_CTRL"])) == 0
+    assert await env.read(ring_reg(0, H["GSK_RING_DESC_CONS"])) == 1
+    assert int(dut.held_valid_o.value) == 0b10
+
+    # ring 1's accepted job completes normally with ENABLE clear, and fetch stays stopped
+    env.sched.ring_accept = [True, True]
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0x11, OK)], records
+    await ClockCycles(dut.clk_i, 200)
+    assert await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"])) == 1
+    assert not await env.read(ring_reg(1, H["GSK_RING_STATUS"])) & busy
+    assert not [j for j in env.sched.jobs if j["ring"] == 0]
+
+    # with both stages full again, the engine reset ends both jobs and the next ones run
+    env.sched.ring_accept = [False, False]
+    await env.write(ring_reg(0, H["GSK_RING_CTRL"]), H["GSK_RING_CTRL_ENABLE_MASK"])
+    await env.write(ring_reg(1, H["GSK_RING_CTRL"]), H["GSK_RING_CTRL_ENABLE_MASK"])
+    await wait_cons(env, 0, 2)
+    await wait_cons(env, 1, 2)
+    await ClockCycles(dut.clk_i, 50)
+    await env.write(H["GSK_ENGINE_RESET"], H["GSK_ENGINE_RESET_START_MASK"])
+    env.sched.ring_accept = [True, True]
+    reset_code = H["GSK_ERR_ENGINE_RESET"]
+    records = await env.wait_records(0, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(1, 0x02, reset_code)], records
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(1, 0x12, reset_code)], records
+    await env.post(0, [dec(0x03)])
+    await env.post(1, [dec(0x13)])
+    records = await env.wait_records(0, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(2, 0x03, OK)], records
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(2, 0x13, OK)], records
+    assert sorted((j["ring"], j["seq"]) for j in env.sched.jobs) == [(0, 2), (1, 0), (1, 2)]

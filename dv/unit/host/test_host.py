@@ -21,6 +21,7 @@ TESTS = [
     "error_log_fifo",
     "ring_fetch_decode",
     "urgent_ring_overtakes",
+    "stage_jobs_under_abort_and_reset",
     "illegal_fields_in_order",
     "termination_fields",
     "read_errors",
