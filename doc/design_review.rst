@@ -572,3 +572,79 @@ killed at leaf 351 with final metrics 521 and 519 without the threshold).
      - The rule held.
      - ``test_list1_equals_sc_then_crc``,
        ``test_list1_rep_crc_bit_below_gate``
+
+Review of the per-ring dispatch stage
+-------------------------------------
+
+The per-ring dispatch stage (Ring priority) was reviewed after it was written
+into the specification and the RTL. We worked the cases below through the
+rule and the host, tracker and scheduler RTL, and ran the failing ones at the
+top level on the small build and the others in the host testbench. Two faults
+could be shown (R1 and R2). The last rows list the cases that held. A
+descriptor read error or an illegal descriptor on one ring while the other
+dispatches, an urgent encode job against a streaming normal one, interrupts
+and an access in the first cycle after reset were worked through in the RTL
+only, and no new test runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 32
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - R1
+     - Regions 0 and 1, one AL4 candidate a job. Ring 1 posts two jobs of
+       region 1 occasion 1, which take its two scheduler slots and wait for
+       the occasion, then the LAST_OF_OCCASION job of region 0 occasion 0.
+       Ring 0 posts two jobs of region 0 occasion 1, then the LAST_OF_OCCASION
+       job of region 1 occasion 0. Each ring posts every region in occasion
+       order, as Release asks. Each closing job waits in its stage for a slot
+       of its own ring, those slots wait for the other region's release, and
+       that release waits for the other ring's closing job. With every CCE of
+       occasion 0 in the buffer, neither region is released in 60,000
+       cycles, the occasion 1 stream is held off and six accepted jobs wait
+       for REGION_RELEASE.FORCE. The urgent closing job thus waits behind a
+       normal-ring job that waits for capacity. One shared stage had the same
+       cycle.
+     - serious
+     - Open. Each ring stays in order, so more stages or slots cannot break
+       the cycle. The posting rule of Release must order jobs across regions
+       as well, for example in the order in which their occasions arrive on
+       the LLR stream, or the release must stop counting jobs that cannot yet
+       reach a slot.
+     - top ``test_top_ring_crossed_occasions`` (expected failure, small build
+       run)
+   * - R2
+     - An urgent job is posted while a ring 1 job of the same region waits in
+       its stage. For one cycle both stages present a decode job, which the
+       specification allows, and the top-level assertion
+       ``one_ring_on_job_bus_a`` (at most one ring's job valid) stops the
+       simulation at 2,395 ns. No top-level test had both stages full, so it
+       had not fired.
+     - minor
+     - Fixed. The assertion is removed. The scheduler checks that each port
+       carries a job of its own ring.
+     - top ``test_top_ring_stage_holds_release`` (stopped on the assertion
+       before the fix)
+   * - R3
+     - A ring 1 job of region 0 occasion 0 waits in its stage, because ring
+       1's slots hold two jobs of region 1 whose CCEs are not yet sent. The
+       urgent LAST_OF_OCCASION job of the occasion passes it and completes.
+       REGION_OCCASION stays 0 until the waiting job has decoded occasion 0,
+       and every record matches the model.
+     - none
+     - The rule held.
+     - top ``test_top_ring_stage_holds_release``
+   * - R4
+     - Both stages hold a decode job. ENABLE is cleared on ring 1, so BUSY
+       stays set and a DESC_CONS write is ignored. Ring 0 is aborted, and its
+       stage job gets JOB_ABORTED and is never dispatched while ring 1's stage
+       job is kept and completes with ENABLE clear. With both stages full
+       again, the engine soft reset gives both stage jobs ENGINE_RESET, and
+       jobs posted afterwards run.
+     - none
+     - The rule held.
+     - host ``stage_jobs_under_abort_and_reset``

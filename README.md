@@ -228,6 +228,11 @@ for. At the CPU time above, two cores need at least 49 minutes.
   The gate and the ramp are tested in the core-level and top-level tests.
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
+- Posting each region in occasion order within each ring is not enough. When
+  both rings fill their slots with jobs of one region's next occasion and the
+  job that closes the other region's occasion waits behind them, both
+  releases wait for each other until REGION_RELEASE.FORCE is written (design
+  review R1, `test_top_ring_crossed_occasions` is an expected failure).
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
   with the block. Responses that arrive after the reset are not defined by the
   specification.
