@@ -111,27 +111,23 @@ def test_top_rejection(build, testcase):
     runner.run("top", build, "gsk_top", sources, HERE / "top_rejection_tests.py", testcase)
 
 
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_urgent(build):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_urgent_tests.py",
+               "test_top_urgent_overtakes")
+
+
 RING_TESTS = [
-    "test_top_urgent_overtakes",
+    pytest.param("test_top_ring_crossed_occasions", marks=pytest.mark.xfail(
+        strict=True, reason="R1: jobs of a region's next occasion fill both rings' slots and "
+        "each ring's closing job waits in its stage, so neither region is released")),
+    "test_top_ring_stage_holds_release",
 ]
 
-# Keyed by test, for both builds.
-URGENT_WAITS = ("the urgent ring does not overtake a normal-ring job that waits for "
-                "scheduler capacity, so the urgent jobs wait for the normal ring's LLRs")
-RING_KNOWN_FAILING = {
-    "test_top_urgent_overtakes": URGENT_WAITS,
-}
 
-
-def ring_cases():
-    for testcase in RING_TESTS:
-        for build in ("large", "small"):
-            reason = RING_KNOWN_FAILING.get(testcase)
-            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
-            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
-
-
-@pytest.mark.parametrize("build,testcase", ring_cases())
+@pytest.mark.parametrize("testcase", RING_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_top_ring(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_ring_tests.py", testcase)

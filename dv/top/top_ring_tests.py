@@ -1,86 +1,176 @@
+import os
+import zlib
+
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
+from pyuvm import uvm_test
 
 from gsk_tb import model
-from gsk_tb.top_env import CheckJobsSequence, PostJobsSequence, check_job, occasion_llrs
-from top_tests import LIMIT, RNTI, TopTest
+from gsk_tb.clock import power_on_reset, start_clock
+from gsk_tb.pkg import build as get_build
+from gsk_tb.top_env import (CheckJobsSequence, DecodeSpec, PostJobsSequence,
+                            ProgramRegionsSequence, StreamOccasionSequence, TopBench,
+                            occasion_llrs)
 
 Candidate = model.blind.Candidate
 Region = model.coreset.Region
-URGENT_LIMIT = 60_000  # cycles for both urgent records
+RNTI = 0x4A3C
+LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
+RELEASE_WAIT = 60_000
 
 
-# URGENT RING
+class RingTest(uvm_test):
+    backpressure = True
+
+    def build_phase(self):
+        dut = cocotb.top
+        cocotb.start_soon(power_on_reset(dut))
+        start_clock(dut)
+        self.build = get_build(os.environ.get("GSK_BUILD", "large"))
+        self.bench = TopBench(dut, self.build)
+        if self.backpressure:
+            self.bench.backpressure(True, seed=zlib.crc32(type(self).__name__.encode()))
+        self.failures = []
+        self.rng = np.random.default_rng(zlib.crc32(type(self).__name__.encode()))
+        self.tag = 0x300
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            await self.bench.bring_up()
+            await self.body()
+        except Exception as error:  # noqa: BLE001 (recorded and raised in check_phase)
+            self.failures.append((type(self).__name__, "test body completes", repr(error)))
+        finally:
+            self.drop_objection()
+
+    def check_phase(self):
+        for stimulus, expected, seen in self.failures:
+            self.logger.error(f"FAIL stimulus: {stimulus} | expected: {expected} | seen: {seen}")
+        assert not self.failures, f"{len(self.failures)} failing checks"
+
+    def spec(self, region, occasion, candidates, last):
+        self.tag += 1
+        return DecodeSpec(region, occasion, list(candidates), [40], [RNTI], tag=self.tag,
+                          list_size=self.build.num_paths, last_of_occasion=last)
+
+    async def wait_cons(self, ring, value, limit=20_000):
+        for _ in range(limit // 50):
+            if await self.bench.regs.read("DESC_CONS", ring=ring) == value:
+                return True
+            await ClockCycles(cocotb.top.clk_i, 50)
+        return False
+
+    async def wait_occasions(self, regions, value, limit):
+        for _ in range(limit // 100):
+            seen = [await self.bench.regs.read("OCCASION", region=r) for r in regions]
+            if all(s == value for s in seen):
+                return seen
+            await ClockCycles(cocotb.top.clk_i, 100)
+        return seen
+
+
 @pyuvm.test()
-class test_top_urgent_overtakes(TopTest):
-    """An urgent decode job completes while normal-ring jobs wait for scheduler capacity."""
+class test_top_ring_crossed_occasions(RingTest):
+    """Each ring fills its two slots with jobs of a region's next occasion.
+
+    Ring 1 holds two jobs of region 1 occasion 1 and then the job that closes region 0
+    occasion 0. Ring 0 holds two jobs of region 0 occasion 1 and then the job that closes
+    region 1 occasion 0. Each ring posts every region in occasion order, which the release
+    rule asks for, and every CCE of occasion 0 is in the buffer. Both releases must happen
+    and all six jobs must complete.
+    """
 
     async def body(self):
         bench = self.bench
-        regs = bench.regs
-        setups = await self.regions({0: Region(8), 1: Region(16, base_slot=8)})
-        urgent_cands = [Candidate(0, 4), Candidate(4, 4)]
-        normal_cands = [Candidate(4 * i, 4) for i in range(4)]
-        llrs_urgent = occasion_llrs(setups[0].region, [
-            (cand, self.payload(40), RNTI, 6.0, 9) for cand in urgent_cands], self.rng)
-        llrs_normal = occasion_llrs(setups[1].region, [
-            (cand, self.payload(40), RNTI, 6.0, 9) for cand in normal_cands[1:]], self.rng)
-        normal = [self.spec(setups[1], 0, [cand], last_of_occasion=index == 3)
-                  for index, cand in enumerate(normal_cands)]
-        urgent = [self.spec(setups[0], 0, [cand], last_of_occasion=index == 1)
-                  for index, cand in enumerate(urgent_cands)]
-        for spec in normal:
-            spec.predict(llrs_normal)
-        for spec in urgent:
-            spec.predict(llrs_urgent)
-        await bench.stream(0, 0, llrs_urgent)
+        await ProgramRegionsSequence("regions", bench,
+                                     {0: Region(8), 1: Region(8, base_slot=8)}).start()
+        setups = {index: bench.regions[index] for index in (0, 1)}
+        cand = Candidate(0, 4)
+        llrs = {}
+        for region in (0, 1):
+            for occasion in (0, 1):
+                sent = [(cand, self.rng.integers(0, 2, 40), RNTI, 8.0, 9)]
+                llrs[(region, occasion)] = occasion_llrs(setups[region].region, sent, self.rng)
 
-        # Fill the normal ring's two scheduler slots and its dispatch stage
-        await PostJobsSequence("normal", bench, [(1, spec) for spec in normal]).start()
-        for _ in range(2000):
-            if await regs.read("DESC_CONS", ring=1) >= 3:
-                break
+        normal_next = [(1, self.spec(setups[1], 1, [cand], last)) for last in (False, True)]
+        urgent_next = [(0, self.spec(setups[0], 1, [cand], last)) for last in (False, True)]
+        normal_close = (1, self.spec(setups[0], 0, [cand], True))
+        urgent_close = (0, self.spec(setups[1], 0, [cand], True))
+        for ring, spec in normal_next + urgent_next + [normal_close, urgent_close]:
+            spec.predict(llrs[(spec.region.index, spec.occasion)])
+
+        await PostJobsSequence("normal next", bench, normal_next).start()
+        if not await self.wait_cons(1, 2):
+            self.failures.append(("ring 1 next-occasion jobs", "DESC_CONS 2", "not reached"))
+        await PostJobsSequence("urgent next", bench, urgent_next).start()
+        if not await self.wait_cons(0, 2):
+            self.failures.append(("ring 0 next-occasion jobs", "DESC_CONS 2", "not reached"))
         await ClockCycles(cocotb.top.clk_i, 500)
-        accepted = await regs.read("DESC_CONS", ring=1)
-        if accepted != 3:
-            self.failures.append(("four normal jobs waiting on region 1's LLRs",
-                                  "three accepted (two slots, one in the stage)",
-                                  f"DESC_CONS {accepted}"))
+        await PostJobsSequence("closing jobs", bench, [normal_close, urgent_close]).start()
+        for region in (0, 1):
+            await StreamOccasionSequence("occasion 0", bench, region, 0,
+                                         llrs[(region, 0)]).start()
 
-        # Urgent jobs overtake
-        await PostJobsSequence("urgent", bench, [(0, spec) for spec in urgent]).start()
-        start = bench.cycle
-        urgent_records = []
-        try:
-            urgent_records = await bench.collect(0, len(urgent), URGENT_LIMIT)
-        except TimeoutError:
-            self.failures.append(("two urgent jobs behind a normal job waiting for capacity",
-                                  f"both records within {URGENT_LIMIT} cycles",
-                                  f"none after {bench.cycle - start} cycles"))
-        if urgent_records:
-            self.figures["urgent_cycles"] = bench.cycle - start
-            waiting = dict(cpl_prod=await regs.read("CPL_PROD", ring=1),
-                           in_flight=await regs.read_field("RING_STATUS", "IN_FLIGHT", ring=1),
-                           desc_cons=await regs.read("DESC_CONS", ring=1))
-            want = dict(cpl_prod=0, in_flight=3, desc_cons=3)
-            if waiting != want:
-                self.failures.append(("normal ring when the urgent records are in", want,
-                                      waiting))
-            for spec, record in zip(urgent, urgent_records):
-                check_job(bench, spec, record, self.failures)
+        seen = await self.wait_occasions((0, 1), 1, RELEASE_WAIT)
+        if seen != [1, 1]:
+            self.failures.append(("occasion 0 of regions 0 and 1 streamed, closing jobs posted",
+                                  "both regions released within "
+                                  f"{RELEASE_WAIT} cycles (REGION_OCCASION 1, 1)",
+                                  f"REGION_OCCASION {seen[0]}, {seen[1]}"))
+            return
+        for region in (0, 1):
+            await StreamOccasionSequence("occasion 1", bench, region, 1,
+                                         llrs[(region, 1)]).start()
+        jobs = urgent_next + [urgent_close] + normal_next + [normal_close]
+        await CheckJobsSequence("check", bench, jobs, self.failures, LIMIT).start()
 
-        # Region 1's LLRs release the normal ring
-        cocotb.start_soon(bench.stream(1, 0, llrs_normal))
-        check = CheckJobsSequence("check", bench, [(1, spec) for spec in normal],
-                                  self.failures, LIMIT)
-        await check.start()
-        if not urgent_records:
-            for spec, record in zip(urgent, await bench.collect(0, len(urgent), LIMIT)):
-                check_job(bench, spec, record, self.failures)
-        await self.region_occasions({0: 1, 1: 1})
 
-    async def region_occasions(self, want):
-        seen = {index: await self.bench.regs.read("OCCASION", region=index) for index in want}
-        if seen != want:
-            self.failures.append(("region occasions after both rings", want, seen))
+@pyuvm.test()
+class test_top_ring_stage_holds_release(RingTest):
+    """A normal-ring job of the occasion waiting in its stage holds the region's release.
+
+    Ring 1's slots hold two jobs of region 1 whose CCEs are not yet sent, so its job of
+    region 0 occasion 0 waits in its stage. The urgent job that closes region 0 occasion 0
+    passes it and completes, and the region must stay unreleased until the waiting job has
+    decoded occasion 0.
+    """
+
+    async def body(self):
+        bench = self.bench
+        await ProgramRegionsSequence("regions", bench,
+                                     {0: Region(8), 1: Region(8, base_slot=8)}).start()
+        setups = {index: bench.regions[index] for index in (0, 1)}
+        cand = Candidate(0, 4)
+        llrs = {region: occasion_llrs(setups[region].region,
+                                      [(cand, self.rng.integers(0, 2, 40), RNTI, 8.0, 9)],
+                                      self.rng) for region in (0, 1)}
+        blocking = [(1, self.spec(setups[1], 0, [cand], last)) for last in (False, True)]
+        waiting = (1, self.spec(setups[0], 0, [cand], False))
+        closing = (0, self.spec(setups[0], 0, [cand], True))
+        for _, spec in blocking + [waiting, closing]:
+            spec.predict(llrs[spec.region.index])
+
+        await PostJobsSequence("blocking", bench, blocking).start()
+        if not await self.wait_cons(1, 2):
+            self.failures.append(("ring 1 blocking jobs", "DESC_CONS 2", "not reached"))
+        await ClockCycles(cocotb.top.clk_i, 500)
+        await PostJobsSequence("waiting", bench, [waiting]).start()
+        await PostJobsSequence("closing", bench, [closing]).start()
+        await StreamOccasionSequence("region 0", bench, 0, 0, llrs[0]).start()
+        await CheckJobsSequence("urgent", bench, [closing], self.failures, LIMIT).start()
+        await ClockCycles(cocotb.top.clk_i, 2000)
+        occasion = await bench.regs.read("OCCASION", region=0)
+        if occasion != 0:
+            self.failures.append(("urgent closing job done, ring 1 job of the occasion in its "
+                                  "stage", "region 0 not released (REGION_OCCASION 0)",
+                                  f"REGION_OCCASION {occasion}"))
+        await StreamOccasionSequence("region 1", bench, 1, 0, llrs[1]).start()
+        await CheckJobsSequence("normal", bench, blocking + [waiting], self.failures,
+                                LIMIT).start()
+        seen = await self.wait_occasions((0, 1), 1, RELEASE_WAIT)
+        if seen != [1, 1]:
+            self.failures.append(("every job of occasion 0 done", "REGION_OCCASION 1, 1",
+                                  f"REGION_OCCASION {seen[0]}, {seen[1]}"))
