@@ -2,7 +2,7 @@ import argparse
 import pickle
 import sys
 import time
-from collections import namedtuple
+import zlib
 from multiprocessing import Pool
 from pathlib import Path
 
@@ -12,6 +12,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from gsk_model import budget, coding, decoder, planner, reference, stimulus  # noqa: E402
+from gsk_model.decoder import Limit  # noqa: E402
 
 PAYLOAD_BITS = 40
 LIST_SIZE = 8
@@ -19,83 +20,147 @@ RNTI = 0x4B1D
 EXTRA_RNTIS = [0x0001, 0x1234, 0xFFFE]
 SCALE = 4.0  # 8-bit LLR units per unit of exact LLR
 TARGET_BLER = 1e-2
-# Points past each crossing show whether the fixed-point curve stays below the target
-GRIDS = {4: [-4.5, -4.25, -4.0, -3.75, -3.0, -2.0],
-         8: [-7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0, -3.0, -2.0]}
-NOISE_POINTS = {4: -4.25, 8: -7.0}  # near each crossing, at the total power of signal plus noise
-NOISE_SEEDS = {4: 99, 8: 98}
-NOISE_ES_N0 = NOISE_POINTS[4]
+LEVELS = (1, 2, 4, 8, 16)
 CACHE = REPO / "build" / "bler"
 
-Setting = namedtuple("Setting", "threshold crc_gate threshold_ramp")
+# Recommended BASE_FACTOR and SLOPE_FACTOR, one setting for every level, N and payload size
+RECOMMENDED = Limit(13, 61)
 
-# Recommended descriptor values per aggregation level at SCALE
-RECOMMENDED = {4: Setting(490, 8, 12), 8: Setting(565, 8, 12)}
-HARD_RULE = {4: Setting(512, 0, 0), 8: Setting(640, 0, 0)}
+# Es/N0 near the floating-point crossing of BLER 1e-2 at A = 40, used to place the grids
+CROSSING = {1: 3.25, 2: -1.0, 4: -4.25, 8: -7.25, 16: -10.25}
+GAP_GRIDS = {4: [-4.75, -4.5, -4.25, -4.0, -3.75], 8: [-7.75, -7.5, -7.25, -7.0, -6.75]}
+FLOOR_STEPS = [0.0, 0.5, 1.0, 1.5, 2.0, 2.5, 3.0]  # dB above the crossing
+FLOOR_MARGIN = 0.3  # the floating-point point sits this far below
+
+# Noise-only candidates: LLR scales from the AL16 crossing to the AL1 crossing
+NOISE_POINTS = (CROSSING[16], CROSSING[4], CROSSING[1])
+NOISE_SIZES = (12, 40, 84, 140)
+BUILD_OF = {8: "large", 4: "small"}
+N_MAX_OF = {"large": (9, 10), "small": (9,)}
 
 
-def _plan(aggregation):
-    return planner.dci_plan(PAYLOAD_BITS, 108 * aggregation)
+def seed(*parts):
+    return zlib.crc32(repr(parts).encode())
 
 
-def _decode(plan, recovered, rnti, setting):
-    return decoder.decode(plan, recovered, LIST_SIZE, rnti, threshold=setting.threshold,
-                          crc_gate=setting.crc_gate, threshold_ramp=setting.threshold_ramp)
+def plan_of(level, a=PAYLOAD_BITS, n_max_log2=9):
+    return planner.dci_plan(a, 108 * level, n_max_log2)
 
 
-def signal_frame(job):
-    """Errors of every setting on one frame, and of the floating-point CA-SCL when asked."""
-    aggregation, es_n0, seed, settings, with_float = job
-    rng = np.random.default_rng(seed)
-    plan = _plan(aggregation)
-    payload = rng.integers(0, 2, PAYLOAD_BITS)
-    llrs = stimulus.qpsk_awgn(coding.dci_encode(payload, RNTI, plan.code.e), es_n0, rng)
-    recovered = coding.rate_recover(stimulus.ingest(stimulus.quantize(llrs, SCALE)), plan.code)
+def sizes_of(level):
+    return [a for a in NOISE_SIZES if a + 24 <= 108 * level]
+
+
+def recovered_of(plan, channel):
+    return coding.rate_recover(stimulus.ingest(stimulus.quantize(channel, SCALE)), plan.code)
+
+
+# FALSE-DETECTION SURVEY
+class TailSurvey(decoder.ListDecoder):
+    """Decoder whose CRC bits after the last fork count instead of kill.
+
+    No path forks or clones after the last payload leaf, so from there on every path meets
+    its CRC bits and the limit on its own. A path reaching the end with the limit met is
+    weighed by the chance that random bits match its tail: 2^-t for t tail bits, times the
+    number of RNTIs left in its mask when the tail starts (a union bound).
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        last = max(bit.leaf for bit in self.plan.info if not bit.is_crc)
+        self.tail = {bit.index for bit in self.plan.info if bit.is_crc and bit.leaf > last}
+        self.tail_mask = None
+
+    def _crc_check(self, j, llr):
+        if j not in self.tail:
+            return super()._crc_check(j, llr)
+        if self.tail_mask is None:
+            self.tail_mask = self.mask.copy()
+        return decoder.hard(llr)
+
+    def weight(self):
+        if not self.active.any():
+            return 0.0
+        rntis = np.array([bin(int(m)).count("1") for m in self.tail_mask])
+        return float((rntis * self.active).sum()) * 2.0 ** -len(self.tail)
+
+
+def survey(plan, llrs, list_size, rnti, limit):
+    dec = TailSurvey(plan, list_size, rnti, None, coding.llr_scale(llrs, plan.code), limit)
+    dec.run(llrs)
+    return dec.weight()
+
+
+def float_weight(list_size, rntis):
+    """The same count for the floating-point CA-SCL: L paths, every CRC bit checked at the end."""
+    return list_size * rntis * 2.0 ** -24
+
+
+# JOBS
+def signal_job(job):
+    """Errors of every setting and, when asked, of the floating-point CA-SCL on one frame."""
+    level, a, n_max_log2, es_n0, frame, settings, with_float = job
+    rng = np.random.default_rng(seed("signal", level, a, n_max_log2, es_n0, frame))
+    plan = plan_of(level, a, n_max_log2)
+    payload = rng.integers(0, 2, a)
+    channel = stimulus.qpsk_awgn(coding.dci_encode(payload, RNTI, plan.code.e, n_max_log2),
+                                 es_n0, rng)
+    llrs = recovered_of(plan, channel)
     errors = []
     for setting in settings:
-        result = _decode(plan, recovered, [RNTI], setting)
+        result = decoder.decode(plan, llrs, LIST_SIZE, [RNTI], limit=setting)
         errors.append(not (result.detected and np.array_equal(result.payload, payload)))
     if not with_float:
         return errors, None
-    exact = coding.rate_recover_float(llrs, plan.code)
+    exact = coding.rate_recover_float(channel, plan.code)
     detected, decoded, _ = reference.float_scl(exact, plan, LIST_SIZE, [RNTI])
     return errors, not (detected and np.array_equal(decoded, payload))
 
 
-def noise_frame(job):
-    """Per setting and RNTI count: et_index and detection. Then the CRC checks and mismatch
-    magnitudes of a decode that never kills, and the float detection if asked."""
-    level, seed, settings, with_float = job
-    rng = np.random.default_rng(seed)
-    plan = _plan(level)
-    llrs = stimulus.noise_llrs(plan.code.e, NOISE_POINTS[level], rng)
-    recovered = coding.rate_recover(stimulus.ingest(stimulus.quantize(llrs, SCALE)), plan.code)
+def noise_job(job):
+    """Per setting and RNTI count: budgeted cycle fraction, detection and survey weight."""
+    level, a, n_max_log2, es_n0, list_size, frame, settings = job
+    rng = np.random.default_rng(seed("noise", level, a, n_max_log2, es_n0, frame))
+    plan = plan_of(level, a, n_max_log2)
+    llrs = recovered_of(plan, stimulus.noise_llrs(plan.code.e, es_n0, rng))
+    build = BUILD_OF[list_size]
     out = []
     for setting in settings:
         for rnti in ([RNTI], [RNTI] + EXTRA_RNTIS):
-            result = _decode(plan, recovered, rnti, setting)
-            out.append((result.et_index, result.detected))
-    survey = _decode(plan, recovered, [RNTI], Setting(decoder.THRESHOLD_OFF, decoder.GATE_MAX, 0))
-    out.append((survey.crc_checks, survey.crc_mismatches))
-    if not with_float:
-        return out, None
-    exact = coding.rate_recover_float(llrs, plan.code)
-    return out, reference.float_scl(exact, plan, LIST_SIZE, [RNTI] + EXTRA_RNTIS)[0]
+            result = decoder.decode(plan, llrs, list_size, rnti, limit=setting)
+            out.append((budget.cycle_fraction(plan, build, result.et_index), result.detected,
+                        survey(plan, llrs, list_size, rnti, setting)))
+    return out
 
 
-def crossing(grid, rates, last=False):
-    """Es/N0 where the BLER falls through the target, interpolated in log BLER.
+def clean_job(job):
+    level, a, frame, setting = job
+    rng = np.random.default_rng(seed("clean", level, a, frame))
+    plan = plan_of(level, a, 10)
+    payload = rng.integers(0, 2, a)
+    bits = coding.dci_encode(payload, RNTI, plan.code.e, 10)
+    llrs = coding.rate_recover(stimulus.ingest(np.where(bits == 0, 31, -31)), plan.code)
+    result = decoder.decode(plan, llrs, LIST_SIZE, [RNTI], limit=setting)
+    return plan.n, result.detected and np.array_equal(result.payload, payload)
 
-    With last, the fall after which every point of the grid stays below the target.
-    """
-    steps = range(len(grid) - 1)
-    if last:
-        if rates[-1] >= TARGET_BLER:
-            return float("nan")
-        steps = [max((k for k in steps if rates[k] >= TARGET_BLER), default=-1)]
-    for k in steps:
-        if k < 0:
-            return grid[0]
+
+# FLOATING-POINT CACHE
+def _cached_float(pool, key, jobs):
+    """Run signal jobs, taking the floating-point outcome of every frame from the cache."""
+    path = CACHE / f"float_{key}.pkl"
+    cache = pickle.loads(path.read_bytes()) if path.exists() else {}
+    results = pool.map(signal_job, [job + (job[4] not in cache,) for job in jobs], chunksize=8)
+    for job, (_, exact) in zip(jobs, results):
+        if exact is not None:
+            cache[job[4]] = exact
+    CACHE.mkdir(parents=True, exist_ok=True)
+    path.write_bytes(pickle.dumps(cache))
+    return [fixed for fixed, _ in results], [cache[job[4]] for job in jobs]
+
+
+def crossing(grid, rates):
+    """Es/N0 where the BLER first falls through the target, interpolated in log BLER."""
+    for k in range(len(grid) - 1):
         high, low = rates[k], rates[k + 1]
         if high >= TARGET_BLER > low:
             if low == 0:
@@ -105,124 +170,142 @@ def crossing(grid, rates, last=False):
     return float("nan")
 
 
-def _cached(pool, name, jobs, run):
-    """Run jobs, taking the floating-point result of every frame from the cache when present."""
-    path = CACHE / f"{name}_A{PAYLOAD_BITS}_L{LIST_SIZE}_x{SCALE:g}.pkl"
-    cache = pickle.loads(path.read_bytes()) if path.exists() else {}
-    results = pool.map(run, [job + (index not in cache,) for index, job in enumerate(jobs)],
-                       chunksize=8)
-    for index, (_, exact) in enumerate(results):
-        if exact is not None:
-            cache[index] = exact
-    CACHE.mkdir(parents=True, exist_ok=True)
-    path.write_bytes(pickle.dumps(cache))
-    return [fixed for fixed, _ in results], [cache[index] for index in range(len(jobs))]
+# PARTS
+def run_gap(pool, settings, frames, log):
+    """Fixed-point against floating-point CA-SCL at 1e-2, N = 512, K = 64, AL4 and AL8."""
+    out = {}
+    for level, grid in GAP_GRIDS.items():
+        fixed_rates, float_rates = [], []
+        for es_n0 in grid:
+            jobs = [(level, PAYLOAD_BITS, 9, es_n0, frame, settings) for frame in range(frames)]
+            fixed, exact = _cached_float(pool, f"al{level}_a{PAYLOAD_BITS}_{es_n0:+.2f}", jobs)
+            fixed_rates.append(np.mean(fixed, axis=0))
+            float_rates.append(float(np.mean(exact)))
+            log(f"gap AL{level} {es_n0:+.2f} dB, {frames} frames: float {float_rates[-1]:.4f}, "
+                "fixed " + " ".join(f"{rate:.4f}" for rate in fixed_rates[-1]))
+        reference_crossing = crossing(grid, float_rates)
+        for k in range(len(settings)):
+            fixed_crossing = crossing(grid, [row[k] for row in fixed_rates])
+            out[(level, k)] = fixed_crossing - reference_crossing
+            log(f"gap AL{level} setting {k}: float {reference_crossing:.2f} dB, fixed "
+                f"{fixed_crossing:.2f} dB, gap {out[(level, k)]:.2f} dB (target at most 0.30)")
+    return out
 
 
-def _noise_figures(level, noise, candidates, figures):
-    plan = _plan(level)
-    first_crc = next(bit.leaf for bit in plan.info if bit.is_crc)
-    checks = np.sum([frame[-1][0] for frame in noise], axis=0)
-    mismatches = np.sum([frame[-1][1] for frame in noise], axis=0)
-    for k, (figure, candidate) in enumerate(zip(figures, candidates)):
-        # a noise path at p_j is killed when it mismatches with abs(lambda) >= gate
-        gate = candidate[level].crc_gate
-        kill = mismatches[:, gate:].sum(axis=1) / checks
-        for r, rntis in enumerate((1, 4)):
-            rows = [frame[2 * k + r] for frame in noise]
-            stops = [row[0] for row in rows]
-            # none seen reads as 3 in the count, the 95 % upper limit
-            reach = max(sum(stop >= first_crc for stop in stops), 3) / len(stops)
-            figure["noise"].setdefault(level, {})[rntis] = dict(
-                leaves=np.mean(stops) / plan.n,
-                large=np.mean([budget.cycle_fraction(plan, "large", s) for s in stops]),
-                small=np.mean([budget.cycle_fraction(plan, "small", s) for s in stops]),
-                detections=int(sum(row[1] for row in rows)), reach=reach,
-                kill=kill, bound=reach * LIST_SIZE * rntis * np.prod(1 - kill))
-
-
-def evaluate(candidates, levels, frames, noise_frames, workers=4, log=print, noise_levels=None,
-             seed_tag=None):
-    """BLER crossings and noise-only figures for candidate settings (each a level -> Setting).
-
-    Noise-only candidates are run at every level of noise_levels (levels by default). A
-    seed_tag is appended to every seed, for runs on frames apart from the recommended run.
-    """
-    figures = [dict(bler={}, crossing={}, gap={}, last_crossing={}, last_gap={}, noise={})
-               for _ in candidates]
-    reference_crossing = {}
-    float_detections = {}
-    tag = [] if seed_tag is None else [seed_tag]
-    suffix = "" if seed_tag is None else f"_t{seed_tag}"
-    with Pool(workers) as pool:
-        for level in levels:
-            grid = GRIDS[level]
-            fixed_rates = []
-            float_rates = []
-            for point, es_n0 in enumerate(grid):
-                jobs = [(level, es_n0, [level, point, frame] + tag, [c[level] for c in candidates])
-                        for frame in range(frames)]
-                fixed, exact = _cached(pool, f"float_al{level}_{es_n0:+.2f}{suffix}", jobs,
-                                       signal_frame)
-                fixed_rates.append(np.mean(fixed, axis=0))
-                float_rates.append(float(np.mean(exact)))
-                log(f"AL{level} {es_n0:+.2f} dB: float CA-SCL {float_rates[-1]:.4f}, fixed "
-                    + " ".join(f"{rate:.4f}" for rate in fixed_rates[-1]))
-            reference_crossing[level] = crossing(grid, float_rates)
-            for k, figure in enumerate(figures):
-                rates = [row[k] for row in fixed_rates]
-                figure["bler"][level] = rates
-                figure["crossing"][level] = crossing(grid, rates)
-                figure["gap"][level] = figure["crossing"][level] - reference_crossing[level]
-                figure["last_crossing"][level] = crossing(grid, rates, last=True)
-                figure["last_gap"][level] = (figure["last_crossing"][level]
-                                             - reference_crossing[level])
-
-        if not noise_frames:
-            return figures, reference_crossing, float_detections
-        for level in levels if noise_levels is None else noise_levels:
-            es_n0 = NOISE_POINTS[level]
-            jobs = [(level, [NOISE_SEEDS[level], frame] + tag, [c[level] for c in candidates])
-                    for frame in range(noise_frames)]
-            noise, exact = _cached(pool, f"float_noise_al{level}_{es_n0:+.2f}{suffix}", jobs,
-                                   noise_frame)
-            _noise_figures(level, noise, candidates, figures)
-            float_detections[level] = int(sum(exact))
-    return figures, reference_crossing, float_detections
-
-
-def report(figure, levels, float_detections, noise_frames, log=print):
+def run_floor(pool, settings, frames, levels, log):
+    """Fixed-point BLER at the crossing and above against floating point 0.3 dB lower."""
+    misses = []
     for level in levels:
-        log(f"AL{level}: Es/N0 at BLER 1e-2 {figure['crossing'][level]:.2f} dB, gap to float "
-            f"CA-SCL {figure['gap'][level]:.2f} dB (target 0.30); below 1e-2 for good from "
-            f"{figure['last_crossing'][level]:.2f} dB, gap {figure['last_gap'][level]:.2f} dB")
-    for level, detections in float_detections.items():
-        for rntis in (1, 4):
-            noise = figure["noise"][level][rntis]
-            log(f"noise only, AL{level}, {NOISE_POINTS[level]:+.2f} dB, {rntis} RNTI(s), "
-                f"{noise_frames} candidates: leaves {noise['leaves']:.3f}, budget cycles large "
-                f"{noise['large']:.3f} small {noise['small']:.3f} (target 0.60), false "
-                f"detections {noise['detections']}, reaching p_0 {noise['reach']:.3f}, mean CRC "
-                f"kill probability {np.mean(noise['kill']):.3f}, false-detection bound "
-                f"{noise['bound']:.2e}")
-        log(f"float CA-SCL, AL{level}, 4 RNTIs: false detections {detections} of "
-            f"{noise_frames}, bound {LIST_SIZE * 4 * 2.0 ** -24:.2e}")
+        for step in FLOOR_STEPS:
+            es_n0 = CROSSING[level] + step
+            jobs = [(level, PAYLOAD_BITS, 9, es_n0, frame, settings) for frame in range(frames)]
+            fixed, _ = zip(*pool.map(signal_job, [job + (False,) for job in jobs], chunksize=8))
+            rates = np.mean(fixed, axis=0)
+            below = es_n0 - FLOOR_MARGIN
+            jobs = [(level, PAYLOAD_BITS, 9, below, frame, ()) for frame in range(frames)]
+            _, exact = _cached_float(pool, f"al{level}_a{PAYLOAD_BITS}_{below:+.2f}", jobs)
+            float_rate = float(np.mean(exact))
+            for k, rate in enumerate(rates):
+                if rate > float_rate:
+                    misses.append((level, es_n0, k))
+            log(f"floor AL{level} {es_n0:+.2f} dB, {frames} frames: fixed "
+                + " ".join(f"{rate:.5f}" for rate in rates)
+                + f", float at {below:+.2f} dB {float_rate:.5f}")
+    return misses
+
+
+def run_noise(pool, settings, frames, levels, points, list_sizes, log):
+    """Noise-only candidates: mean budgeted cycles, detections and false-detection estimate."""
+    table = {}
+    for list_size in list_sizes:
+        build = BUILD_OF[list_size]
+        conditions = [(level, a, n_max_log2, es_n0) for level in levels for a in sizes_of(level)
+                      for n_max_log2 in N_MAX_OF[build] for es_n0 in points
+                      if n_max_log2 == 9 or plan_of(level, a, 10).n == 1024]
+        for level, a, n_max_log2, es_n0 in conditions:
+            jobs = [(level, a, n_max_log2, es_n0, list_size, frame, settings)
+                    for frame in range(frames)]
+            rows = pool.map(noise_job, jobs, chunksize=4)
+            n = plan_of(level, a, n_max_log2).n
+            for k in range(len(settings)):
+                for r, rntis in enumerate((1, 4)):
+                    cells = [row[2 * k + r] for row in rows]
+                    table[(list_size, level, a, n, es_n0, k, rntis)] = dict(
+                        cycles=float(np.mean([c[0] for c in cells])),
+                        detections=int(sum(c[1] for c in cells)),
+                        estimate=float(np.mean([c[2] for c in cells])))
+            log(f"noise L={list_size} AL{level} A={a} N={n} {es_n0:+.2f} dB, {frames} "
+                "candidates: cycles 1/4 RNTIs " + ", ".join(
+                    f"{table[(list_size, level, a, n, es_n0, k, 1)]['cycles']:.3f}/"
+                    f"{table[(list_size, level, a, n, es_n0, k, 4)]['cycles']:.3f}"
+                    for k in range(len(settings))))
+    return table
+
+
+def noise_summary(table, settings, log):
+    for k in range(len(settings)):
+        for list_size in sorted({key[0] for key in table}):
+            cells = {key: value for key, value in table.items()
+                     if key[0] == list_size and key[5] == k}
+            worst = max(cells.items(), key=lambda item: item[1]["cycles"])
+            over = sum(value["cycles"] > 0.60 for value in cells.values())
+            log(f"setting {k} L={list_size}: worst noise-only cycles {worst[1]['cycles']:.3f} at "
+                f"AL{worst[0][1]} A={worst[0][2]} N={worst[0][3]} {worst[0][4]:+.2f} dB "
+                f"{worst[0][6]} RNTI(s), {over} of {len(cells)} cells above 0.60")
+            for rntis in (1, 4):
+                per = [value for key, value in cells.items() if key[6] == rntis]
+                estimate = max(value["estimate"] for value in per)
+                mean = float(np.mean([value["estimate"] for value in per]))
+                log(f"setting {k} L={list_size} {rntis} RNTI(s): false-detection estimate mean "
+                    f"{mean:.2e}, highest cell {estimate:.2e}, floating-point CA-SCL at L = 8 "
+                    f"{float_weight(8, rntis):.2e}, detections counted "
+                    f"{sum(value['detections'] for value in per)}")
+
+
+def run_clean(pool, settings, frames, log):
+    ok = True
+    for setting in settings:
+        for level in (8, 16):
+            for a in (84, 140):
+                jobs = [(level, a, frame, setting) for frame in range(frames)]
+                results = pool.map(clean_job, jobs)
+                found = sum(detected for _, detected in results)
+                ok &= found == frames
+                log(f"clean N={results[0][0]} AL{level} A={a} {tuple(setting)}: {found} of "
+                    f"{frames} detected")
+    return ok
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--frames", type=int, default=2000, help="frames per SNR point")
-    parser.add_argument("--noise-frames", type=int, default=2000)
+    parser.add_argument("--parts", default="gap,floor,noise,clean")
+    parser.add_argument("--frames", type=int, default=2000, help="frames a point, gap part")
+    parser.add_argument("--floor-frames", type=int, default=10000)
+    parser.add_argument("--noise-frames", type=int, default=500)
     parser.add_argument("--workers", type=int, default=4)
-    parser.add_argument("--levels", default="4,8", help="aggregation levels to run")
+    parser.add_argument("--levels", default="1,2,4,8,16")
     args = parser.parse_args()
+    parts = args.parts.split(",")
     levels = [int(level) for level in args.levels.split(",") if level]
+    settings = [RECOMMENDED]
     start = time.time()
-    print(f"A={PAYLOAD_BITS} K=64 N=512 L={LIST_SIZE}, LLR scale {SCALE}, "
-          + ", ".join(f"AL{level} {RECOMMENDED[level]}" for level in levels), flush=True)
-    figures, _, float_detections = evaluate([RECOMMENDED], levels, args.frames,
-                                            args.noise_frames, args.workers)
-    report(figures[0], levels, float_detections, args.noise_frames)
+    print(f"recommended BASE_FACTOR {RECOMMENDED.base_factor}, SLOPE_FACTOR "
+          f"{RECOMMENDED.slope_factor}, LLR scale {SCALE}", flush=True)
+
+    def log(text):
+        print(text, flush=True)
+
+    with Pool(args.workers) as pool:
+        if "gap" in parts:
+            run_gap(pool, settings, args.frames, log)
+        if "floor" in parts:
+            misses = run_floor(pool, settings, args.floor_frames, levels, log)
+            log(f"floor: {len(misses)} points above the floating-point BLER 0.3 dB lower")
+        if "noise" in parts:
+            table = run_noise(pool, settings, args.noise_frames, levels, NOISE_POINTS, (8, 4), log)
+            noise_summary(table, settings, log)
+        if "clean" in parts:
+            run_clean(pool, settings, 20, log)
     print(f"run time {time.time() - start:.0f} s")
 
 

@@ -6,12 +6,11 @@ import numpy as np
 from . import coding
 from . import coreset
 from . import planner
-from .decoder import INT_MAX, MAX_PATHS, THRESHOLD_OFF, decode
+from .decoder import MAX_PATHS, Limit, decode
 
 STATUS_OK = 0x00
 
 AGG_LEVELS = (1, 2, 4, 8, 16)
-HIGH_LEVELS = (0,) + AGG_LEVELS
 CAND_MAX = 64
 SIZE_MAX = 4
 A_MIN = 12
@@ -21,8 +20,7 @@ CRC_BITS = 24
 # Validation codes of a decode job that the job itself decides, lowest first. Opcode, region,
 # alignment and address checks need the descriptor image and the region registers.
 DESCRIPTOR_CHECKS = {"BAD_CAND_COUNT": 0x12, "BAD_SIZE_COUNT": 0x13, "BAD_PAYLOAD_SIZE": 0x14,
-                     "BAD_N_MAX": 0x15, "BAD_LIST_SIZE": 0x16, "BAD_RNTI_MASK": 0x17,
-                     "BAD_TERMINATION": 0x22}
+                     "BAD_N_MAX": 0x15, "BAD_LIST_SIZE": 0x16, "BAD_RNTI_MASK": 0x17}
 TABLE_CHECKS = {"BAD_AGG_LEVEL": 0x1E, "BAD_CCE_RANGE": 0x1F, "BAD_CCE_ALIGN": 0x20,
                 "BAD_K_E": 0x21}
 
@@ -47,24 +45,22 @@ class DecodeJob:
     rnti: list  # up to four 16-bit RNTIs (entries beyond the list read as 0)
     rnti_valid: int = None  # 4-bit mask, all given entries by default
     list_size: int = 8
-    threshold: int = THRESHOLD_OFF
     n_max_log2: int = 9
-    crc_gate: int = 0
-    threshold_ramp: int = 0  # sixteenths of a metric unit per leaf
-    threshold_high: int = THRESHOLD_OFF
-    high_level: int = 0  # 0 keeps one profile for every candidate
-    threshold_ramp_high: int = 0
+    limit_enable: bool = False
+    base_factor: int = 0
+    slope_factor: int = 0
 
     def valid_mask(self):
         if self.rnti_valid is None:
             return (1 << len(self.rnti)) - 1
         return self.rnti_valid
 
-    def profile(self, aggregation):
-        """(THRESHOLD, THRESHOLD_RAMP) of every task of a candidate at this level."""
-        if self.high_level and aggregation >= self.high_level:
-            return self.threshold_high, self.threshold_ramp_high
-        return self.threshold, self.threshold_ramp
+    @property
+    def limit(self):
+        """Limit of every task of the job, None when LIMIT_ENABLE is clear."""
+        if not self.limit_enable:
+            return None
+        return Limit(self.base_factor, self.slope_factor)
 
     def descriptor_failures(self, list_max=MAX_PATHS, n_max_log2_max=10):
         """Every descriptor check that fails, as (name, word that INFO names)."""
@@ -81,10 +77,6 @@ class DecodeJob:
             out.append(("BAD_LIST_SIZE", 2))
         if self.valid_mask() & 0xF == 0:
             out.append(("BAD_RNTI_MASK", 2))
-        if self.crc_gate > INT_MAX:
-            out.append(("BAD_TERMINATION", 7))
-        elif self.high_level not in HIGH_LEVELS:
-            out.append(("BAD_TERMINATION", 13))
         return out
 
     def table_failures(self):
@@ -166,9 +158,8 @@ def decode_task(job, candidate, size_index, channel_llrs):
     """One task: rate recovery and CA-SCL decoding of a candidate for one payload size."""
     plan = planner.dci_plan(job.sizes[size_index], candidate.e, job.n_max_log2)
     recovered = coding.rate_recover(channel_llrs, plan.code)
-    threshold, ramp = job.profile(candidate.aggregation)
-    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), threshold,
-                  crc_gate=job.crc_gate, threshold_ramp=ramp)
+    scale = coding.llr_scale(recovered, plan.code)
+    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), job.limit, scale)
 
 
 def decode_candidate(job, candidate, cce_llrs):

@@ -260,6 +260,22 @@ def rate_recover(channel_llrs, code):
     return d
 
 
+def fill_positions(code):
+    """Recovered positions d_i that hold a shortening fill."""
+    fill = np.zeros(code.n, dtype=bool)
+    if code.mode == SHORTEN:
+        fill[subblock_indices(code.n)[code.e:]] = True
+    return fill
+
+
+def llr_scale(recovered, code=None):
+    """LLR scale S: sum of abs(d_i) over the recovered LLRs, shortening fills counted as 0."""
+    magnitude = np.abs(np.asarray(recovered, dtype=np.int64))
+    if code is not None:
+        magnitude = np.where(fill_positions(code), 0, magnitude)
+    return int(magnitude.sum())
+
+
 def rate_recover_float(llrs, code):
     """Floating-point rate recovery: plain sums, zero for punctured, a large value for shortened."""
     llrs = np.asarray(llrs, dtype=np.float64)

@@ -1,18 +1,20 @@
 from dataclasses import dataclass, field
+from typing import NamedTuple
 
 import numpy as np
 
 from . import planner as pl
 from .banks import BankTable
+from .coding import llr_scale
 
 INT_MAX = 127
 METRIC_MAX = 0xFFFF
 OFFSET_MAX = 0xFFFFFF
 METRIC_NONE = OFFSET_MAX
 MAX_PATHS = 8
-THRESHOLD_OFF = OFFSET_MAX
-GATE_MAX = 0xFF
-RAMP_MAX = 0xFFFF
+SCALE_MAX = 0xFFFF
+FACTOR_MAX = 0xFF
+LIMIT_FRACTION = 8  # the limit counts 1/256 metric units
 
 
 def f_op(a, b):
@@ -57,6 +59,21 @@ class DecodeResult:
         return sum(int(b) << i for i, b in enumerate(self.payload))
 
 
+class Limit(NamedTuple):
+    """BASE_FACTOR and SLOPE_FACTOR of the descriptor, 8 bits each."""
+
+    base_factor: int
+    slope_factor: int
+
+    def start(self, scale):
+        """Limit before leaf 0, in 1/256 metric units (24 bits)."""
+        return scale * self.base_factor
+
+    def step(self, scale, n_log2):
+        """Rise of the limit per leaf, in 1/256 metric units (14 bits), truncated."""
+        return (scale * self.slope_factor) >> n_log2
+
+
 class _Terminated(Exception):
     def __init__(self, leaf):
         super().__init__(leaf)
@@ -66,19 +83,24 @@ class _Terminated(Exception):
 class ListDecoder:
     """CA-SCL decoder state for one task. Use decode() rather than this class."""
 
-    def __init__(self, plan, list_size, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
-                 track_banks=False, crc_gate=0, threshold_ramp=0):
+    def __init__(self, plan, list_size, rnti=(), rnti_valid=None, scale=0, limit=None,
+                 track_banks=False):
         if list_size not in (1, 2, 4, 8):
             raise ValueError("list size must be 1, 2, 4 or 8")
-        if not 0 <= crc_gate <= GATE_MAX or not 0 <= threshold_ramp <= RAMP_MAX:
-            raise ValueError("CRC_GATE is 8 bits and THRESHOLD_RAMP 16 bits, both unsigned")
+        if not 0 <= scale <= SCALE_MAX:
+            raise ValueError("the LLR scale is 16 bits, unsigned")
+        if limit is not None and not (0 <= limit.base_factor <= FACTOR_MAX
+                                      and 0 <= limit.slope_factor <= FACTOR_MAX):
+            raise ValueError("BASE_FACTOR and SLOPE_FACTOR are 8 bits, unsigned")
         self.plan = plan
         self.size = list_size
-        self.threshold = int(threshold)
+        self.scale = int(scale)
 
-        # one path runs the hard CRC rule, so that L = 1 decides exactly as SC
-        self.crc_gate = int(crc_gate) if list_size > 1 else 0
-        self.ramp = int(threshold_ramp)
+        # one path runs without the limit, so that L = 1 decides exactly as SC
+        self.limit_rule = limit if list_size > 1 else None
+        if self.limit_rule is not None:
+            self.limit_start = self.limit_rule.start(self.scale)
+            self.limit_step = self.limit_rule.step(self.scale, plan.n_log2)
         self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
         if rnti_valid is None:
             rnti_valid = (1 << len(rnti)) - 1
@@ -116,11 +138,16 @@ class ListDecoder:
         return np.minimum(self.offset + metric, OFFSET_MAX)
 
     def limit(self, leaf):
-        """Threshold in sixteenths of a metric unit for a pass whose last leaf is given."""
-        return 16 * self.threshold - self.ramp * (self.plan.n - 1 - leaf)
+        """Limit in 1/256 metric units for a pass whose last leaf is given, None when off."""
+        if self.limit_rule is None:
+            return None
+        return self.limit_start + self.limit_step * (leaf + 1)
 
     def _within(self, metric, leaf):
-        return 16 * self._absolute(metric) <= self.limit(leaf)
+        limit = self.limit(leaf)
+        if limit is None:
+            return np.ones(np.shape(metric), dtype=bool)
+        return (self._absolute(metric) << LIMIT_FRACTION) <= limit
 
     @property
     def alpha(self):
@@ -185,7 +212,7 @@ class ListDecoder:
         return parent, bit
 
     def plain(self, penalty, leaf, crc_index=None, llr=None):
-        """One pass without a fork: penalty, CRC rule, threshold kill, normalization.
+        """One pass without a fork: penalty, CRC rule, limit kill, normalization.
 
         At a CRC bit llr is the decision LLR of every path, and the bits each path takes are
         returned.
@@ -204,34 +231,27 @@ class ListDecoder:
         return bits
 
     def _crc_check(self, j, llr):
-        """Gated CRC rule at CRC bit p_j. Returns the bit each path takes."""
+        """Hard CRC rule at CRC bit p_j: a path whose decision mismatches is killed."""
         hd = hard(llr)
         magnitude = np.abs(llr)
         expected = (self.crc >> (23 - j)) & 1
         if j < 8:
             agree = hd == expected
-            other_mask = self.mask
         else:
             shift = 15 - (j - 8)
             hd_mask = np.zeros_like(self.mask)
-            other_mask = np.zeros_like(self.mask)
             for r in range(4):
                 listed = (self.mask >> r) & 1
                 wants_one = expected ^ ((self.rnti[r] >> shift) & 1)
                 hd_mask |= (listed & (wants_one == hd)) << r
-                other_mask |= (listed & (wants_one != hd)) << r
             agree = hd_mask != 0
             self.mask = np.where(agree, hd_mask, self.mask)
 
-        # mismatch: take the other bit below the gate, kill at or above it
-        flip = ~agree & (other_mask != 0) & (magnitude < self.crc_gate)
         self.crc_checks[j] += int(self.active.sum())
         np.add.at(self.crc_mismatches[j], np.minimum(magnitude, INT_MAX)[self.active & ~agree], 1)
-        self.crc_kills[j] += int((self.active & ~(agree | flip)).sum())
-        self.active &= agree | flip
-        self.metric = np.where(self.active & flip,
-                               np.minimum(self.metric + magnitude, METRIC_MAX), self.metric)
-        return np.where(flip, 1 - hd, hd)
+        self.crc_kills[j] += int((self.active & ~agree).sum())
+        self.active &= agree
+        return hd
 
     def _decide(self, leaf, bits):
         self.decided[:, leaf] = bits
@@ -386,18 +406,19 @@ class ListDecoder:
                             self.crc_kills, self.crc_mismatches, decided, self.bank_log)
 
 
-def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
-           track_banks=False, crc_gate=0, threshold_ramp=0):
+def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, limit=None, scale=None,
+           track_banks=False):
     """Decode one task.
 
     plan: planner.Plan (dci_plan or plain_plan). llrs: N recovered LLRs (7-bit, d_0 first).
     rnti: up to four 16-bit RNTIs; rnti_valid: 4-bit mask of listed entries (all given by
-    default). threshold: 24-bit metric threshold (0xFFFFFF disables it in effect without a
-    ramp). crc_gate: 8-bit CRC_GATE. threshold_ramp: 16-bit THRESHOLD_RAMP in sixteenths of
-    a metric unit per leaf.
+    default). limit: Limit of the descriptor, None when LIMIT_ENABLE is clear. scale: the
+    16-bit LLR scale S that rate recovery forms, computed from llrs and the plan's code when
+    not given.
     """
-    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, threshold, track_banks, crc_gate,
-                          threshold_ramp)
+    if scale is None:
+        scale = llr_scale(llrs, plan.code)
+    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, scale, limit, track_banks)
     result = decoder.run(llrs)
     if result.et_index == plan.n and decoder.visited != plan.nodes:
         raise AssertionError("walk order differs from the node list")

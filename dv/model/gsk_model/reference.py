@@ -46,47 +46,6 @@ def sc_decode(llrs, frozen, decide=None):
     return np.array(u, dtype=np.int64), np.array(leaf_llr, dtype=np.int64)
 
 
-def sc_gated(llrs, plan, rnti, crc_gate):
-    """SC (L = 1) with the gated CRC rule, leaf by leaf and bit by bit.
-
-    Returns (detected, u, stop leaf or N, RNTI mask at the end).
-    """
-    status = dict(state=plan.crc_init, mask=(1 << len(rnti)) - 1)
-    rnti = list(rnti) + [0] * (4 - len(rnti))
-    by_leaf = {bit.leaf: bit for bit in plan.info}
-
-    def decide(leaf, llr, u):
-        bit = by_leaf[leaf]
-        hd = int(llr < 0)
-        if not bit.is_crc:
-            if hd:
-                status["state"] ^= bit.row
-            return hd
-        wanted = (status["state"] >> (23 - bit.index)) & 1
-        if bit.index < 8:
-            agreeing = {0: 0, 1: 0}
-            agreeing[wanted] = 1
-        else:
-            shift = 15 - (bit.index - 8)
-            agreeing = {0: 0, 1: 0}
-            for r in range(4):
-                if (status["mask"] >> r) & 1:
-                    agreeing[wanted ^ ((rnti[r] >> shift) & 1)] |= 1 << r
-        if agreeing[hd]:
-            if bit.index >= 8:
-                status["mask"] = agreeing[hd]
-            return hd
-        if agreeing[1 - hd] and abs(llr) < crc_gate:
-            return 1 - hd
-        raise StopIteration(leaf)
-
-    try:
-        u, _ = sc_decode(llrs, plan.leaf_kind == pl.FROZEN, decide)
-    except StopIteration as stop:
-        return False, None, stop.args[0], 0
-    return True, u, plan.n, status["mask"]
-
-
 def crc_first_failure(plan, u, rnti, rnti_valid=None):
     """First CRC bit (in decoding order) that a fixed decision vector u fails, as a leaf index.
 

@@ -49,7 +49,7 @@ class _Stop(Exception):
     pass
 
 
-def _second_decoder(plan, llrs, size, rnti, threshold):
+def _second_decoder(plan, llrs, size, rnti, bound):
     valid = (1 << len(rnti)) - 1
     rnti = list(rnti) + [0] * (4 - len(rnti))
     paths = [None] * size
@@ -58,6 +58,9 @@ def _second_decoder(plan, llrs, size, rnti, threshold):
 
     def absolute(metric):
         return min(state["offset"] + metric, 0xFFFFFF)
+
+    def within(metric, leaf):
+        return bound is None or 256 * absolute(metric) <= bound(leaf)
 
     def normalize(leaf):
         alive = [p for p in paths if p is not None]
@@ -91,7 +94,7 @@ def _second_decoder(plan, llrs, size, rnti, threshold):
             if p is None:
                 continue
             p.metric = min(p.metric + penalties[index], 0xFFFF)
-            dead = absolute(p.metric) > threshold
+            dead = not within(p.metric, leaf)
             if bits is not None:
                 dead |= not crc_ok(p, leaf, bits[index])
             if dead:
@@ -107,7 +110,7 @@ def _second_decoder(plan, llrs, size, rnti, threshold):
             hd, base, flip = choices[index]
             for bit in (0, 1):
                 metric = min(p.metric + base + (0 if bit == hd else flip), 0xFFFF)
-                if absolute(metric) <= threshold:
+                if within(metric, leaf):
                     forks.append((metric, index, bit))
         kept = sorted(forks)[:size]
         by_parent = {}
@@ -191,10 +194,10 @@ def _second_decoder(plan, llrs, size, rnti, threshold):
     return bool(alive), payload, metrics, selected, state["et"]
 
 
-@pytest.mark.parametrize("a,e,size,threshold", [
-    (20, 108, 8, 0xFFFFFF), (20, 108, 4, 0xFFFFFF), (20, 108, 8, 300), (30, 216, 2, 0xFFFFFF),
-    (12, 72, 8, 0xFFFFFF)])
-def test_second_implementation_agrees(a, e, size, threshold):
+@pytest.mark.parametrize("a,e,size,factors", [
+    (20, 108, 8, None), (20, 108, 4, None), (20, 108, 8, (4, 40)), (20, 108, 8, (12, 0)),
+    (30, 216, 2, None), (30, 216, 4, (6, 60)), (12, 72, 8, None)])
+def test_second_implementation_agrees(a, e, size, factors):
     plan = planner.dci_plan(a, e)
     rng = np.random.default_rng(a * e + size)
     rnti = [0x3C3C, 0x0F0F]
@@ -206,9 +209,19 @@ def test_second_implementation_agrees(a, e, size, threshold):
         llrs = coding.rate_recover(channel, plan.code)
         if trial == 3:
             llrs = rng.integers(-40, 41, plan.n)
-        ours = decoder.decode(plan, llrs, size, rnti, threshold=threshold)
+        bound = None
+        limit = None
+        if factors is not None:
+            limit = decoder.Limit(*factors)
+            fill = coding.fill_positions(plan.code)
+            scale = sum(abs(int(v)) for v, filled in zip(llrs, fill) if not filled)
+            per_leaf = scale * factors[1] // plan.n
+
+            def bound(leaf):
+                return scale * factors[0] + per_leaf * (leaf + 1)
+        ours = decoder.decode(plan, llrs, size, rnti, limit=limit)
         detected, decoded, metrics, selected, et_index = _second_decoder(
-            plan, [int(v) for v in llrs], size, rnti, threshold)
+            plan, [int(v) for v in llrs], size, rnti, bound)
         assert ours.detected == detected
         assert ours.et_index == et_index
         assert ours.path_metrics == metrics

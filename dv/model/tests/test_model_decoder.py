@@ -277,34 +277,35 @@ def test_every_path_killed_at_first_crc_bit_end_to_end():
     raise AssertionError("no input found that kills every path at the first CRC bit")
 
 
-def test_threshold_terminates_noise_early():
+def test_limit_terminates_noise_early():
     rng = np.random.default_rng(8)
     plan = planner.dci_plan(40, 432)
     llrs = rng.integers(-31, 32, plan.n)
     free = decoder.decode(plan, llrs, 8, [1])
-    tight = decoder.decode(plan, llrs, 8, [1], threshold=40)
+    tight = decoder.decode(plan, llrs, 8, [1], limit=decoder.Limit(1, 0))
     assert tight.et_index < plan.n and not tight.detected
     assert tight.et_index <= free.et_index
 
 
-def test_threshold_keeps_clean_codeword():
+def test_limit_keeps_clean_codeword():
     payload = np.random.default_rng(4).integers(0, 2, 40)
     plan, llrs = _recovered(payload, 2, 40, 432)
-    result = decoder.decode(plan, llrs, 8, [2], threshold=0)
+    result = decoder.decode(plan, llrs, 8, [2], limit=decoder.Limit(0, 0))
     assert result.detected and list(result.payload) == list(payload)
 
 
-def test_metrics_within_threshold_and_offset():
+def test_metrics_within_limit_and_offset():
     rng = np.random.default_rng(12)
     plan = planner.dci_plan(40, 864)
     for trial in range(10):
         payload = rng.integers(0, 2, 40)
         cw = coding.dci_encode(payload, 5, 864)
         channel = stimulus.ingest(stimulus.quantize(stimulus.qpsk_awgn(cw, -4.0, rng)))
-        result = decoder.decode(plan, coding.rate_recover(channel, plan.code), 8, [5],
-                                threshold=400)
+        llrs = coding.rate_recover(channel, plan.code)
+        scale = coding.llr_scale(llrs, plan.code)
+        result = decoder.decode(plan, llrs, 8, [5], limit=decoder.Limit(12, 40))
         active = [m for m in result.path_metrics if m != METRIC_NONE]
-        assert all(m <= 400 for m in active)
+        assert all(256 * m <= scale * 12 + (scale * 40 >> 9) * 512 for m in active)
         if result.detected:
             assert result.metric == min(active)
 

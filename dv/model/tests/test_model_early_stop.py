@@ -2,33 +2,24 @@ import numpy as np
 import pytest
 
 from gsk_model import coding, decoder, planner, reference, stimulus
-from gsk_model.decoder import METRIC_MAX, THRESHOLD_OFF, ListDecoder, hard
+from gsk_model.decoder import METRIC_MAX, Limit, ListDecoder, hard
 
 A = 40
 E = 432
 
 
-class HardRule(ListDecoder):
-    """The CRC rule and the flat threshold as they stood before CRC_GATE and THRESHOLD_RAMP."""
+class WrittenLimit(ListDecoder):
+    """The limit as a rational number of metric units, compared without shifts."""
 
     def _within(self, metric, leaf):
-        return self._absolute(metric) <= self.threshold
-
-    def _crc_check(self, j, llr):
-        bits = hard(llr)
-        expected = (self.crc >> (23 - j)) & 1
-        if j < 8:
-            self.active &= bits == expected
-            return bits
-        shift = 15 - (j - 8)
-        mask = np.zeros_like(self.mask)
-        for r in range(4):
-            keep = ((self.mask >> r) & 1).astype(bool)
-            keep &= bits == (expected ^ ((self.rnti[r] >> shift) & 1))
-            mask |= keep.astype(np.int64) << r
-        self.mask = mask
-        self.active &= mask != 0
-        return bits
+        if self.limit_rule is None:
+            return np.ones(np.shape(metric), dtype=bool)
+        n = self.plan.n
+        rule = self.limit_rule
+        step = (self.scale * rule.slope_factor) // n
+        bound = self.scale * rule.base_factor + step * (leaf + 1)
+        return np.array([256 * int(a) <= bound for a in np.ravel(self._absolute(metric))]
+                        ).reshape(np.shape(metric))
 
 
 def _plan():
@@ -45,166 +36,212 @@ def _all_active(plan, paths=4, **kwargs):
     return dec
 
 
-def _frame(rng, noise_only, es_n0, rnti):
-    plan = _plan()
+def _frame(rng, noise_only, es_n0, rnti, level=4, a=A):
+    plan = planner.dci_plan(a, 108 * level)
     if noise_only:
-        channel = stimulus.noise_llrs(E, es_n0, rng)
+        channel = stimulus.noise_llrs(plan.code.e, es_n0, rng)
     else:
-        payload = rng.integers(0, 2, A)
-        channel = stimulus.qpsk_awgn(coding.dci_encode(payload, rnti, E), es_n0, rng)
+        payload = rng.integers(0, 2, a)
+        channel = stimulus.qpsk_awgn(coding.dci_encode(payload, rnti, plan.code.e), es_n0, rng)
     return plan, coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
 
 
-# GATED CRC RULE
-@pytest.mark.parametrize("gate", [1, 10, 127])
-def test_gate_boundary_unmasked_bit(gate):
+# HARD CRC RULE
+@pytest.mark.parametrize("magnitude", [0, 1, 10, 127])
+def test_mismatch_kills_at_any_magnitude(magnitude):
     plan = _plan()
-    dec = _all_active(plan, rnti=[0x1234], crc_gate=gate)
-    dec.crc[:] = 1 << 23  # p_0 expects 1, and a positive LLR decides 0
-    dec.metric[:] = [5, 5, 5, METRIC_MAX - 2]
-    llr = np.array([gate - 1, gate, gate + 1, gate - 1])
-    bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 0), 0, llr)
-    # one below the gate takes the expected bit and pays, at and above the gate are killed
-    assert list(dec.active) == [True, False, False, True]
-    assert list(bits[[0, 3]]) == [1, 1]
-    assert dec.offset == 5 + gate - 1
-    assert list(dec.metric[[0, 3]]) == [0, min(METRIC_MAX - 2 + gate - 1, METRIC_MAX) - dec.offset]
+    dec = _all_active(plan, paths=2, rnti=[0x1234])
+    dec.crc[:] = 1 << 23  # p_0 expects 1
+    dec.metric[:] = [5, 7]
+    llr = np.array([magnitude, -max(magnitude, 1)])
+    bits = dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, llr)
+    assert list(dec.active) == [False, True]
+    assert bits[1] == 1 and dec.offset == 7 and dec.metric[1] == 0
+    assert dec.crc_kills[0] == 1 and dec.crc_checks[0] == 2
 
 
-def test_gate_above_llr_range():
+def test_agreeing_bit_unchanged():
     plan = _plan()
-    dec = _all_active(plan, paths=2, rnti=[0x1234], crc_gate=255)
-    bits = dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([-127, 127]))
-    assert dec.active.all() and list(bits) == [0, 0]
-    assert list(dec.metric) == [127, 0]
-
-
-def test_gate_agreeing_bit_unchanged():
-    plan = _plan()
-    dec = _all_active(plan, rnti=[0x1234], crc_gate=20)
+    dec = _all_active(plan, rnti=[0x1234])
     dec.metric[:] = [0, 3, 6, 9]
-    llr = np.array([0, 1, 50, 127])
-    bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 0), 0, llr)
+    bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 0), 0,
+                     np.array([0, 1, 50, 127]))
     assert dec.active.all() and list(bits) == [0, 0, 0, 0]
     assert list(dec.metric) == [0, 3, 6, 9]
 
 
-def test_gate_zero_llr():
-    plan = _plan()
-    dec = _all_active(plan, paths=2, rnti=[0x1234], crc_gate=1)
-    dec.crc[:] = 1 << 23
-    bits = dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([0, -1]))
-    assert list(dec.active) == [True, True] and list(bits) == [1, 1]
-    dec = _all_active(plan, paths=2, rnti=[0x1234], crc_gate=0)
-    dec.crc[:] = 1 << 23
-    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([0, -1]))
-    assert list(dec.active) == [False, True]
-
-
-def test_gate_masked_bit_with_disagreeing_rntis():
+def test_masked_bit_with_disagreeing_rntis():
     plan = _plan()
     rnti = [0x8000, 0x0000, 0x8001, 0x0001]  # p_8 expects 1, 0, 1, 0 with a zero CRC state
-    dec = _all_active(plan, rnti=rnti, crc_gate=10)
+    dec = _all_active(plan, rnti=rnti)
     dec.crc[:] = 0
     dec.mask[:] = [0b1111, 0b1010, 0b1010, 0b0101]
-    dec.metric[:] = [0, 0, 0, 0]
-    llr = np.array([3, -3, -20, -20])
+    llr = np.array([3, -3, 20, -20])
     bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 8), 8, llr)
-    # path 0 narrows its mask, path 1 keeps RNTIs 1 and 3 by taking 0 at a cost of 3,
-    # path 2 has no RNTI for its bit above the gate, path 3 agrees
-    assert list(dec.active) == [True, True, False, True]
-    assert list(dec.mask[[0, 1, 3]]) == [0b1010, 0b1010, 0b0101]
-    assert list(bits[[0, 1, 3]]) == [0, 0, 1]
-    assert list(dec.metric[[0, 1, 3]]) == [0, 3, 0]
+
+    # path 0 narrows its mask, paths 1 and 2 have no RNTI for their bit, path 3 agrees
+    assert list(dec.active) == [True, False, True, True]
+    assert list(dec.mask[[0, 2, 3]]) == [0b1010, 0b1010, 0b0101]
+    assert list(bits[[0, 2, 3]]) == [0, 0, 1]
+    assert list(dec.metric[[0, 2, 3]]) == [0, 0, 0]
 
 
-def test_gate_masked_bit_one_rnti_left():
+def test_masked_bit_one_rnti_left():
     plan = _plan()
-    dec = _all_active(plan, paths=2, rnti=[0x8000, 0x0000], crc_gate=4)
+    dec = _all_active(plan, paths=2, rnti=[0x8000, 0x0000])
     dec.crc[:] = 0
-    dec.mask[:] = [0b01, 0b01]
-    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 8), 8, np.array([3, 4]))
-    assert list(dec.active) == [True, False]
-    assert dec.mask[0] == 0b01 and dec.metric[0] == 0 and dec.offset == 3
+    dec.mask[:] = [0b01, 0b10]
+    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 8), 8, np.array([3, 3]))
+    assert list(dec.active) == [False, True]
+    assert dec.mask[1] == 0b10 and dec.offset == 0
 
 
-def test_gate_rep_node_crc_bit():
+def test_rep_node_crc_bit():
     plan = _plan()
     rep = next(node for node in plan.nodes if node.rep_crc)
     j = plan.leaf_index[rep.last_leaf]
-    dec = _all_active(plan, paths=2, rnti=[0x1234], crc_gate=8)
+    dec = _all_active(plan, paths=2, rnti=[0x1234])
     wanted = (dec.crc[0] >> (23 - j)) & 1
     sign = 1 if wanted else -1  # LLR sign that disagrees with the expected bit
-    alpha = np.array([[sign * 4, sign * 3], [sign * 5, sign * 3]])
+    alpha = np.array([[sign * 4, sign * 3], [-sign * 5, -sign * 3]])
     beta = dec._rep(alpha, rep)
-    # lambda 7 is below the gate and lambda 8 is at it, base 0 on both
-    assert list(dec.active) == [True, False]
-    assert list(beta[0]) == [wanted, wanted]
-    assert dec.offset == 7
+    assert list(dec.active) == [False, True]
+    assert list(beta[1]) == [wanted, wanted]
+    assert dec.offset == 0
 
 
-# RAMPED THRESHOLD
-def test_ramp_limit_ends():
+# LIMIT ARITHMETIC
+def test_limit_start_and_step():
     plan = _plan()
-    dec = ListDecoder(plan, 8, threshold=100, threshold_ramp=3)
-    assert dec.limit(plan.n - 1) == 1600
-    assert dec.limit(0) == 1600 - 3 * (plan.n - 1)
-    assert ListDecoder(plan, 8, threshold=5, threshold_ramp=0xFFFF).limit(0) < 0
+    dec = ListDecoder(plan, 8, scale=1000, limit=Limit(20, 51))
+    assert dec.limit_start == 20000
+    assert dec.limit_step == 51000 >> 9 == 99
+    assert dec.limit(-1) == 20000
+    assert dec.limit(0) == 20099
+    assert dec.limit(plan.n - 1) == 20000 + 99 * 512
 
 
-@pytest.mark.parametrize("leaf,metric,alive", [(511, 100, True), (511, 101, False),
-                                               (510, 99, True), (510, 100, False),
-                                               (0, 4, True), (0, 5, False)])
-def test_ramp_plain_pass(leaf, metric, alive):
+def test_limit_widths():
+    # S is at most 63 N, so the start fits 24 bits, the step 14 bits and the limit 25 bits
+    for n_log2 in range(5, 11):
+        scale = min(63 << n_log2, 0xFFFF)
+        rule = Limit(0xFF, 0xFF)
+        assert rule.start(scale) < 1 << 24
+        assert rule.step(scale, n_log2) < 1 << 14
+        assert rule.start(scale) + (rule.step(scale, n_log2) << n_log2) < 1 << 25
+
+
+@pytest.mark.parametrize("leaf,absolute,alive", [(511, 192, True), (511, 193, False),
+                                                 (255, 138, True), (255, 139, False),
+                                                 (0, 84, True), (0, 85, False)])
+def test_limit_plain_pass(leaf, absolute, alive):
     plan = _plan()
-    # limit(510) is 1597 sixteenths and limit(0) is 67
-    dec = _all_active(plan, paths=2, threshold=100, threshold_ramp=3)
+    # start 21,600 and step 54 (28,080 >> 9) in 1/256 units: 49,248, 35,424 and 21,654
+    dec = _all_active(plan, paths=2, scale=1080, limit=Limit(20, 26))
+    assert dec.limit_step == 54
     dec.offset = 2
-    dec.metric[:] = [metric - 2, 0]
+    dec.metric[:] = [absolute - 2, 0]
     dec.plain(np.zeros(2, dtype=np.int64), leaf)
     assert dec.active[0] == alive
 
 
-def test_ramp_fork_pass_far_end():
+def test_limit_exact_boundary():
     plan = _plan()
-    dec = _all_active(plan, paths=2, threshold=100, threshold_ramp=0xFFFF)
+    dec = _all_active(plan, paths=2, scale=256, limit=Limit(1, 0))
+    dec.metric[:] = [1, 2]
+    dec.plain(np.zeros(2, dtype=np.int64), 100)
+    assert list(dec.active) == [True, False]
+
+
+def test_limit_fork_pass():
+    plan = _plan()
+    dec = _all_active(plan, paths=2, scale=2560, limit=Limit(10, 0))  # 100 metric units
     dec.metric[:] = [90, 95]
-    parent, bit = dec.fork(np.array([0, 0]), np.zeros(2, dtype=np.int64), np.array([10, 5]),
+    parent, bit = dec.fork(np.array([0, 0]), np.zeros(2, dtype=np.int64), np.array([10, 6]),
                            plan.n - 1)
-    # forks at 90, 100 and 95 are eligible, 100 is kept only as the third of two slots
+    # forks at 90, 100 and 95 are eligible, 101 is not, and two slots keep 90 and 95
     assert list(parent) == [0, 1] and list(bit) == [0, 0]
-    dec = _all_active(plan, paths=2, threshold=100, threshold_ramp=1)
+    dec = _all_active(plan, paths=2, scale=2560, limit=Limit(10, 0))
     dec.metric[:] = [90, 95]
-    dec.fork(np.array([0, 0]), np.zeros(2, dtype=np.int64), np.array([10, 5]), plan.n - 2)
+    dec.fork(np.array([0, 0]), np.zeros(2, dtype=np.int64), np.array([11, 6]), plan.n - 1)
     assert list(dec.active) == [True, True] and dec.offset == 90
 
 
-def test_ramp_first_pass_in_decode():
+def test_limit_saturated_metric():
+    plan = _plan()
+    dec = _all_active(plan, paths=2, scale=0xFFFF, limit=Limit(0xFF, 0xFF))
+    dec.offset = decoder.OFFSET_MAX
+    dec.metric[:] = [METRIC_MAX, 0]
+    with pytest.raises(decoder._Terminated):
+        dec.plain(np.zeros(2, dtype=np.int64), plan.n - 1)
+
+
+def test_limit_first_pass_in_decode():
     rng = np.random.default_rng(3)
     payload = rng.integers(0, 2, A)
     plan = _plan()
     llrs = coding.rate_recover(np.where(coding.dci_encode(payload, 7, E) == 0, 31, -31),
                                plan.code)
-    first = plan.nodes[0].last_leaf
-    span = plan.n - 1 - first
-    # a zero metric at the first pass survives a limit of 0 and dies at -1 sixteenth
-    kept = decoder.decode(plan, llrs, 8, [7], threshold=span, threshold_ramp=16)
-    assert kept.detected and list(kept.payload) == list(payload)
-    lost = decoder.decode(plan, llrs, 8, [7], threshold=span - 1, threshold_ramp=16)
-    assert not lost.detected and lost.et_index == first
+
+    # a clean codeword keeps metric 0 and survives a limit of 0
+    kept = decoder.decode(plan, llrs, 8, [7], limit=Limit(0, 0))
+    assert kept.detected and list(kept.payload) == list(payload) and kept.metric == 0
+
+    # one inverted LLR charges the first rate-0 node and kills every path there
+    first = plan.nodes[0]
+    assert first.kind == planner.RATE0
+    stops = set()
+    for position in np.flatnonzero(llrs)[:8]:
+        noisy = llrs.copy()
+        noisy[position] = -noisy[position]
+        lost = decoder.decode(plan, noisy, 8, [7], limit=Limit(0, 0))
+        unlimited = decoder.decode(plan, noisy, 8, [7])
+        assert unlimited.detected and np.array_equal(unlimited.payload, payload)
+        if unlimited.metric > 0:
+            assert not lost.detected
+            stops.add(lost.et_index)
+    assert first.last_leaf in stops
+
+
+def test_scale_ignores_shortening_fills():
+    plan = planner.dci_plan(40, 108)
+    assert plan.code.mode == coding.SHORTEN
+    recovered = coding.rate_recover(np.full(108, -5), plan.code)
+    assert int((recovered == coding.REC_MAX).sum()) == plan.n - 108
+    assert coding.llr_scale(recovered, plan.code) == 5 * 108
+    assert coding.llr_scale(recovered) == 5 * 108 + 63 * (plan.n - 108)
+
+
+def test_scale_of_repetition_and_puncturing():
+    plan = planner.dci_plan(40, 864)
+    recovered = coding.rate_recover(np.full(864, 31), plan.code)
+    assert coding.llr_scale(recovered, plan.code) == int(np.abs(recovered).sum())
+    plan = planner.dci_plan(40, 432)
+    recovered = coding.rate_recover(np.full(432, -31), plan.code)
+    assert coding.llr_scale(recovered, plan.code) == 31 * 432
+
+
+def test_scale_range_checked():
+    plan = _plan()
+    with pytest.raises(ValueError):
+        ListDecoder(plan, 8, scale=0x10000, limit=Limit(1, 1))
+    with pytest.raises(ValueError):
+        ListDecoder(plan, 8, scale=100, limit=Limit(256, 1))
 
 
 # AGAINST INDEPENDENT RULES
 @pytest.mark.parametrize("seed", range(6))
-def test_both_zero_equals_hard_rule(seed):
+def test_limit_against_written_rule(seed):
     rng = np.random.default_rng(1000 + seed)
     for trial in range(8):
         rnti = [int(r) for r in rng.integers(0, 1 << 16, int(rng.integers(1, 5)))]
-        plan, llrs = _frame(rng, trial % 2 == 1, float(rng.uniform(-5, 2)), rnti[0])
-        size = int(rng.choice([1, 2, 4, 8]))
-        threshold = int(rng.choice([THRESHOLD_OFF, 200, 512]))
-        new = decoder.decode(plan, llrs, size, rnti, threshold=threshold)
-        old = HardRule(plan, size, rnti, threshold=threshold).run(llrs)
+        level = int(rng.choice([1, 2, 4, 8]))
+        plan, llrs = _frame(rng, trial % 2 == 1, float(rng.uniform(-8, 3)), rnti[0], level)
+        size = int(rng.choice([2, 4, 8]))
+        rule = Limit(int(rng.integers(0, 40)), int(rng.integers(0, 120)))
+        scale = coding.llr_scale(llrs, plan.code)
+        new = decoder.decode(plan, llrs, size, rnti, limit=rule)
+        old = WrittenLimit(plan, size, rnti, scale=scale, limit=rule).run(llrs)
         for name in ("detected", "rnti_index", "metric", "path_metrics", "selected_path",
                      "et_index", "fork_passes", "plain_passes"):
             assert getattr(new, name) == getattr(old, name), name
@@ -212,32 +249,28 @@ def test_both_zero_equals_hard_rule(seed):
         assert np.array_equal(new.decided, old.decided)
 
 
-@pytest.mark.parametrize("gate", [0, 6, 24, 255])
-def test_list1_matches_gated_sc(gate):
-    rng = np.random.default_rng(2000 + gate)
-    flipped = 0
+def _sc_outcome(plan, llrs, rnti):
+    u, _ = reference.sc_decode(llrs, plan.leaf_kind == planner.FROZEN)
+    stop, mask = reference.crc_first_failure(plan, u, rnti)
+    return u, stop, mask
+
+
+@pytest.mark.parametrize("rule", [None, Limit(0, 0), Limit(20, 51), Limit(255, 255)])
+def test_list1_equals_sc_then_crc(rule):
+    rng = np.random.default_rng(2000 + (0 if rule is None else rule.base_factor))
+    outcomes = set()
     for trial in range(16):
         rnti = [int(r) for r in rng.integers(0, 1 << 16, 1 + trial % 4)]
-        plan, llrs = _frame(rng, trial % 3 == 0, float(rng.uniform(-2, 4)), rnti[-1])
-
-        # decode() takes the gate as 0 at L = 1
-        result = decoder.decode(plan, llrs, 1, rnti, crc_gate=gate)
-        detected, u, stop, mask = reference.sc_gated(llrs, plan, rnti, 0)
-        assert result.detected == detected and result.et_index == stop
-        if detected:
-            assert np.array_equal(result.decided[0], u)
-            assert result.rnti_index == (mask & -mask).bit_length() - 1
-
-        # the gated rule itself, run with one path by setting the gate after construction
-        one_path = ListDecoder(plan, 1, rnti)
-        one_path.crc_gate = gate
-        result = one_path.run(llrs)
-        detected, u, stop, mask = reference.sc_gated(llrs, plan, rnti, gate)
-        assert result.detected == detected and result.et_index == stop
-        if detected:
-            assert np.array_equal(result.decided[0], u)
-            assert result.rnti_index == (mask & -mask).bit_length() - 1
-            plain_u, _ = reference.sc_decode(llrs, plan.leaf_kind == planner.FROZEN)
-            flipped += int(not np.array_equal(plain_u, u))
-    if gate == 255:
-        assert flipped > 0, "no frame took a bit against its hard decision"
+        level = (1, 2, 4, 8)[trial % 4]
+        plan, llrs = _frame(rng, trial % 3 == 0, float(rng.uniform(-8, 4)), rnti[-1], level)
+        assert ListDecoder(plan, 1, rnti, limit=rule).limit(plan.n - 1) is None
+        result = decoder.decode(plan, llrs, 1, rnti, limit=rule)
+        u, stop, mask = _sc_outcome(plan, llrs, rnti)
+        outcomes.add(stop is None)
+        if stop is not None:
+            assert not result.detected and result.et_index == stop
+            continue
+        assert result.detected and result.et_index == plan.n
+        assert np.array_equal(result.decided[0], u)
+        assert result.rnti_index == (mask & -mask).bit_length() - 1
+    assert outcomes == {True, False}

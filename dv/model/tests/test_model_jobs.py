@@ -4,7 +4,7 @@ import pytest
 from gsk_model import blind, budget, coding, decoder, encoder, planner, stimulus
 from gsk_model.blind import Candidate, DecodeJob
 from gsk_model.coreset import Region
-from gsk_model.decoder import METRIC_NONE
+from gsk_model.decoder import METRIC_NONE, Limit
 
 
 def _strong(bits):
@@ -100,15 +100,12 @@ def test_dci_plans_obey_the_crc_order(a, al):
                for node in nodes)
 
 
-# THRESHOLD PROFILES
-@pytest.mark.parametrize("high_level", [0, 1, 2, 4, 8, 16])
-def test_profile_by_level(high_level):
-    job = DecodeJob(Region(cce_count=16), [Candidate(0, 1)], [40], [1], threshold=300,
-                    threshold_ramp=5, threshold_high=700, high_level=high_level,
-                    threshold_ramp_high=9)
-    for level in (1, 2, 4, 8, 16):
-        high = high_level != 0 and level >= high_level
-        assert job.profile(level) == ((700, 9) if high else (300, 5))
+# EARLY-TERMINATION LIMIT
+@pytest.mark.parametrize("enable", [False, True])
+def test_one_limit_for_every_level(enable):
+    job = DecodeJob(Region(cce_count=16), [Candidate(0, 1)], [40], [1], limit_enable=enable,
+                    base_factor=20, slope_factor=51)
+    assert job.limit == (Limit(20, 51) if enable else None)
 
 
 def _mixed_streams(region, rng):
@@ -122,64 +119,66 @@ def _mixed_streams(region, rng):
     return payloads, streams
 
 
-@pytest.mark.parametrize("high_level,detected", [
-    (0, (False, False)), (1, (True, True)), (4, (True, True)), (8, (False, True)),
-    (16, (False, False)),
-])
-def test_mixed_job_decodes_each_level_with_its_profile(high_level, detected):
-    # THRESHOLD 100 with a ramp of 12 leaves a negative limit at the first node
+@pytest.mark.parametrize("base_factor,detected", [(0, (True, True)), (20, (True, True))])
+def test_mixed_job_decodes_each_level_with_the_job_limit(base_factor, detected):
     region = Region(cce_count=16)
     payloads, streams = _mixed_streams(region, np.random.default_rng(12))
     candidates = [Candidate(0, 4), Candidate(8, 8)]
-    job = DecodeJob(region, candidates, [40], [0x77], threshold=100, crc_gate=8,
-                    threshold_ramp=12, threshold_high=560, high_level=high_level,
-                    threshold_ramp_high=12)
+    job = DecodeJob(region, candidates, [40], [0x77], limit_enable=True,
+                    base_factor=base_factor, slope_factor=51)
     assert job.check() is None
     records = blind.run_job(job, streams)
     assert tuple(record.detected for record in records) == detected
     for candidate, record in zip(candidates, records):
-        threshold, ramp = job.profile(candidate.aggregation)
         plan = planner.dci_plan(40, candidate.e)
         llrs = coding.rate_recover(blind.candidate_llrs(region, candidate, streams), plan.code)
-        alone = decoder.decode(plan, llrs, 8, [0x77], threshold=threshold, crc_gate=8,
-                               threshold_ramp=ramp)
+        alone = decoder.decode(plan, llrs, 8, [0x77], limit=Limit(base_factor, 51),
+                               scale=coding.llr_scale(llrs, plan.code))
         assert record.tasks[0].et_index == alone.et_index
         assert record.tasks[0].path_metrics == alone.path_metrics
-        if record.detected:
-            assert list(record.payload) == list(payloads[candidate.aggregation])
-        else:
-            assert record.et_index == plan.nodes[0].last_leaf
+        assert list(record.payload) == list(payloads[candidate.aggregation])
+
+
+def test_job_limit_kills_at_the_first_node():
+    # one LLR inverted in every CCE charges the first rate-0 node, and a zero limit stops there
+    region = Region(cce_count=16)
+    payloads, streams = _mixed_streams(region, np.random.default_rng(12))
+    for cce in streams:
+        streams[cce] = np.array(streams[cce])
+        streams[cce][::9] *= -1
+    candidates = [Candidate(0, 4), Candidate(8, 8)]
+    job = DecodeJob(region, candidates, [40], [0x77], limit_enable=True)
+    records = blind.run_job(job, streams)
+    for candidate, record in zip(candidates, records):
+        plan = planner.dci_plan(40, candidate.e)
+        assert not record.detected and record.et_index == plan.nodes[0].last_leaf
 
 
 # VALIDATION
 def _job(**fields):
     base = dict(region=Region(cce_count=16), candidates=[Candidate(0, 4), Candidate(8, 8)],
-                sizes=[40], rnti=[0x77], crc_gate=8)
+                sizes=[40], rnti=[0x77], limit_enable=True, base_factor=20, slope_factor=51)
     base.update(fields)
     return DecodeJob(**base)
 
 
-@pytest.mark.parametrize("gate,high_level,info", [
-    (127, 0, None), (127, 16, None), (0, 1, None), (128, 0, 7), (200, 8, 7), (255, 3, 7),
-    (8, 3, 13), (8, 5, 13), (8, 32, 13), (8, 255, 13),
+@pytest.mark.parametrize("enable,base_factor,slope_factor", [
+    (False, 0, 0), (True, 0, 0), (True, 255, 255), (False, 255, 0), (True, 0, 255),
 ])
-def test_termination_fields(gate, high_level, info):
-    rejection = _job(crc_gate=gate, high_level=high_level).check()
-    if info is None:
-        assert rejection is None
-    else:
-        assert rejection == ("BAD_TERMINATION", 0x22, info)
+def test_limit_fields_never_rejected(enable, base_factor, slope_factor):
+    job = _job(limit_enable=enable, base_factor=base_factor, slope_factor=slope_factor)
+    assert job.check() is None
 
 
-def test_termination_is_a_descriptor_check():
+def test_table_checked_after_descriptor():
     # a bad table is never read when the descriptor fails
     table = [Candidate(0, 4), Candidate(2, 3)]
     assert _job(candidates=table).check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)
-    assert _job(candidates=table, crc_gate=128).check() == ("BAD_TERMINATION", 0x22, 7)
+    assert _job(candidates=table, list_size=3).check() == ("BAD_LIST_SIZE", 0x16, 2)
 
     # lower descriptor codes win
-    assert _job(list_size=3, crc_gate=128).check() == ("BAD_LIST_SIZE", 0x16, 2)
-    assert _job(rnti_valid=0, high_level=7).check() == ("BAD_RNTI_MASK", 0x17, 2)
+    assert _job(list_size=3, rnti_valid=0).check() == ("BAD_LIST_SIZE", 0x16, 2)
+    assert _job(rnti_valid=0, candidates=table).check() == ("BAD_RNTI_MASK", 0x17, 2)
 
 
 @pytest.mark.parametrize("fields,expected", [

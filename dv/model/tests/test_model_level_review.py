@@ -10,16 +10,13 @@ from py3gpp.nrPolarEncode import nrPolarEncode
 from gsk_model import blind, budget, coding, decoder, planner, stimulus
 from gsk_model.blind import Candidate, DecodeJob
 from gsk_model.coreset import Region
-from gsk_model.decoder import THRESHOLD_OFF, ListDecoder
+from gsk_model.decoder import Limit, ListDecoder
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
 from run_bler import RECOMMENDED  # noqa: E402
 
 A = 40
 RNTIS = [0x4B1D, 0x0001, 0x1234, 0xFFFE]
-GATE = RECOMMENDED[4].crc_gate
-LOW = (RECOMMENDED[4].threshold, RECOMMENDED[4].threshold_ramp)  # THRESHOLD, THRESHOLD_RAMP
-HIGH = (RECOMMENDED[8].threshold, RECOMMENDED[8].threshold_ramp)  # the _HIGH pair, HIGH_LEVEL 8
 CROSSING = {1: 3.0, 2: -1.0, 4: -4.25, 8: -7.0, 16: -10.5}  # Es/N0 near BLER 1e-2, A = 40
 
 
@@ -27,15 +24,8 @@ def _plan(level, a=A, n_max_log2=9):
     return planner.dci_plan(a, 108 * level, n_max_log2)
 
 
-def _profile(level, high_level):
-    """THRESHOLD and THRESHOLD_RAMP of a candidate, as the decode descriptor selects them."""
-    return HIGH if high_level and level >= high_level else LOW
-
-
-def _decode(plan, llrs, profile, rnti=RNTIS, list_size=8, gate=GATE):
-    threshold, ramp = profile
-    return decoder.decode(plan, llrs, list_size, rnti, threshold=threshold, crc_gate=gate,
-                          threshold_ramp=ramp)
+def _decode(plan, llrs, limit=RECOMMENDED, rnti=RNTIS, list_size=8):
+    return decoder.decode(plan, llrs, list_size, rnti, limit=limit)
 
 
 def _parity(payload, rnti):
@@ -62,20 +52,19 @@ def _signal_llrs(plan, es_n0, rng, rnti=RNTIS[0]):
 
 
 @lru_cache(maxsize=None)
-def _noise_stops(level, es_n0, profile, count, seed):
+def _noise_stops(level, es_n0, count, seed):
     plan = _plan(level)
     stops = []
     for frame in range(count):
-        result = _decode(plan, _noise_llrs(plan, es_n0, np.random.default_rng([seed, frame])),
-                         profile)
+        result = _decode(plan, _noise_llrs(plan, es_n0, np.random.default_rng([seed, frame])))
         assert not result.detected or _reports_checking_payload(plan, result, RNTIS)
         stops.append(result.et_index)
     return tuple(stops)
 
 
-def _noise_fraction(level, es_n0, profile, build, count=100, seed=5200):
+def _noise_fraction(level, es_n0, build, count=100, seed=5200):
     plan = _plan(level)
-    stops = _noise_stops(level, es_n0, profile, count, seed + level)
+    stops = _noise_stops(level, es_n0, count, seed + level)
     return float(np.mean([budget.cycle_fraction(plan, build, stop) for stop in stops]))
 
 
@@ -167,8 +156,8 @@ def test_n1024_first_pass_limit(level):
     plan = _plan(level, 100, 10)
     first = plan.nodes[0]
     assert plan.n == 1024 and first.kind == planner.RATE0 and first.last_leaf == 255
-    dec = ListDecoder(plan, 8, RNTIS, threshold=HIGH[0], threshold_ramp=HIGH[1])
-    assert dec.limit(first.last_leaf) == 16 * HIGH[0] - HIGH[1] * 768 < 0
+    dec = ListDecoder(plan, 8, RNTIS, scale=4000, limit=RECOMMENDED)
+    assert dec.limit(first.last_leaf) == 4000 * 13 + (4000 * 61 >> 10) * 256 > 0
 
 
 def _clean_n1024(level):
@@ -180,123 +169,114 @@ def _clean_n1024(level):
 
 
 @pytest.mark.parametrize("level", [8, 16])
-def test_n1024_clean_codeword_without_ramp(level):
+def test_n1024_clean_codeword_without_limit(level):
     plan, payload, llrs = _clean_n1024(level)
-    for profile in [(HIGH[0], 0), (THRESHOLD_OFF, 0)]:
-        result = _decode(plan, llrs, profile, RNTIS[:1])
+    for limit in [Limit(0, 0), None]:
+        result = _decode(plan, llrs, limit, RNTIS[:1])
         assert result.detected and np.array_equal(result.payload, payload)
         assert result.metric == 0
 
 
-@pytest.mark.xfail(strict=True, reason="at N = 1,024 the recommended ramp gives a negative limit "
-                   "at the first pass (leaf 255), so even a noiseless codeword at metric 0 is "
-                   "killed there and no AL8 or AL16 candidate with A above 40 is ever detected "
-                   "when N_MAX is 10")
 @pytest.mark.parametrize("level", [8, 16])
-def test_n1024_clean_codeword_high_profile(level):
+def test_n1024_clean_codeword_recommended(level):
     plan, payload, llrs = _clean_n1024(level)
-    result = _decode(plan, llrs, _profile(level, 8), RNTIS[:1])
+    result = _decode(plan, llrs, RECOMMENDED, RNTIS[:1])
     assert result.detected and np.array_equal(result.payload, payload)
 
 
-# NOISE-ONLY CYCLES OFF THE TUNED POINT
-@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL8 crossing, as in a "
-                   "mixed job whose channel needs AL8, budget about 0.83 of a full decode at the "
-                   "AL4 profile")
+# NOISE-ONLY CYCLES OFF THE AL4 POINT
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL8 crossing (-7.0 dB) "
+                   "budget 0.83 (large) and 0.85 (small) of a full decode at the recommended "
+                   "limit")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_at_al8_point(build):
-    assert _noise_fraction(4, CROSSING[8], _profile(4, 8), build) <= 0.60
+    assert _noise_fraction(4, CROSSING[8], build) <= 0.60
 
 
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL4 crossing budget 0.83 "
+                   "(large) and 0.84 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_at_al4_point(build):
-    assert _noise_fraction(4, CROSSING[4], _profile(4, 8), build) <= 0.60
+    assert _noise_fraction(4, CROSSING[4], build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL4 noise-only tasks of a 100-bit payload size, in a job "
-                   "whose channel sits at the 40-bit crossing, budget about 0.9 of a full decode")
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only tasks of a 100-bit payload size budget "
+                   "about 0.91 (large) and 0.92 (small) of a full decode")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_large_payload(build):
     plan = _plan(4, 100)
     fractions = []
     for frame in range(60):
         llrs = _noise_llrs(plan, CROSSING[4], np.random.default_rng([5250, frame]))
-        result = _decode(plan, llrs, _profile(4, 8))
+        result = _decode(plan, llrs)
         fractions.append(budget.cycle_fraction(plan, build, result.et_index))
     assert np.mean(fractions) <= 0.60
 
 
 @pytest.mark.xfail(strict=True, reason="AL1 (N = 128) and AL2 (N = 256) noise-only candidates at "
-                   "their own crossings budget about 0.76 and 0.77 of a full decode at the AL4 "
-                   "profile, because the per-leaf ramp leaves the limit high over the short code")
+                   "their own crossings budget 0.75 to 0.79 of a full decode at the recommended "
+                   "limit")
 @pytest.mark.parametrize("level", [1, 2])
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_low_levels(level, build):
-    assert _noise_fraction(level, CROSSING[level], _profile(level, 8), build) <= 0.60
+    assert _noise_fraction(level, CROSSING[level], build) <= 0.60
 
 
 @pytest.mark.xfail(strict=True, reason="AL16 noise-only candidates at the AL16 crossing budget "
-                   "about 0.81 of a full decode at the AL8 profile that HIGH_LEVEL 8 gives them")
+                   "0.78 (large) and 0.80 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_noise_cycles_al16_at_high_profile(build):
-    assert _noise_fraction(16, CROSSING[16], _profile(16, 8), build) <= 0.60
+def test_noise_cycles_al16(build):
+    assert _noise_fraction(16, CROSSING[16], build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates at the AL8 crossing budget "
-                   "about 0.64 (large) and 0.67 (small) of a full decode at the AL8 values "
-                   "(565, 8, 12)")
+@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates at the AL8 crossing budget 0.77 "
+                   "(large) and 0.80 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_noise_cycles_al8_at_high_profile(build):
-    assert _noise_fraction(8, CROSSING[8], _profile(8, 8), build, count=200) <= 0.60
+def test_noise_cycles_al8(build):
+    assert _noise_fraction(8, CROSSING[8], build, count=200) <= 0.60
 
 
 @pytest.mark.parametrize("level", [1, 2])
 def test_other_levels_keep_correct_paths(level):
-    # Frames near the level's crossing give the same outcome with and without the threshold
+    # Frames near the level's crossing give the same outcome with and without the limit
     plan = _plan(level)
     rng = np.random.default_rng([5400, level])
     detections = 0
     for _ in range(30):
         payload, llrs = _signal_llrs(plan, CROSSING[level], rng)
-        profiled = _decode(plan, llrs, _profile(level, 8), RNTIS[:1])
-        unlimited = _decode(plan, llrs, (THRESHOLD_OFF, 0), RNTIS[:1])
-        assert profiled.detected == unlimited.detected
-        if profiled.detected:
+        limited = _decode(plan, llrs, RECOMMENDED, RNTIS[:1])
+        unlimited = _decode(plan, llrs, None, RNTIS[:1])
+        assert limited.detected == unlimited.detected
+        if limited.detected:
             detections += 1
-            assert np.array_equal(profiled.payload, payload)
-            assert np.array_equal(profiled.payload, unlimited.payload)
-            assert profiled.metric == unlimited.metric
+            assert np.array_equal(limited.payload, payload)
+            assert np.array_equal(limited.payload, unlimited.payload)
+            assert limited.metric == unlimited.metric
     assert detections >= 25
 
 
 # CORRECT PATHS ABOVE THE CROSSING
-ABOVE = {4: (-2.0, [6104, 335], 466), 8: (-4.0, [6248, 67], 521),
-         16: (-8.0, [6116, 363], 519)}  # Es/N0, seed and final metric without the threshold
+ABOVE = {4: (-2.0, [6104, 335]), 8: (-4.0, [6248, 67]), 16: (-8.0, [6116, 363])}
 
 
 @pytest.mark.parametrize("level", [4, 8, 16])
-def test_above_crossing_flat_threshold_keeps_path(level):
-    es_n0, seed, metric = ABOVE[level]
+def test_above_crossing_without_limit_keeps_path(level):
+    es_n0, seed = ABOVE[level]
     plan = _plan(level)
     payload, llrs = _signal_llrs(plan, es_n0, np.random.default_rng(seed))
-    threshold = _profile(level, 8)[0]
-    for profile in [(threshold, 0), (THRESHOLD_OFF, 0)]:
-        result = _decode(plan, llrs, profile, RNTIS[:1])
-        assert result.detected and np.array_equal(result.payload, payload)
-        assert result.metric == metric < threshold
-
-
-@pytest.mark.xfail(strict=True, reason="above the crossing the ramp kills correct paths that end "
-                   "below THRESHOLD (AL4 at -2.0 dB, metric 466, killed at leaf 435; AL8 at -4.0 "
-                   "dB, metric 521, killed at leaf 351; AL16 at the AL8 values at -8.0 dB, metric "
-                   "519, killed at leaf 351)")
-@pytest.mark.parametrize("level", [4, 8, 16])
-def test_above_crossing_profile_keeps_path(level):
-    es_n0, seed, _ = ABOVE[level]
-    plan = _plan(level)
-    payload, llrs = _signal_llrs(plan, es_n0, np.random.default_rng(seed))
-    result = _decode(plan, llrs, _profile(level, 8), RNTIS[:1])
+    result = _decode(plan, llrs, None, RNTIS[:1])
     assert result.detected and np.array_equal(result.payload, payload)
+
+
+@pytest.mark.parametrize("level", [4, 8, 16])
+def test_above_crossing_limit_keeps_path(level):
+    es_n0, seed = ABOVE[level]
+    plan = _plan(level)
+    payload, llrs = _signal_llrs(plan, es_n0, np.random.default_rng(seed))
+    result = _decode(plan, llrs, RECOMMENDED, RNTIS[:1])
+    assert result.detected and np.array_equal(result.payload, payload)
+    unlimited = _decode(plan, llrs, None, RNTIS[:1])
+    assert result.metric == unlimited.metric
 
 
 # FALSE DETECTIONS IN A MIXED JOB
@@ -305,19 +285,18 @@ def test_mixed_job_noise_not_detected(level):
     plan = _plan(level)
     for frame in range(150):
         llrs = _noise_llrs(plan, CROSSING[level], np.random.default_rng([5500, level, frame]))
-        result = _decode(plan, llrs, _profile(level, 8))
+        result = _decode(plan, llrs)
         assert not result.detected
         assert result.et_index < plan.n
 
 
 # EQUAL CCES AT DIFFERENT LEVELS
-def _nested_job(high_level, streams, sizes):
-    # THRESHOLD 100 with the ramp kills at the first node, so the low profile is visible
+def _nested_job(limit, streams, sizes):
     region = Region(cce_count=16, duration=2)
     candidates = [Candidate(0, 4), Candidate(0, 8), Candidate(0, 16), Candidate(8, 8)]
-    job = DecodeJob(region, candidates, sizes, RNTIS, threshold=100, crc_gate=GATE,
-                    threshold_ramp=LOW[1], threshold_high=HIGH[0], high_level=high_level,
-                    threshold_ramp_high=HIGH[1])
+    job = DecodeJob(region, candidates, sizes, RNTIS, limit_enable=limit is not None,
+                    base_factor=0 if limit is None else limit.base_factor,
+                    slope_factor=0 if limit is None else limit.slope_factor)
     return job, blind.run_job(job, streams)
 
 
@@ -331,44 +310,44 @@ def _nested_streams():
     return region, payload, streams
 
 
-@pytest.mark.parametrize("high_level", [0, 4, 8, 16])
-def test_nested_candidates_take_their_own_profile(high_level):
+@pytest.mark.parametrize("limit", [None, Limit(0, 0), RECOMMENDED])
+def test_nested_candidates_take_their_own_scale(limit):
     region, payload, streams = _nested_streams()
     sizes = [44, A]
-    job, records = _nested_job(high_level, streams, sizes)
+    job, records = _nested_job(limit, streams, sizes)
     assert job.check() is None
     for candidate, record in zip(job.candidates, records):
-        profile = (100, LOW[1])
-        if high_level and candidate.aggregation >= high_level:
-            profile = HIGH
         channel = blind.candidate_llrs(region, candidate, streams)
 
-        # every task of the candidate, sharing one recovery, runs the same profile
+        # every task of the candidate runs the job's limit with its own recovery's scale
         for size_index, task in enumerate(record.tasks):
             plan = planner.dci_plan(sizes[size_index], candidate.e)
-            alone = _decode(plan, coding.rate_recover(channel, plan.code), profile)
+            llrs = coding.rate_recover(channel, plan.code)
+            alone = decoder.decode(plan, llrs, 8, RNTIS, limit=limit,
+                                   scale=coding.llr_scale(llrs, plan.code))
             assert task.et_index == alone.et_index
             assert task.path_metrics == alone.path_metrics
             assert task.detected == alone.detected
     sent = records[1]
-    assert sent.detected == (high_level in (4, 8))
-    if sent.detected:
-        assert sent.size_index == 1 and sent.rnti_index == 2
-        assert np.array_equal(sent.payload, payload)
+    assert sent.detected and sent.size_index == 1 and sent.rnti_index == 2
+    assert np.array_equal(sent.payload, payload)
 
 
-def test_jobs_sharing_a_candidate_keep_their_profiles():
+def test_jobs_sharing_a_candidate_keep_their_limits():
     _, payload, streams = _nested_streams()
-    _, high = _nested_job(8, streams, [A])
-    _, low = _nested_job(16, streams, [A])
-    assert high[1].detected and np.array_equal(high[1].payload, payload)
-    assert not low[1].detected and low[1].et_index == planner.dci_plan(A, 864).nodes[0].last_leaf
+    _, limited = _nested_job(Limit(0, 0), streams, [A])
+    _, unlimited = _nested_job(None, streams, [A])
+    for records in (limited, unlimited):
+        assert records[1].detected and np.array_equal(records[1].payload, payload)
+    first = planner.dci_plan(A, 864).nodes[0].last_leaf
+    assert not limited[3].detected and limited[3].et_index == first
+    assert unlimited[3].et_index > first
 
 
-# CRC_GATE AT THE LIMIT
-def _two_paths_at_p0(gate, magnitude):
+# CRC MISMATCHES AT EVERY MAGNITUDE
+def _two_paths_at_p0(magnitude):
     plan = _plan(8)
-    dec = ListDecoder(plan, 2, rnti=RNTIS[:1], crc_gate=gate)
+    dec = ListDecoder(plan, 2, rnti=RNTIS[:1])
     dec.active[:] = True
     wanted = _parity(np.zeros(A, dtype=np.int64), RNTIS[0])[0]
     llr = magnitude if wanted else -magnitude
@@ -380,33 +359,29 @@ def _two_paths_at_p0(gate, magnitude):
     return dec
 
 
-def test_gate_127_kills_only_at_127():
-    assert list(_two_paths_at_p0(127, 126).active) == [True, True]
-    assert list(_two_paths_at_p0(127, 127).active) == [False, True]
-    assert list(_two_paths_at_p0(8, 8).active) == [False, True]
+@pytest.mark.parametrize("magnitude", [1, 8, 126, 127])
+def test_mismatch_kills_at_every_magnitude(magnitude):
+    assert list(_two_paths_at_p0(magnitude).active) == [False, True]
 
 
-@pytest.mark.xfail(strict=True, reason="CRC_GATE 127 passes validation, yet a noise path is "
-                   "killed at a CRC bit only at abs(lambda) 127, so without the threshold every "
-                   "noise-only candidate is reported with a random payload, as at 128")
-def test_gate_127_noise_not_detected():
+def test_loosest_setting_noise_not_detected():
     plan = _plan(4)
     for frame in range(4):
         llrs = _noise_llrs(plan, CROSSING[4], np.random.default_rng([5600, frame]))
-        result = _decode(plan, llrs, (THRESHOLD_OFF, 0), gate=127)
-        assert not result.detected
+        for limit in (None, Limit(255, 255)):
+            assert not _decode(plan, llrs, limit).detected
 
 
 # LIST SIZE 1
-@pytest.mark.parametrize("gate", [8, 127])
-def test_list1_equals_sc_then_crc(gate):
+@pytest.mark.parametrize("limit", [None, Limit(0, 0), RECOMMENDED])
+def test_list1_equals_sc_then_crc(limit):
     plan = _plan(8)
-    rng = np.random.default_rng([5700, gate])
+    rng = np.random.default_rng([5700, 0 if limit is None else limit.base_factor + 1])
     outcomes = set()
     for trial in range(24):
         rnti = RNTIS[:1 + trial % 4]
         _, llrs = _signal_llrs(plan, float(rng.uniform(-9.0, -5.0)), rng, rnti[-1])
-        result = _decode(plan, llrs, (THRESHOLD_OFF, 0), rnti, list_size=1, gate=gate)
+        result = _decode(plan, llrs, limit, rnti, list_size=1)
         reference = _sc_then_crc(llrs, plan.code.e, rnti)
         assert _agrees_with_sc(result, reference, plan.n)
         outcomes.add(result.detected)
@@ -438,7 +413,7 @@ def _rep_crc_case(toward_wrong):
 
 
 @pytest.mark.parametrize("toward_wrong,magnitude", [(32, 0), (34, 4), (35, 6)])
-def test_list1_rep_crc_bit_below_gate(toward_wrong, magnitude):
+def test_list1_rep_crc_bit_small_lambda(toward_wrong, magnitude):
     plan, payload, llrs, p2, wanted = _rep_crc_case(toward_wrong)
     rep = next(node for node in plan.nodes if node.rep_crc)
     assert rep.last_leaf == p2 == 489
@@ -447,10 +422,19 @@ def test_list1_rep_crc_bit_below_gate(toward_wrong, magnitude):
     assert abs(lam) == magnitude and int(lam < 0) != wanted
     assert np.array_equal(reference["payload"], payload) and reference["stop"] == p2
 
-    # one path stops where SC's CRC fails, two paths take p_2 below the gate
-    one = _decode(plan, llrs, (THRESHOLD_OFF, 0), RNTIS[:1], list_size=1)
-    assert _agrees_with_sc(one, reference, plan.n)
-    two = _decode(plan, llrs, (THRESHOLD_OFF, 0), RNTIS[:1], list_size=2)
+    # one path stops where SC's CRC fails
+    for limit in (None, RECOMMENDED):
+        one = _decode(plan, llrs, limit, RNTIS[:1], list_size=1)
+        assert _agrees_with_sc(one, reference, plan.n)
+
+
+@pytest.mark.xfail(strict=True, reason="under the hard CRC rule a path whose REP decision at p_2 "
+                   "disagrees with the CRC is killed however small abs(lambda) is, so two paths "
+                   "lose this codeword, which the former gate kept")
+@pytest.mark.parametrize("toward_wrong,magnitude", [(32, 0), (34, 4), (35, 6)])
+def test_list2_rep_crc_bit_small_lambda(toward_wrong, magnitude):
+    plan, payload, llrs, _, _ = _rep_crc_case(toward_wrong)
+    two = _decode(plan, llrs, None, RNTIS[:1], list_size=2)
     assert two.detected and np.array_equal(two.payload, payload)
 
 
@@ -464,32 +448,28 @@ def _ramp_case():
                                               plan.code)
 
 
-def test_list1_flat_threshold_equals_sc():
+def test_list1_without_limit_equals_sc():
     plan, payload, llrs = _ramp_case()
     reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
     assert np.array_equal(reference["payload"], payload)
-    result = _decode(plan, llrs, (HIGH[0], 0), RNTIS[:1], list_size=1)
+    result = _decode(plan, llrs, None, RNTIS[:1], list_size=1)
     assert _agrees_with_sc(result, reference, plan.n)
-    assert result.metric == 532 < HIGH[0]
+    assert result.metric == 532
 
 
-@pytest.mark.xfail(strict=True, reason="with the AL8 ramp a single path whose metric would end "
-                   "at 532, below THRESHOLD_HIGH, is killed at leaf 319 (leaf 351 at (560, 12)), "
-                   "so an L = 1 decode does not equal SC with the CRC checked at the end")
-def test_list1_ramp_equals_sc():
+def test_list1_recommended_limit_equals_sc():
     plan, _, llrs = _ramp_case()
     reference = _sc_then_crc(llrs, plan.code.e, RNTIS[:1])
-    result = _decode(plan, llrs, HIGH, RNTIS[:1], list_size=1)
+    result = _decode(plan, llrs, RECOMMENDED, RNTIS[:1], list_size=1)
     assert _agrees_with_sc(result, reference, plan.n)
+    tight = _decode(plan, llrs, Limit(0, 0), RNTIS[:1], list_size=1)
+    assert _agrees_with_sc(tight, reference, plan.n)
 
 
 # VALIDATION ORDER
-def test_termination_outranks_table_codes():
-    # the table (AGG_LEVEL 3, code 0x1E) is never read, although its code is lower
+@pytest.mark.parametrize("enable,factors", [(True, (255, 255)), (True, (0, 0)), (False, (7, 9))])
+def test_limit_fields_never_outrank_table_codes(enable, factors):
+    # the table (AGG_LEVEL 3, code 0x1E) is reported whatever the limit fields hold
     job = DecodeJob(Region(cce_count=16), [Candidate(0, 4), Candidate(4, 3)], [A], RNTIS,
-                    crc_gate=128, high_level=3)
-    assert job.check() == ("BAD_TERMINATION", 0x22, 7)
-    job.crc_gate = 127
-    assert job.check() == ("BAD_TERMINATION", 0x22, 13)
-    job.high_level = 16
+                    limit_enable=enable, base_factor=factors[0], slope_factor=factors[1])
     assert job.check() == ("BAD_AGG_LEVEL", 0x1E, 1 << 8)

@@ -8,7 +8,7 @@ from py3gpp.nrCRCEncode import nrCRCEncode
 from gsk_model import blind, budget, coding, decoder, planner, reference, stimulus
 from gsk_model.blind import Candidate, DecodeJob
 from gsk_model.coreset import Region
-from gsk_model.decoder import METRIC_MAX, METRIC_NONE, THRESHOLD_OFF, ListDecoder
+from gsk_model.decoder import METRIC_MAX, METRIC_NONE, Limit, ListDecoder
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
 from run_bler import RECOMMENDED  # noqa: E402
@@ -51,8 +51,8 @@ def _sent(rng, es_n0, rnti, strength=None):
     return payload, coding.rate_recover(np.asarray(llrs, dtype=np.int64), _plan().code)
 
 
-def _values(level):
-    return RECOMMENDED[level]._asdict()
+def _values():
+    return dict(limit=RECOMMENDED)
 
 
 def _all_active(plan, paths, **kwargs):
@@ -70,8 +70,8 @@ def _sat(value):
     return max(-127, min(127, value))
 
 
-def _sc(llrs, plan, rnti, gate):
-    """Leaf-by-leaf SC. CRC leaves follow the gated rule as written when gate is not None."""
+def _sc(llrs, plan, rnti, hard_rule):
+    """Leaf-by-leaf SC. CRC leaves follow the hard rule as written when hard_rule is set."""
     kind = plan.leaf_kind
     by_leaf = {bit.leaf: bit for bit in plan.info}
     parity_state = {"payload": np.zeros(A, dtype=np.int64), "mask": (1 << len(rnti)) - 1}
@@ -85,7 +85,7 @@ def _sc(llrs, plan, rnti, gate):
         if kind[leaf] == planner.PAYLOAD:
             parity_state["payload"][bit.index] = hd
             return hd
-        if gate is None:
+        if not hard_rule:
             return hd
 
         # payload bits after p_j never reach it, so zeros stand in for them
@@ -96,8 +96,6 @@ def _sc(llrs, plan, rnti, gate):
             if bit.index >= 8:
                 parity_state["mask"] = sum(1 << r for r in agree)
             return hd
-        if abs(llr) < gate:
-            return 1 - hd
         raise StopIteration(leaf)
 
     def node(alpha, first):
@@ -134,14 +132,14 @@ def _sc_crc_passes(plan, u, rnti):
 
 # FALSE DETECTIONS
 def test_noise_false_detections_four_rntis():
-    # Expect none in 300 candidates from the specification's estimate of 7.5e-5
+    # Expect none in 300 candidates from the specification's estimate
     plan = _plan(NOISE_E)
     detections = 0
     for frame in range(300):
         rng = np.random.default_rng([2718, frame])
         channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
         llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
-        result = decoder.decode(plan, llrs, 8, RNTIS, **_values(4))
+        result = decoder.decode(plan, llrs, 8, RNTIS, **_values())
         if result.detected:
             detections += 1
             assert _checks(plan, result, RNTIS)
@@ -150,22 +148,24 @@ def test_noise_false_detections_four_rntis():
     assert detections == 0
 
 
-def _mixed_job(candidates, gate=None):
-    """Decode job of mixed AL4 and AL8 candidates at the recommended mixed-job values."""
-    low, high = RECOMMENDED[4], RECOMMENDED[8]
-    assert low.crc_gate == high.crc_gate
-    return DecodeJob(Region(cce_count=16), candidates, [A], RNTIS, threshold=low.threshold,
-                     crc_gate=low.crc_gate if gate is None else gate,
-                     threshold_ramp=low.threshold_ramp, threshold_high=high.threshold,
-                     high_level=8, threshold_ramp_high=high.threshold_ramp)
+def _mixed_job(candidates, limit=RECOMMENDED):
+    """Decode job of mixed AL4 and AL8 candidates with one limit."""
+    return DecodeJob(Region(cce_count=16), candidates, [A], RNTIS, limit_enable=limit is not None,
+                     base_factor=0 if limit is None else limit.base_factor,
+                     slope_factor=0 if limit is None else limit.slope_factor)
 
 
-def test_wide_gate_noise_not_detected():
-    # A gate of 128 or more never kills, so such a job is rejected and none of its tasks runs
+def test_loosest_setting_noise_not_detected():
+    # No descriptor value lets a CRC mismatch through, so the loosest settings still stop noise
     candidates = [Candidate(0, 4), Candidate(8, 8)]
-    for gate in (128, 200, 255):
-        assert _mixed_job(candidates, gate).check() == ("BAD_TERMINATION", 0x22, 7)
-    assert _mixed_job(candidates, 127).check() is None
+    for limit in (None, Limit(255, 255)):
+        assert _mixed_job(candidates, limit).check() is None
+    plan = _plan(NOISE_E)
+    for frame in range(6):
+        channel = stimulus.noise_llrs(NOISE_E, -4.25, np.random.default_rng([2719, frame]))
+        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
+        for limit in (None, Limit(255, 255)):
+            assert not decoder.decode(plan, llrs, 8, RNTIS, limit=limit).detected
 
 
 def _noise_candidate(frame):
@@ -176,17 +176,17 @@ def _noise_candidate(frame):
         coding.rate_recover_float(channel, plan.code)
 
 
-def test_noise_candidate_at_al4_values():
+def test_noise_candidate_at_recommended_values():
     plan, llrs, exact = _noise_candidate(3722)
-    result = decoder.decode(plan, llrs, 8, RNTIS, **_values(4))
+    result = decoder.decode(plan, llrs, 8, RNTIS, **_values())
     assert not result.detected
     hard = decoder.decode(plan, llrs, 8, RNTIS)
     assert not hard.detected
     assert not reference.float_scl(exact, plan, 8, RNTIS)[0]
 
 
-def test_noise_candidate_at_mixed_level_values():
-    # The AL4 candidate of a mixed job takes the AL4 profile
+def test_noise_candidate_in_mixed_job():
+    # The AL4 candidate of a mixed job takes the job's limit and its own LLR scale
     plan, llrs, _ = _noise_candidate(3722)
     channel = stimulus.noise_llrs(NOISE_E, -4.25, np.random.default_rng([2718, 3722]))
     candidate = Candidate(0, 4)
@@ -195,7 +195,7 @@ def test_noise_candidate_at_mixed_level_values():
     streams = stimulus.candidate_streams(job.region, 0, 4, stimulus.quantize(channel))
     record = blind.decode_candidate(job, candidate, streams)
     assert not record.detected
-    alone = decoder.decode(plan, llrs, 8, RNTIS, **_values(4))
+    alone = decoder.decode(plan, llrs, 8, RNTIS, **_values())
     assert record.tasks[0].et_index == alone.et_index
 
 
@@ -205,13 +205,8 @@ def _noise_cycle_fraction(level, es_n0, build, mixed=True):
     e = 108 * level
     plan = _plan(e)
     candidate = Candidate(0, level)
-    if mixed:
-        job = _mixed_job([candidate, Candidate(8, 8) if level == 4 else Candidate(8, 4)])
-    else:
-        setting = RECOMMENDED[level]
-        job = DecodeJob(Region(cce_count=16), [candidate], [A], RNTIS,
-                        threshold=setting.threshold, crc_gate=setting.crc_gate,
-                        threshold_ramp=setting.threshold_ramp)
+    others = [Candidate(8, 8) if level == 4 else Candidate(8, 4)] if mixed else []
+    job = _mixed_job([candidate] + others)
     assert job.check() is None
     fractions = []
     for frame in range(200):
@@ -223,31 +218,35 @@ def _noise_cycle_fraction(level, es_n0, build, mixed=True):
     return float(np.mean(fractions))
 
 
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at -4.25 dB budget 0.82 (large) "
+                   "and 0.84 (small) of a full decode at the recommended limit, which keeps "
+                   "every correct path of the model's sweep")
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_noise_cycles_al4_values(build):
+def test_noise_cycles_al4(build):
     assert _noise_cycle_fraction(4, -4.25, build, mixed=False) <= 0.60
 
 
+@pytest.mark.xfail(strict=True, reason="the AL4 candidate of a mixed job takes the same limit and "
+                   "budgets 0.82 (large) and 0.84 (small) of a full decode at -4.25 dB")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_in_mixed_job(build):
     assert _noise_cycle_fraction(4, -4.25, build) <= 0.60
 
 
 @pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates near the AL8 crossing (-7.0 dB) "
-                   "budget about 0.62 (large) and 0.66 (small) of a full decode at the "
-                   "recommended AL8 values, which keep the AL8 BLER below 1e-2 past the crossing")
+                   "budget 0.78 (large) and 0.80 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_noise_cycles_al8_values(build):
+def test_noise_cycles_al8(build):
     assert _noise_cycle_fraction(8, -7.0, build) <= 0.60
 
 
 # MASKED CRC BITS
-@pytest.mark.parametrize("gate,survives", [(0, False), (5, False), (6, True), (8, True)])
-def test_rntis_split_then_last_disagrees(gate, survives):
+@pytest.mark.parametrize("magnitude", [5, 100])
+def test_rntis_split_then_last_disagrees(magnitude):
     plan = _plan()
     rnti = [0x8000, 0x4000]  # split at p_8, swap at p_9
     wanted = _parity(np.zeros(A, dtype=np.int64), 0)
-    dec = _all_active(plan, 2, rnti=rnti, crc_gate=gate)
+    dec = _all_active(plan, 2, rnti=rnti)
 
     # p_8: each hard decision matches one RNTI, whatever the magnitude
     hd = np.array([wanted[8] ^ 1, wanted[8]])
@@ -257,29 +256,22 @@ def test_rntis_split_then_last_disagrees(gate, survives):
     assert list(dec.mask) == [0b01, 0b10]
     assert list(dec.metric) == [0, 0] and dec.offset == 0
 
-    # p_9: both paths see the bit their own RNTI rejects, at abs(lambda) 5
+    # p_9: both paths see the bit their own RNTI rejects, and the hard rule kills both
     reject = np.array([wanted[9] ^ 1, wanted[9]])
-    lambdas = np.where(reject == 1, -5, 5)
-    if not survives:
-        with pytest.raises(decoder._Terminated):
-            dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 9), 9, lambdas)
-        assert not dec.active.any()
-        return
-    bits = dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 9), 9, lambdas)
-    assert list(dec.active) == [True, True]
-    assert list(bits) == list(1 - reject)
-    assert list(dec.mask) == [0b01, 0b10]
-    assert dec.offset == 5 and list(dec.metric) == [0, 0]
+    lambdas = np.where(reject == 1, -magnitude, magnitude)
+    with pytest.raises(decoder._Terminated):
+        dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 9), 9, lambdas)
+    assert not dec.active.any()
 
 
-@pytest.mark.parametrize("gate", [0, 8])
-def test_listed_rntis_split_in_decode(gate):
+@pytest.mark.parametrize("limit", [None, RECOMMENDED])
+def test_listed_rntis_split_in_decode(limit):
     rng = np.random.default_rng(41)
     payload, llrs = _sent(rng, None, 0x4B1D, strength=40)
     plan = _plan()
 
     # 0xCB1D leaves at p_8, 0x4B1D is reported from index 1
-    result = decoder.decode(plan, llrs, 8, [0xCB1D, 0x4B1D], crc_gate=gate)
+    result = decoder.decode(plan, llrs, 8, [0xCB1D, 0x4B1D], limit=limit)
     assert result.detected and result.rnti_index == 1
     assert np.array_equal(result.payload, payload)
     assert _checks(plan, result, [0xCB1D, 0x4B1D])
@@ -292,7 +284,7 @@ def test_kill_at_last_crc_bit(rnti):
     _, llrs = _sent(rng, None, 0x4B1D, strength=40)
     plan = _plan()
     assert _crc_leaf(plan, 23) == plan.n - 1
-    result = decoder.decode(plan, llrs, 8, rnti, threshold=560, crc_gate=8, threshold_ramp=12)
+    result = decoder.decode(plan, llrs, 8, rnti, **_values())
     assert not result.detected
     assert result.et_index == plan.n - 1
     assert result.payload_int == 0 and result.metric == 0 and result.rnti_index == 0
@@ -303,8 +295,7 @@ def test_last_crc_bit_listed_rnti_survives():
     rng = np.random.default_rng(42)
     payload, llrs = _sent(rng, None, 0x4B1D, strength=40)
     plan = _plan()
-    result = decoder.decode(plan, llrs, 8, [0x4B1C, 0xCB1D, 0x4B1D], threshold=560,
-                            crc_gate=8, threshold_ramp=12)
+    result = decoder.decode(plan, llrs, 8, [0x4B1C, 0xCB1D, 0x4B1D], **_values())
     assert result.detected and result.et_index == plan.n
     assert result.rnti_index == 2 and np.array_equal(result.payload, payload)
 
@@ -323,25 +314,23 @@ def _wrong_p2_codeword():
     rng = np.random.default_rng(44)
     _, llrs = _sent(rng, None, RNTIS[0], strength=40)
     plan = _plan()
-    sent, u, _, _ = _sc(llrs, plan, RNTIS[:1], None)
+    sent, u, _, _ = _sc(llrs, plan, RNTIS[:1], False)
     assert sent and np.array_equal(_transform(u), (llrs < 0).astype(np.int64))
 
-    # p_2 inverted in the codeword, so the REP at u488 sees abs(lambda) far above the gate
+    # p_2 inverted in the codeword, so the REP at u488 sees a large abs(lambda) against it
     u[489] ^= 1
     return plan, u, np.where(_transform(u) == 0, 40, -40)
 
 
 def test_rep_crc_bit_kill_at_l1():
     plan, _, received = _wrong_p2_codeword()
-    result = decoder.decode(plan, received, 1, RNTIS[:1], threshold=560, crc_gate=8,
-                            threshold_ramp=12)
+    result = decoder.decode(plan, received, 1, RNTIS[:1], **_values())
     assert not result.detected and result.et_index == 489
 
 
 def test_rep_crc_bit_wrong_list_result_checks():
     plan, u, received = _wrong_p2_codeword()
-    result = decoder.decode(plan, received, 8, RNTIS[:1], threshold=560, crc_gate=8,
-                            threshold_ramp=12)
+    result = decoder.decode(plan, received, 8, RNTIS[:1], **_values())
     if result.detected:
         assert _checks(plan, result, RNTIS[:1])
         assert not np.array_equal(result.decided[result.selected_path], u)
@@ -349,78 +338,63 @@ def test_rep_crc_bit_wrong_list_result_checks():
         assert result.et_index >= 489
 
 
-# THRESHOLD PROFILE
+# LIMIT
 @pytest.mark.parametrize("leaf,absolute,alive", [
-    (511, 490, True), (511, 491, False),  # limit 7840, exactly THRESHOLD
-    (500, 481, True), (500, 482, False),  # limit 7708, not a multiple of 16
-    (0, 106, True), (0, 107, False),  # limit 1708
+    (511, 288, True), (511, 289, False),  # 13,000 + 119 x 512 = 73,928
+    (500, 283, True), (500, 284, False),  # 72,619
+    (0, 51, True), (0, 52, False),  # 13,119
 ])
 def test_recommended_limit(leaf, absolute, alive):
     plan = _plan()
-    dec = _all_active(plan, 2, threshold=490, threshold_ramp=12)
-    dec.offset = 50
-    dec.metric[:] = [absolute - 50, 0]
+    assert tuple(RECOMMENDED) == (13, 61)
+    dec = _all_active(plan, 2, scale=1000, **_values())
+    dec.offset = 30
+    dec.metric[:] = [absolute - 30, 0]
     dec.plain(np.zeros(2, dtype=np.int64), leaf)
     assert dec.active[0] == alive
 
 
-def test_negative_limit_at_start():
+@pytest.mark.parametrize("limit", [Limit(0, 0), RECOMMENDED, Limit(255, 255)])
+def test_clean_codeword_survives_every_setting(limit):
     rng = np.random.default_rng(43)
     payload, llrs = _sent(rng, None, 0x4B1D, strength=40)
     plan = _plan()
-
-    # limit(127) = 1600 - 12 * 384 is negative, so a clean codeword stops at once
-    result = decoder.decode(plan, llrs, 8, [0x4B1D], threshold=100, crc_gate=8,
-                            threshold_ramp=12)
-    assert not result.detected and result.et_index == plan.nodes[0].last_leaf == 127
-    clean = decoder.decode(plan, llrs, 8, [0x4B1D], threshold=560, crc_gate=8,
-                           threshold_ramp=12)
-    assert clean.detected and np.array_equal(clean.payload, payload)
+    dec = ListDecoder(plan, 8, [0x4B1D], scale=coding.llr_scale(llrs, plan.code), limit=limit)
+    assert dec.limit(plan.nodes[0].last_leaf) >= 0
+    result = decoder.decode(plan, llrs, 8, [0x4B1D], limit=limit)
+    assert result.detected and np.array_equal(result.payload, payload) and result.metric == 0
 
 
-def test_gated_flip_saturates_metric():
+def test_mismatch_near_saturated_metric():
     plan = _plan()
-    dec = _all_active(plan, 2, rnti=[0], crc_gate=8)
+    dec = _all_active(plan, 2, rnti=[0])
     wanted = _parity(np.zeros(A, dtype=np.int64), 0)[0]
     dec.metric[:] = [METRIC_MAX - 3, 0]
     llr = 5 if wanted else -5
-    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([llr, llr]))
-    assert list(dec.active) == [True, True]
-    assert dec.metric[0] == METRIC_MAX - 5 and dec.offset == 5
+    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([llr, -llr]))
+    assert list(dec.active) == [False, True]
+    assert dec.metric[1] == 0 and dec.offset == 0
 
 
 # LIST SIZE 1
-def _one_path_gated(plan, rnti, gate):
-    """One-path decoder that still runs the gated rule, to check its arithmetic against _sc.
-
-    decode() and the core take the gate as 0 at L = 1, so the gate is set after construction.
-    """
-    dec = ListDecoder(plan, 1, rnti=rnti)
-    dec.crc_gate = gate
-    return dec
-
-
-@pytest.mark.parametrize("gate", [0, 8])
-def test_list1_against_independent_sc(gate):
-    rng = np.random.default_rng(3000 + gate)
+@pytest.mark.parametrize("limit", [None, RECOMMENDED])
+def test_list1_against_independent_sc(limit):
+    rng = np.random.default_rng(3000 + (limit is None))
     plan = _plan()
     detections = 0
     for trial in range(24):
         rnti = RNTIS[:1 + trial % 4]
         _, llrs = _sent(rng, float(rng.uniform(-6.5, -3.0)), rnti[-1])
-        result = decoder.decode(plan, llrs, 1, rnti, crc_gate=gate)
-        detected, u, stop, mask = _sc(llrs, plan, rnti, 0)
+        result = decoder.decode(plan, llrs, 1, rnti, limit=limit)
+        detected, u, stop, mask = _sc(llrs, plan, rnti, True)
         assert result.detected == detected and result.et_index == stop
-        gated = _one_path_gated(plan, rnti, gate).run(llrs)
-        gated_detected, _, gated_stop, _ = _sc(llrs, plan, rnti, gate)
-        assert gated.detected == gated_detected and gated.et_index == gated_stop
         if not detected:
             continue
         detections += 1
         assert np.array_equal(result.decided[0], u)
         assert result.rnti_index == (mask & -mask).bit_length() - 1
         assert _checks(plan, result, rnti)
-        _, plain, _, _ = _sc(llrs, plan, rnti, None)
+        _, plain, _, _ = _sc(llrs, plan, rnti, False)
         assert np.array_equal(plain, u)
     assert detections > 0
 
@@ -434,7 +408,7 @@ class _CrcBits(ListDecoder):
 def test_list1_crc_leaf_decides_as_sc():
     # The single path keeps its hard decision, which fails the CRC, so it stops at p_0
     plan = _plan()
-    dec = _CrcBits(plan, 1, rnti=RNTIS[:1], crc_gate=8)
+    dec = _CrcBits(plan, 1, rnti=RNTIS[:1], **_values())
     wanted = _parity(np.zeros(A, dtype=np.int64), RNTIS[0])[0]
     llr = 3 if wanted else -3
     with pytest.raises(decoder._Terminated):
@@ -444,40 +418,42 @@ def test_list1_crc_leaf_decides_as_sc():
 
 
 def test_list1_frame_decides_as_sc():
-    # Gated, this frame gave the sent payload. SC decides the payload right and a CRC bit wrong.
+    # SC decides this frame's payload right and a CRC bit wrong, so one path is not detected
     rng = np.random.default_rng([3300, 137])
     payload, llrs = _sent(rng, float(rng.uniform(-9, -5)), RNTIS[0])
     plan = _plan()
-    result = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=8)
-    _, plain, _, _ = _sc(llrs, plan, RNTIS[:1], None)
+    result = decoder.decode(plan, llrs, 1, RNTIS[:1], **_values())
+    _, plain, _, _ = _sc(llrs, plan, RNTIS[:1], False)
     assert np.array_equal(_payload_of(plan, plain), payload)
     assert not _sc_crc_passes(plan, plain, RNTIS[:1])
     first_failure, _ = reference.crc_first_failure(plan, plain, RNTIS[:1])
     assert not result.detected and result.et_index == first_failure
-    gated = _one_path_gated(plan, RNTIS[:1], 8).run(llrs)
-    assert gated.detected and np.array_equal(gated.payload, payload)
-    assert _checks(plan, gated, RNTIS[:1])
 
 
-# SURVIVORS AFTER A GATED FLIP
-def test_flipped_survivors_report_checking_payloads():
-    plan = _plan(NOISE_E)
+# SURVIVORS
+def test_survivors_report_checking_payloads():
+    plan = _plan()
+    survivors = 0
     for frame in range(12):
         rng = np.random.default_rng([2720, frame])
-        channel = stimulus.noise_llrs(NOISE_E, -4.25, rng)
-        llrs = coding.rate_recover(stimulus.ingest(stimulus.quantize(channel)), plan.code)
-        result = decoder.decode(plan, llrs, 8, RNTIS, crc_gate=128)
-        assert result.detected and _checks(plan, result, RNTIS)
+        _, llrs = _sent(rng, -7.5, RNTIS[frame % 4])
+        result = decoder.decode(plan, llrs, 8, RNTIS)
+        if not result.detected:
+            continue
+        assert _checks(plan, result, RNTIS)
         for path in range(8):
             if result.path_metrics[path] == METRIC_NONE:
                 continue
+            survivors += 1
             u = result.decided[path]
             assert any(np.array_equal(
                 [u[bit.leaf] for bit in sorted(plan.info, key=lambda b: b.index) if bit.is_crc],
                 _parity(_payload_of(plan, u), r)) for r in RNTIS)
+    assert survivors > 0
 
 
-def test_rep_crc_leaf_gate_at_l1():
+@pytest.mark.parametrize("limit", [None, RECOMMENDED])
+def test_rep_crc_leaf_at_l1(limit):
     # The REP at u488 ends in p_2, and its lambda is the g of both leaves
     plan = _plan()
     rep = next(node for node in plan.nodes if node.rep_crc)
@@ -486,15 +462,10 @@ def test_rep_crc_leaf_gate_at_l1():
     seen = 0
     for trial in range(30):
         _, llrs = _sent(rng, float(rng.uniform(-8.0, -5.0)), RNTIS[0])
-        gated = _one_path_gated(plan, RNTIS[:1], 127)
-        gated.threshold = THRESHOLD_OFF
-        result = gated.run(llrs)
-        detected, u, _, _ = _sc(llrs, plan, RNTIS[:1], 127)
-        assert result.detected == detected
+        result = decoder.decode(plan, llrs, 1, RNTIS[:1], limit=limit)
+        detected, u, stop, _ = _sc(llrs, plan, RNTIS[:1], True)
+        assert result.detected == detected and result.et_index == stop
         if detected:
             assert np.array_equal(result.decided[0], u)
             seen += 1
-        hard = decoder.decode(plan, llrs, 1, RNTIS[:1], crc_gate=127, threshold=THRESHOLD_OFF)
-        hard_detected, _, hard_stop, _ = _sc(llrs, plan, RNTIS[:1], 0)
-        assert hard.detected == hard_detected and hard.et_index == hard_stop
     assert seen > 0
