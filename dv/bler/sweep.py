@@ -1,65 +1,77 @@
 import argparse
+from multiprocessing import Pool
+
+import numpy as np
 
 import run_bler
-from run_bler import Setting
+from run_bler import CROSSING, FLOOR_STEPS, LEVELS, Limit
 
-# Settings of the trade-off table: AL4 and AL8 (THRESHOLD, THRESHOLD_RAMP) under each gate
-GATES = [0, 2, 4, 8]
-PROFILES = {4: [(512, 0), (490, 11), (500, 14)], 8: [(640, 0), (600, 12), (620, 16)]}
+# BASE_FACTOR and SLOPE_FACTOR pairs along the edge where correct paths start to be lost
+FRONTIER = [Limit(39, 31), Limit(30, 41), Limit(20, 51), Limit(13, 61), Limit(8, 67),
+            Limit(5, 72)]
 
 
 def parse(text):
-    """'T4,G4,R4;T8,G8,R8' as a setting per level."""
-    return {level: Setting(*map(int, part.split(",")))
-            for level, part in zip((4, 8), text.split(";"))}
+    return Limit(*map(int, text.split(",")))
 
 
-def _levels(text):
-    return [int(level) for level in text.split(",") if level]
+def kill_job(job):
+    """Per setting: the frame decodes right without the limit and is lost with it."""
+    level, a, n_max_log2, es_n0, frame, settings = job
+    errors, _ = run_bler.signal_job((level, a, n_max_log2, es_n0, frame, [None] + settings,
+                                     False))
+    return [not errors[0] and error for error in errors[1:]]
+
+
+def run_kills(pool, settings, frames, levels, log):
+    totals = np.zeros(len(settings), dtype=np.int64)
+    count = 0
+    for level in levels:
+        for a in run_bler.sizes_of(level):
+            for n_max_log2 in (9, 10):
+                n = run_bler.plan_of(level, a, n_max_log2).n
+                if n_max_log2 == 10 and n != 1024:
+                    continue
+                for step in FLOOR_STEPS[::3]:
+                    es_n0 = CROSSING[level] + step
+                    jobs = [(level, a, n_max_log2, es_n0, frame, settings)
+                            for frame in range(frames)]
+                    kills = np.sum(pool.map(kill_job, jobs, chunksize=4), axis=0)
+                    totals += kills
+                    count += frames
+                    log(f"kills AL{level} A={a} N={n} {es_n0:+.2f} dB, {frames} frames: "
+                        + " ".join(str(int(k)) for k in kills))
+    for setting, total in zip(settings, totals):
+        log(f"{tuple(setting)}: {total} correct frames lost of {count}")
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--frames", type=int, default=500)
-    parser.add_argument("--noise-frames", type=int, default=500)
+    parser.add_argument("--parts", default="kills,noise")
+    parser.add_argument("--frames", type=int, default=100, help="signal frames a point")
+    parser.add_argument("--noise-frames", type=int, default=50)
     parser.add_argument("--workers", type=int, default=4)
-    parser.add_argument("--levels", default="4,8", help="aggregation levels, '' for none")
-    parser.add_argument("--noise-levels", default="4,8",
-                        help="aggregation levels of the noise-only candidates, '' for none")
-    parser.add_argument("--points", default="",
-                        help="Es/N0 points in dB in place of the level's grid, for example "
-                        "'-7.5,-7.25,-7.0'")
-    parser.add_argument("--seed-tag", type=int, default=None,
-                        help="appended to every seed, for frames apart from the BLER run")
+    parser.add_argument("--levels", default=",".join(map(str, LEVELS)))
+    parser.add_argument("--list-sizes", default="8,4")
     parser.add_argument("--setting", action="append", type=parse,
-                        help="T,G,R for AL4 then AL8, for example '490,4,12;560,4,12'")
+                        help="BASE_FACTOR,SLOPE_FACTOR, for example '13,61'")
     args = parser.parse_args()
-    candidates = args.setting or [
-        {level: Setting(PROFILES[level][k][0], gate, PROFILES[level][k][1]) for level in (4, 8)}
-        for gate in GATES for k in range(len(PROFILES[4]))]
-    levels = _levels(args.levels)
-    noise_levels = _levels(args.noise_levels)
-    if args.points:
-        for level in levels:
-            run_bler.GRIDS[level] = [float(point) for point in args.points.split(",")]
-    figures, reference, float_detections = run_bler.evaluate(
-        candidates, levels, args.frames, args.noise_frames, args.workers,
-        noise_levels=noise_levels, seed_tag=args.seed_tag)
-    print(f"float CA-SCL at BLER 1e-2: {reference}, false detections with 4 RNTIs "
-          f"{float_detections} of {args.noise_frames}")
-    print("AL4 setting | AL8 setting | gap AL4, last | gap AL8, last | noise level | "
-          "cycles 1 RNTI | cycles 4 RNTIs | false detections 1 / 4 RNTIs | bound 4 RNTIs")
-    for candidate, figure in zip(candidates, figures):
-        gaps = [f"{figure['gap'].get(level, float('nan')):.2f}, "
-                f"{figure['last_gap'].get(level, float('nan')):.2f}" for level in (4, 8)]
-        head = f"{tuple(candidate[4])} | {tuple(candidate[8])} | {gaps[0]} | {gaps[1]}"
-        if not figure["noise"]:
-            print(head, flush=True)
-        for level, noise in figure["noise"].items():
-            one, four = noise[1], noise[4]
-            print(f"{head} | AL{level} | {one['large']:.3f}/{one['small']:.3f} | "
-                  f"{four['large']:.3f}/{four['small']:.3f} | {one['detections']} / "
-                  f"{four['detections']} | {four['bound']:.1e}", flush=True)
+    settings = args.setting or FRONTIER
+    levels = [int(level) for level in args.levels.split(",") if level]
+    list_sizes = [int(size) for size in args.list_sizes.split(",") if size]
+    print("settings: " + ", ".join(f"{k} {tuple(s)}" for k, s in enumerate(settings)),
+          flush=True)
+
+    def log(text):
+        print(text, flush=True)
+
+    with Pool(args.workers) as pool:
+        if "kills" in args.parts:
+            run_kills(pool, settings, args.frames, levels, log)
+        if "noise" in args.parts:
+            table = run_bler.run_noise(pool, settings, args.noise_frames, levels,
+                                       run_bler.NOISE_POINTS, list_sizes, log)
+            run_bler.noise_summary(table, settings, log)
 
 
 if __name__ == "__main__":
