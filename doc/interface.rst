@@ -948,9 +948,17 @@ Decode descriptor
      - RNTI_VALID
      - not 0
    * - 3
-     - [23:0]
-     - THRESHOLD
-     - any, metric threshold
+     - [7:0]
+     - BASE_FACTOR
+     - any, limit at the start in 1/256 of S
+   * - 3
+     - [15:8]
+     - SLOPE_FACTOR
+     - any, rise of the limit over the N leaves in 1/256 of S
+   * - 3
+     - [16]
+     - LIMIT_ENABLE
+     - 0 or 1, 1 applies the limit
    * - 4
      - [7:0], [15:8], [23:16], [31:24]
      - A0, A1, A2, A3
@@ -963,14 +971,6 @@ Decode descriptor
      - [15:0], [31:16]
      - RNTI2, RNTI3
      - any
-   * - 7
-     - [7:0]
-     - CRC_GATE
-     - 0 to 127, gate on abs(lambda) at a mismatching CRC bit
-   * - 7
-     - [31:16]
-     - THRESHOLD_RAMP
-     - any, unsigned, sixteenths of a metric unit per leaf
    * - 8, 9
      - [31:0], [31:0]
      - TABLE_ADDR
@@ -979,73 +979,58 @@ Decode descriptor
      - [31:0], [31:0]
      - RESULT_ADDR
      - 64-byte aligned, below 2^40
-   * - 12
-     - [23:0]
-     - THRESHOLD_HIGH
-     - any, THRESHOLD of the candidates at or above HIGH_LEVEL
-   * - 13
-     - [7:0]
-     - HIGH_LEVEL
-     - 0, 1, 2, 4, 8 or 16
-   * - 13
-     - [31:16]
-     - THRESHOLD_RAMP_HIGH
-     - any, THRESHOLD_RAMP of the candidates at or above HIGH_LEVEL
 
-THRESHOLD, CRC_GATE and THRESHOLD_RAMP set the early-termination rule of every
-task of the job, as the microarchitecture specification defines it (CRC rule,
-fork pass and other passes). CRC_GATE = 0 and THRESHOLD_RAMP = 0 give the hard
-CRC rule with one flat threshold. Bits [15:8] of word 7 are reserved and
-ignored.
+Word 3 sets the early-termination limit of every task of the job, at every
+aggregation level, code length and payload size. Bits [31:17] of word 3 and
+words 7, 12 and 13 are reserved and ignored, and no value of the limit fields
+is rejected.
 
-A job can give a second threshold profile to its higher aggregation levels.
-When HIGH_LEVEL is not 0, every task of a candidate whose AGG_LEVEL is at or
-above HIGH_LEVEL runs with THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH in place of
-THRESHOLD and THRESHOLD_RAMP. CRC_GATE is shared by both profiles. With
-HIGH_LEVEL = 0 words 12 and 13 are ignored, and with HIGH_LEVEL = 1 every
-candidate takes the second profile. A HIGH_LEVEL other than 0, 1, 2, 4, 8 or 16
-is rejected with BAD_TERMINATION.
+Rate recovery forms the LLR scale S of a task while it copies the recovered
+LLRs d_0 .. d_(N-1) into the channel slot. S is the sum of abs(d_i) over the
+N positions, with the shortening fills (the positions that hold +63 because
+they follow E in code order) counted as 0. Punctured positions hold 0 and add
+nothing. S is at most 63 N, so it fits 16 bits, and tasks that share one
+recovery share one S. With LIMIT_ENABLE set and LIST_SIZE above 1, the
+decoder computes once per task, in 1/256 metric units,
 
-A CRC_GATE above 127 is rejected with BAD_TERMINATION, because abs(lambda) is
-at most 127 and such a gate would never kill at a CRC bit. Any gate above 0
-lets a noise path through a mismatching CRC bit, so each CRC bit stops it with
-a probability below 1/2. A gate other than the recommended one therefore needs
-its own false-detection run. At LIST_SIZE 1 the decoder takes CRC_GATE as 0,
-so that an L = 1 decode with THRESHOLD_RAMP 0 equals SC decoding with the CRC
-checked at the end and THRESHOLD applied to the final metric. With a ramp, an
-L = 1 path can be killed early whose final metric would meet THRESHOLD.
+- start = S x BASE_FACTOR (24 bits),
+- step = (S x SLOPE_FACTOR) >> log2 N, truncated (14 bits),
 
-.. list-table:: Recommended descriptor values (LLR scale of 4 per unit of exact LLR)
+and the limit of a pass whose last leaf is j is start + step x (j + 1), which
+fits 25 bits. A path survives the pass when 256 A <= start + step x (j + 1),
+with A its absolute metric (24 bits, saturated). A pass covers one leaf or a
+node of 2^k leaves, so the limit rises by step << k from one pass to the next.
+Since min-sum metrics scale with the LLRs, the limit follows the demapper's
+scaling, and one setting serves every candidate of a job.
+
+CRC bits follow one rule. A path whose decision at a CRC bit disagrees with
+the expected bit of every RNTI still in its mask is killed, whatever abs(lambda)
+is, and no descriptor field changes that.
+
+At LIST_SIZE 1 the limit is off whatever word 3 holds, so only CRC mismatches
+stop the path. An L = 1 decode therefore equals SC decoding with the CRC
+checked at the end (the first failing CRC bit in decoding order is the
+``et_index``), for every value the interface accepts.
+
+.. list-table:: Recommended limit (one setting for the whole job)
    :header-rows: 1
 
-   * - candidates of the job
-     - THRESHOLD, THRESHOLD_RAMP
-     - CRC_GATE
-     - HIGH_LEVEL
-     - THRESHOLD_HIGH, THRESHOLD_RAMP_HIGH
-   * - aggregation level 4 only
-     - 490, 12
-     - 8
-     - 0
-     - ignored
-   * - aggregation level 8 only
-     - 565, 12
-     - 8
-     - 0
-     - ignored
-   * - levels 4 and 8 mixed
-     - 490, 12
-     - 8
-     - 8
-     - 565, 12
+   * - field
+     - value
+   * - LIMIT_ENABLE
+     - 1
+   * - BASE_FACTOR
+     - 13
+   * - SLOPE_FACTOR
+     - 61
 
-These values were chosen for N = 512 and K = 64, and ``make bler`` measures
-them (the figures are in the microarchitecture specification). The AL8
-values miss the noise-only cycle target, and past the AL8 crossing they kill
-just under 1 % of correct AL8 paths. The values scale with the LLR scale of
-the demapper, and they hold for N_MAX 9 only (a job with N_MAX 10 needs its
-own, see the design review of the per-level profile). Other aggregation levels and code lengths were
-not evaluated.
+At these values the limit ends near 0.29 S. The model's sweep kept every
+correct path with them, from each level's crossing to 3 dB above it, for
+every aggregation level, payload sizes from 12 to 140 bits and N from 128 to
+1,024. Noise-only candidates are stopped well after 60 % of the decode at
+these values (the microarchitecture specification has the figures), so the
+noise-only cycle target is not met. LIMIT_ENABLE = 0 gives decoding with CRC
+kills only.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 
@@ -1243,8 +1228,7 @@ Job record
 
 Words 4 to 15 are written as 0. For a validation error INFO holds the word
 index of the failing descriptor field in [7:0] and, for a candidate-table
-error, the candidate index in [15:8]. A BAD_TERMINATION record names word 7
-when CRC_GATE fails and word 13 otherwise. For an encode job that ends with OK or
+error, the candidate index in [15:8]. For an encode job that ends with OK or
 PAYLOAD_READ_ERROR, INFO[15:0] holds CYCLES and INFO[31:16] is 0. CYCLES
 counts the clock cycles from the encoder taking the job to the first cycle
 of its completion towards the job tracker, and saturates at 65,535. An
@@ -1302,7 +1286,8 @@ When DETECTED is clear the payload, RNTI_INDEX, METRIC and SELECTED_PATH are
 Status and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A validation error (0x10 to 0x22) means that no task of the job ran.
+A validation error (0x10 to 0x21) means that no task of the job ran. Code 0x22
+is not used.
 
 .. list-table::
    :header-rows: 1
@@ -1407,10 +1392,6 @@ A validation error (0x10 to 0x22) means that no task of the job ran.
      - BAD_K_E
      - job
      - K + n_PC above E for some payload size and candidate
-   * - 0x22
-     - BAD_TERMINATION
-     - job
-     - CRC_GATE above 127, or HIGH_LEVEL not 0, 1, 2, 4, 8 or 16
    * - 0x28
      - DESC_READ_ERROR
      - job
@@ -1448,7 +1429,7 @@ A validation error (0x10 to 0x22) means that no task of the job ran.
      - job
      - the job names an occasion older than its region's counter
 
-When several checks of the descriptor fail (0x10 to 0x1D and 0x22), the
+When several checks of the descriptor fail (0x10 to 0x1D), the
 lowest of their codes is reported. The candidate table is read only when the
 descriptor itself passes, so its codes (0x1E to 0x21) are reported only then,
 and INFO then names the lowest candidate index that fails the reported check. An error response on the table
