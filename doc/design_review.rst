@@ -572,3 +572,91 @@ killed at leaf 351 with final metrics 521 and 519 without the threshold).
      - The rule held.
      - ``test_list1_equals_sc_then_crc``,
        ``test_list1_rep_crc_bit_below_gate``
+
+Rows E1 to E11 and L1 to L12 under the scaled limit
+---------------------------------------------------
+
+The rule reviewed above was replaced by the limit that scales with the LLR
+scale S (BASE_FACTOR, SLOPE_FACTOR, LIMIT_ENABLE in decode descriptor word 3),
+the hard CRC rule and no limit at L = 1. CRC_GATE, THRESHOLD_RAMP and the
+per-level profile are gone, and BAD_TERMINATION is no longer raised. Each
+case above was carried over to the new rule in the model, at the recommended
+(13, 61) unless the row says otherwise. The new rule has not yet had a
+review of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - rows
+     - status under the scaled limit
+     - covering model test
+   * - E1, L3, L4, L5, L9
+     - Open. The noise-only target is missed at every level near its
+       crossing and for payload sizes of 40 bits and more (0.75 to 0.92 of
+       a full decode).
+     - ``test_noise_cycles_al4``, ``test_noise_cycles_al4_in_mixed_job``,
+       ``test_noise_cycles_al8``, ``test_noise_cycles_al4_at_al8_point``,
+       ``test_noise_cycles_al4_at_al4_point``,
+       ``test_noise_cycles_al4_large_payload``,
+       ``test_noise_cycles_low_levels``, ``test_noise_cycles_al16``
+       (expected failures)
+   * - E2, L7, L8
+     - Fixed. No descriptor value lets a CRC mismatch through, so no value
+       is rejected, and the table codes are reported whatever word 3 holds.
+     - ``test_loosest_setting_noise_not_detected`` (both files),
+       ``test_mismatch_kills_at_every_magnitude``,
+       ``test_limit_fields_never_outrank_table_codes``
+   * - E3, L6, L12
+     - Fixed. At L = 1 neither a gate nor the limit applies, so the decode
+       equals SC with the CRC checked at the end for every accepted value.
+       The REP case of L12 now loses the payload at L = 2 as well, because
+       the hard rule kills the path with the small wrong lambda.
+     - ``test_list1_crc_leaf_decides_as_sc``,
+       ``test_list1_frame_decides_as_sc``,
+       ``test_list1_recommended_limit_equals_sc``,
+       ``test_list1_equals_sc_then_crc``,
+       ``test_list1_rep_crc_bit_small_lambda``,
+       ``test_list2_rep_crc_bit_small_lambda`` (expected failure)
+   * - E4, E5, L10
+     - Held in counts (no false detection in the model sweep), but the
+       estimate of the architecture specification (4.3e-5 with four RNTIs
+       at L = 8) is above the floating-point CA-SCL's 1.9e-6.
+     - ``test_noise_candidate_at_recommended_values``,
+       ``test_noise_candidate_in_mixed_job``,
+       ``test_noise_false_detections_four_rntis``,
+       ``test_mixed_job_noise_not_detected``
+   * - E6, E7, E11
+     - Held, with the hard rule in place of the gate (both RNTI paths are
+       killed at p_9 at any magnitude).
+     - ``test_rntis_split_then_last_disagrees``,
+       ``test_listed_rntis_split_in_decode``, ``test_kill_at_last_crc_bit``,
+       ``test_last_crc_bit_listed_rnti_survives``,
+       ``test_rep_crc_bit_kill_at_l1``,
+       ``test_rep_crc_bit_wrong_list_result_checks``,
+       ``test_rep_crc_leaf_at_l1``
+   * - E8, L2
+     - Fixed. The limit is unsigned, so a clean codeword survives every
+       setting, and at N = 1,024 the recommended limit keeps it.
+     - ``test_recommended_limit``, ``test_clean_codeword_survives_every_setting``,
+       ``test_n1024_first_pass_limit``,
+       ``test_n1024_clean_codeword_recommended``,
+       ``test_n1024_clean_codeword_without_limit``
+   * - E9, E10
+     - Held. Survivors hold CRC leaves that check for a listed RNTI, and a
+       mismatch on a near-saturated metric kills the path.
+     - ``test_list1_against_independent_sc``,
+       ``test_survivors_report_checking_payloads``,
+       ``test_mismatch_near_saturated_metric``
+   * - L1
+     - Held in the model sweep (no correct frame lost in 4,140 from each
+       crossing to 3 dB above it), and in the tests above the crossing. The
+       BLER floor run of ``make bler`` was not run.
+     - ``test_above_crossing_limit_keeps_path``,
+       ``test_above_crossing_without_limit_keeps_path``,
+       ``test_other_levels_keep_correct_paths``
+   * - L11
+     - Held. Every task runs the job's limit with the S of its own
+       recovery, and two jobs over one candidate keep their own limits.
+     - ``test_nested_candidates_take_their_own_scale``,
+       ``test_jobs_sharing_a_candidate_keep_their_limits``
