@@ -138,18 +138,21 @@ Fixed-point formats
    * - per-task offset and absolute metric
      - 24-bit unsigned, saturating
      - 0 to 0xFFFFFF
-   * - metric threshold (descriptor)
-     - 24-bit unsigned
-     -
-   * - CRC gate (descriptor)
-     - 8-bit unsigned
+   * - LLR scale S (per task)
+     - 16-bit unsigned
+     - 0 to 63 N
+   * - BASE_FACTOR, SLOPE_FACTOR (descriptor)
+     - 8-bit unsigned, 1/256 of S
      - 0 to 255
-   * - threshold ramp (descriptor)
-     - 16-bit unsigned, sixteenths of a metric unit per leaf
-     - 0 to 65,535
-   * - threshold limit
-     - signed, sixteenths of a metric unit
-     - -67,042,305 to 268,435,440
+   * - limit start, S x BASE_FACTOR
+     - 24-bit unsigned, 1/256 metric unit
+     - 0 to 16,450,560
+   * - limit step, (S x SLOPE_FACTOR) >> log2 N
+     - 14-bit unsigned, 1/256 metric unit per leaf
+     - 0 to 16,065
+   * - limit
+     - 25-bit unsigned, 1/256 metric unit
+     - 0 to 32,901,120
 
 A positive LLR favours bit 0 everywhere. Channel-slot values are
 sign-extended into stage LLRs. We write sat127(x) for min(max(x, -127), 127),
@@ -503,6 +506,16 @@ among one stage entry per code size and row (17 entries in the large build,
 31 in the small one), and the copy still writes one row of 2P LLRs a cycle.
 Lanes at or beyond N in the single row of a code shorter than 2P read 0.
 
+The copy also forms the LLR scale S of the task. An adder tree sums the
+magnitudes of the 2P lanes written in a cycle, with the lanes of shortening
+fills and the lanes at or beyond N masked to 0, into a 16-bit accumulator
+that is cleared at the first row. A lane is a fill when its code position is
+at or above E in shortening mode, which the copy already knows for its
+stage-entry select. The accumulator is final in the cycle after the last row
+and is stored with the channel-slot tag, so S costs no cycle. The tree has
+2P inputs of 6 bits (128 in the large build, 32 in the small one) and is
+registered once in the middle to keep the copy at one row a cycle.
+
 Planner
 -------
 
@@ -576,7 +589,7 @@ node input alpha.
   positive when hd = 1). The fork with bit b costs base when b = hd and base
   + abs(lambda) otherwise, and its codeword is n copies of b. A REP whose last
   leaf is a CRC bit does not fork. Its penalty is base, and the CRC rule
-  below, applied to lambda, gives b and any extra cost.
+  below, applied to lambda, gives b = hd or kills the path.
 - **Rate-1 (size 2 or 4) and SPC (size 4).** An exact SC inside the node,
   leaf by leaf, with the same f and saturating g. A frozen leaf (the first
   leaf of an SPC) decides 0 and costs abs(lambda) when lambda < 0, with no fork.
@@ -587,7 +600,7 @@ node input alpha.
 - **Information leaf.** One fork pass: hd(lambda) costs 0 and the other bit
   costs abs(lambda).
 - **CRC leaf.** No fork and no penalty of its own. The CRC rule below,
-  applied to the leaf LLR lambda, gives the bit and any cost.
+  applied to the leaf LLR lambda, keeps hd(lambda) or kills the path.
 
 At L = 1 every rule decides exactly as leaf-by-leaf SC with the same f and
 g. The model checks this exhaustively for rate-1 of size 2 and 4, SPC and REP
@@ -605,7 +618,7 @@ Fork pass
 
 The fork metric is sat16(parent metric + penalty). A fork is eligible when
 its parent is active and its absolute fork metric sat24(offset + fork metric)
-is within the threshold limit of the pass (threshold profile below).
+is within the limit of the pass (early-termination limit below).
 Eligible forks are ordered by (fork metric, parent index, bit), lower first,
 and the first min(L, eligible count) are kept. When no more than L forks are eligible, every one of them is kept and
 the sort can be skipped.
@@ -629,32 +642,33 @@ A pass without a fork runs these steps on every active path, in this order:
 
 #. the penalty is added with sat16 (a rate-0 sum, a frozen leaf, the base of a
    REP whose last leaf is a CRC bit, or 0 for a CRC leaf);
-#. at a CRC bit, the CRC rule below may add abs(lambda) with sat16, or kill;
-#. a path whose absolute metric is not within the threshold limit of the pass
-   is killed.
+#. at a CRC bit, the CRC rule below may kill;
+#. a path whose absolute metric is not within the limit of the pass is
+   killed.
 
 Kills always come before any clone.
 
-Threshold profile
-~~~~~~~~~~~~~~~~~
+Early-termination limit
+~~~~~~~~~~~~~~~~~~~~~~~
 
-For a pass whose last leaf is j (0 to N - 1) the threshold limit, in
-sixteenths of a metric unit, is
+The limit of a pass and the test of a path against it are defined with the
+decode descriptor in the interface specification. The core receives the
+task's S, LIMIT_ENABLE, BASE_FACTOR and SLOPE_FACTOR, and its list size. With
+LIMIT_ENABLE clear or L = 1 every path is within the limit.
 
-  limit(j) = 16 THRESHOLD - THRESHOLD_RAMP (N - 1 - j).
+Each limit is start + step (j + 1) for a pass whose last leaf is j, in 1/256
+metric units, with start = S x BASE_FACTOR and step = (S x SLOPE_FACTOR) >>
+log2 N. Every term is unsigned, so the limit is never negative, and a clean
+codeword at metric 0 survives every setting. The comparison 256 A <= limit is
+exact in 33 bits, which is the same as A <= limit >> 8.
 
-An absolute metric A = sat24(offset + metric) is within the limit when 16 A
-<= limit(j). The comparison is exact, in signed integers wide enough for both
-sides, so a negative limit kills every path. The limit reaches THRESHOLD at
-the last leaf. With THRESHOLD_RAMP = 0 it is THRESHOLD at every pass, and a
-THRESHOLD of 0xFFFFFF then disables the kill in effect.
-
-The threshold kill is no longer exact. With a ramp, a path that is above the
-limit at leaf j can still end at or below THRESHOLD, because the limit rises
-by THRESHOLD_RAMP / 16 per leaf and the path's metric may rise more slowly.
-Such a correct path is lost. Only with THRESHOLD_RAMP = 0 is the kill exact,
-since metrics never decrease and a killed path could never be reported. The
-BLER run below measures what the ramp costs.
+A metric is kept from the LLR scale rather than given in metric units because
+min-sum f and g are homogeneous of degree one. Scaling every recovered LLR
+scales every path metric by the same factor, so the limit follows the
+demapper's scaling (and the aggregation level's repetition gain) up to
+saturation. The kill is not exact, since a path above the limit at leaf j
+could end below the limit of the last leaf, and such a correct path is lost.
+The BLER runs below measure the loss.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -669,35 +683,27 @@ CRC rule
 Each path holds a 24-bit CRC state s, ``crc_init`` at the start. A decided
 payload bit a_i = 1 XORs G_i into s, after the pass that decided it. At CRC
 bit p_j each path has a decision LLR lambda (the leaf LLR, or the REP
-decision LLR) and the hard decision d = hd(lambda). The expected bit is s_j
-(bit 23 - j of s) for j < 8. For j >= 8, RNTI r expects s_j XOR bit 15 - (j -
-8) of RNTI r, and only the RNTIs in the path's 4-bit mask count.
+decision LLR) and takes its hard decision d = hd(lambda). The expected bit is
+s_j (bit 23 - j of s) for j < 8. For j >= 8, RNTI r expects s_j XOR bit 15 -
+(j - 8) of RNTI r, and only the RNTIs in the path's 4-bit mask count.
 
-- **j < 8.** If d equals s_j nothing changes. Otherwise the path takes s_j
-  and adds abs(lambda) to its metric if abs(lambda) < CRC_GATE, and is killed
-  if not.
-- **j >= 8.** If at least one RNTI in the mask expects d, the mask keeps
-  exactly those RNTIs and nothing else changes. Otherwise every RNTI left
-  expects 1 - d, and the path takes 1 - d with its mask unchanged and adds
-  abs(lambda) if abs(lambda) < CRC_GATE, and is killed if not.
+- **j < 8.** If d equals s_j nothing changes. Otherwise the path is killed.
+- **j >= 8.** The mask keeps exactly the RNTIs that expect d. A path whose
+  mask empties is killed.
 
-The bit the path takes is its decision for the leaf. It goes into the partial
-sums (and the REP codeword), so the rest of the decode sees it. A survivor's
-decided CRC bits therefore always equal the CRC of its decided payload for
-some RNTI of its mask. CRC_GATE = 0 gives the hard rule, under which every
-mismatch kills. A gate above 127 would never kill, since abs(lambda) is at
-most 127, and the host rejects it.
-
-At L = 1 the core takes CRC_GATE as 0. Under the hard rule a path that
-mismatches a CRC bit is one whose final CRC check would fail, so the single
-path stops there with the same outcome as SC decoding with the CRC checked at
-the end. A gated path would instead take the expected bit and decide the rest
-of the code differently from SC.
+The bit goes into the partial sums (and the REP codeword), and no metric
+changes. A survivor's decided CRC bits therefore equal the CRC of its decided
+payload for every RNTI of its mask. At L = 1 a path that mismatches is one
+whose final CRC check would fail, so the single path stops there with the
+outcome of SC decoding with the CRC checked at the end.
 
 CRC bits are never forked. A fork at a CRC bit would let one fork of every
-parent match, so a noise-only candidate would pass all 24 checks. The gate
-keeps one branch only, the one the CRC asks for, and charges for it as a fork
-would.
+parent match, so a noise-only candidate would pass all 24 checks.
+
+The former gate, under which a mismatch with a small abs(lambda) took the
+expected bit at a cost instead of killing, is gone. Every CRC bit of a noise
+path now kills it with probability 1/2, which the false-detection target
+needs (early termination below).
 
 Early termination and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -742,23 +748,29 @@ interleaving.
      - from the core, not part of the model
      -
 
-Threshold limit in the path manager
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Limit in the path manager
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The path manager keeps the limit of the last accepted pass as a running value
-in sixteenths. It starts at 16 THRESHOLD - THRESHOLD_RAMP N, the limit of the
-leaf before leaf 0. A pass of the node list covers 2^k leaves (a node, or one
-leaf inside a rate-1 or SPC node), so its limit is the running value plus
-THRESHOLD_RAMP shifted left by k. The NMaxLog2 + 1 shifted sums are registered
-ahead of the pass. In the cycle that accepts the pass, the offset is
-subtracted from every sum in parallel and the pass picks one by its step, so
-the fork and plain stages compare against one registered headroom as they did
-before the ramp, and no pass takes an extra cycle.
+When a task starts, the path manager multiplies S by BASE_FACTOR and by
+SLOPE_FACTOR (16 x 8 bits each) in a two-stage pipeline and shifts the second
+product right by log2 N, which gives start and step. A pass offered before
+both are valid is held with ``pass_ready`` low. The first pass of a task
+follows the f steps that descend from the root, so the hold costs no cycle on
+the node lists of the cycle budget. The path manager then keeps the
+limit of the last accepted pass as a running 25-bit value that begins at
+start, the limit of the leaf before leaf 0. A pass of the node list covers
+2^k leaves (a node, or one leaf inside a rate-1 or SPC node), so its limit
+is the running value plus step << k. The NMaxLog2 + 1 shifted sums are
+registered ahead of the pass. In the cycle that accepts the pass, 256 times
+the offset is subtracted from every sum in parallel and the pass picks one by
+its step, so the fork and plain stages compare against one registered
+headroom, and no pass takes an extra cycle. A headroom below 0 kills every
+path of the pass.
 
 A pass that does not advance by a power of two is held with ``pass_ready``
-low until a three-stage pipeline has multiplied out the limit of its leaf.
-Only the path-manager testbench issues such passes. With THRESHOLD_RAMP = 0
-the limit is constant and no pass is held.
+low until a three-stage pipeline has multiplied out start + step (j + 1).
+Only the path-manager testbench issues such passes. With LIMIT_ENABLE clear
+or L = 1 no pass is held and no path is killed by the limit.
 
 Path storage
 ------------
@@ -799,11 +811,10 @@ occasion counter equals the job's occasion and its CCEs are valid.
   a task goes to the core that holds the recovered LLRs while it has a free
   slot. A region's release clears every slot tag that names it. A plan slot
   is keyed by (N, K, A, E, mode), and an equal key skips planning.
-- **Threshold profile.** Each task leaves the scheduler with its job's
-  THRESHOLD and THRESHOLD_RAMP, or with THRESHOLD_HIGH and
-  THRESHOLD_RAMP_HIGH when HIGH_LEVEL is not 0 and the candidate's level is
-  at or above it. The choice is made when the task is sent to a core, from
-  the level already held in its channel key.
+- **Limit.** Every task of a job leaves the scheduler with the job's
+  LIMIT_ENABLE, BASE_FACTOR and SLOPE_FACTOR, and with the LLR scale S that
+  rate recovery stored beside the channel-slot tag. Tasks that share a
+  channel slot share S.
 - **Rings.** The urgent ring is served first at task boundaries. Up to two
   decode jobs per ring are active at once, so the next job fills the cores
   while the previous one drains.
@@ -920,61 +931,62 @@ Early termination
 A noise-only candidate stops at its first pass without survivors. The CRC
 bits alone stop it late, since they fall at information indices 20, 34, 41
 and 43 to 63 (leaves 445 to 511 of the target code, past 45 % of the decode
-cycles). Early termination therefore rests on the threshold profile.
+cycles). Any earlier stop comes from the limit.
 
-The metric of a correct path grows mostly over the frozen part of the code,
-where rate-0 sums charge every disagreeing LLR, and little over the
-information bits at the end. The best path of a noise-only candidate grows at
-a similar rate in the frozen part, only a little faster, and keeps growing
-over the information bits. A flat threshold has to clear the final metric of
-correct decodes, which noise reaches only near the end. A limit that rises
-linearly along the leaves ends at the same THRESHOLD but lies lower over the
-frozen part, where most noise-only candidates now cross it.
+Scaling the limit with S makes the noise side independent of the LLR scale.
+The best metric of a noise-only candidate, divided by S, follows the same
+course at every Es/N0 from -10.5 to +3.5 dB, and it depends only on the code
+(N, K, E and the rate-matching mode). The correct path does not scale the
+same way. Its metric divided by S falls as Es/N0 rises, and near a level's
+crossing its upper tail reaches the lower part of the noise candidates'
+course. A limit that keeps every correct path therefore lies above most
+noise-only candidates until late in the decode.
 
-We chose the values in these steps, all at an LLR scale of 4:
+We chose the rule and the factors in these steps, all at an LLR scale of 4:
 
-- We traced the winner's metric at every pass of correct decodes in the model
-  (3,460 at AL4 between -4.5 and -4.0 dB, on seeds apart from the BLER run).
-  For each ramp we took the THRESHOLD that about 999 in 1,000 winners meet at
-  every pass, and kept the ramp with the lowest noise-only cycle fraction at
-  that THRESHOLD. A ramp of 12 sixteenths per leaf with THRESHOLD 490 loses 3
-  of the 3,460 AL4 winners. This step ran on model traces outside the
-  repository and no make target repeats it.
-- We then measured the AL4 settings in the table below with the BLER run.
-- AL8 LLRs are not punctured, so AL8 metrics run about 20 % higher and AL8
-  takes a profile of its own. We swept THRESHOLD and THRESHOLD_RAMP at AL8
-  with ``dv/bler/sweep.py`` on frames apart from the BLER run (seed tag 1),
-  first the noise-only fraction at -7.0 dB alone and then the BLER near the
-  crossing for the settings that stop noise early enough. We then counted
-  the errors of the best of them past the crossing, from -6.0 to -4.0 dB.
-  Every setting that met the noise-only target there lost 1 to 2 % of correct
-  AL8 frames. We chose (565, 8, 12), which stays below 1 % there, and it
-  misses the AL8 noise-only target (measured results below).
+- We traced the absolute metric of the correct path at every pass of
+  decodes without the limit (every level at its crossing and 1.5 and 3 dB
+  above it, payload sizes from 12 to 140 bits, N_MAX 9 and 10, 200 frames
+  each), and the best metric of noise-only candidates (100 each over the
+  same codes at -10.5, -4.0 and +3.5 dB). This ran on model traces outside
+  the repository, and no make target repeats it.
+- On these traces we compared S over the N recovered LLRs with the shortening
+  fills counted as 0 (the rule), the same with the fills counted, S over the
+  E channel LLRs before combining, and mixtures of the two, and progress in
+  leaves against progress in frozen leaves. Counting the fills inflates S
+  1.7 to 3.5 times at AL1 with A = 40. With a little loss allowed near the
+  crossing, S over the channel LLRs suits AL4 (about 0.48 of a decode for
+  A = 40) but leaves AL8 and AL16 at 0.82, and S over the recovered LLRs
+  does the reverse (AL4 0.82, AL8 and AL16 0.52 to 0.56). With every traced
+  correct path kept, the mean over the 81 noise cells stayed between 0.69
+  and 0.72 for every combination, so we kept the recovered-LLR sum and the
+  leaf count, which the path controller already follows.
+- For each slope we took the smallest base that keeps every traced correct
+  path, with a margin of 0.005 S. A slope of 0.24 S per N leaves needs a base
+  of 0.047 S, and BASE_FACTOR 13 and SLOPE_FACTOR 61 (0.051 S and 0.238 S)
+  cover it. Bases that keep correct paths down to half of the BLER near the
+  crossing gain at AL8 and AL16 but not at AL4 (0.81).
+- ``dv/bler/sweep.py`` then decoded the three settings below on fresh frames
+  with the real decoder (measured results).
 
-One profile cannot serve both levels. At the AL8 values, AL4 noise-only
-candidates stop late, and a threshold low enough for AL4 kills many correct
-AL8 paths (measured results below). A job that mixes AL4 and AL8
-candidates therefore sets HIGH_LEVEL = 8, and its AL8 candidates run with
-THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH.
-
-The gate trades BLER against false detections. A correct path whose hard
-decision at a CRC bit is wrong usually has a small abs(lambda), and below the
-gate it survives at a cost of abs(lambda), as it would in a forked decoder.
-A noise path also survives a mismatching CRC bit when abs(lambda) is below
-the gate, so each CRC bit kills it with a probability below 1/2.
-
-We estimate the false-detection rate of a noise-only candidate as
-
-  P(a path reaches p_0) x L x R x product over j of (1 - k_j),
-
-with R listed RNTIs and k_j the measured probability that a noise path is
-killed at CRC bit p_j with one RNTI. An RNTI leaves a path's mask at least as
-often as a one-RNTI path is killed, so the same k_j serve for four RNTIs. The
-estimate assumes that the CRC bits of a noise path act independently and
-ignores the threshold, which stops most noise-only candidates that pass the
-CRC bits before the end. For the floating-point CA-SCL, which checks L paths
-and R RNTIs at the end, the same reasoning gives L R 2^-24, 1.9e-6 for L = 8
-and four RNTIs.
+The false-detection probability of a noise-only candidate is estimated by
+counting, for every noise-only candidate of a run, the paths that could
+report a payload. After the last payload leaf no path forks or clones, so
+each path meets its remaining CRC bits (the tail, t bits) and the limit on
+its own. The model decodes the candidate with every CRC bit before the tail
+and the limit applied as the hardware applies them. In the tail it does not
+kill on a CRC mismatch. A path that is alive at the end counts with weight m
+2^-t, where m is the number of RNTIs in its mask when the tail starts. This
+treats the tail bits of a noise path as independent fair coins and takes a
+union bound over the RNTIs. The estimate is the mean of the summed weights
+over the candidates, so every way a payload can pass counts (the CRC bits
+checked, the limit, and the RNTI masks). For K = 64 the tail has 21 bits (p_3
+to p_23), and for A = 140 it has 17. The floating-point CA-SCL checks all 24
+bits on its L final paths, so the same count gives L R 2^-24 for every
+candidate, 4.8e-7 with one RNTI and 1.9e-6 with four at L = 8. The fixed-point
+decoder meets that only if the limit leaves fewer than L 2^(t-24) paths alive
+at the end on average (one path for K = 64 at L = 8), which a limit that
+keeps correct paths does not do.
 
 For budget purposes the model converts an ``et_index`` into a share of the
 decode cycles by charging every node up to the one that holds it with the
@@ -984,427 +996,162 @@ test measures the real cycles.
 Measured results
 ----------------
 
-``make bler`` runs ``dv/bler/run_bler.py`` at the recommended values. It
-decodes the same noisy frames at fixed seeds with the fixed-point model and
-with a floating-point CA-SCL with exact LLR updates (log-domain f and path
-metric). The floating-point decoder forks every information bit, CRC bits
-included, has no threshold, checks the CRC on all L paths at the end and
-returns the most likely path that passes. Its result for every frame is
-cached under ``build/bler``, so the fixed-point side can be rerun alone.
-``dv/bler/sweep.py`` runs the same evaluation for a list of settings.
+``make bler`` runs ``dv/bler/run_bler.py``, which has four parts at the
+recommended setting, all at fixed seeds and with at most four worker
+processes:
 
-Stream LLRs are 4 times the exact LLR, rounded and clipped to 8 bits. The
-code is A = 40, K = 64, N = 512, L = 8, with one RNTI, QPSK over AWGN and
-2,000 frames a point. The noise-only candidates are 2,000 AL4 candidates at
-Es/N0 = -4.25 dB and 2,000 AL8 candidates at -7.0 dB (the total power of
-signal plus noise, near each level's crossing), each decoded once with one
-RNTI and once with four at its own level's values. Their cycle fractions
-come from the budget model above. A further decode of each noise-only
-candidate, with CRC_GATE = 255 and no threshold, lets every path reach every
-CRC bit and gives the k_j of the false-detection estimate for any gate.
+- ``gap``: the fixed-point model against a floating-point CA-SCL with exact
+  LLR updates (log-domain f and path metric), N = 512, K = 64 (A = 40), L = 8,
+  one RNTI, QPSK over AWGN, AL4 and AL8, 2,000 frames a point. The
+  floating-point decoder forks every information bit, CRC bits included, has
+  no limit, and returns the most likely of its L paths that passes the CRC.
+  Its result for every frame is cached under ``build/bler``.
+- ``floor``: every level from its crossing to 3 dB above it in 0.5 dB steps,
+  the fixed-point BLER against the floating-point BLER 0.3 dB lower, 10,000
+  frames a point.
+- ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
+  and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR
+  scales of the AL16, AL4 and AL1 crossings (-10.25, -4.25 and +3.25 dB),
+  with one and four RNTIs, at L = 8 with the large build's cycle budget and
+  L = 4 with the small build's. It reports the budgeted cycles, the
+  false detections counted and the estimate above, 500 candidates a cell.
+- ``clean``: noiseless AL8 and AL16 codewords with A = 84 and 140 at
+  N_MAX 10 (N = 1,024), 20 each.
 
-Each grid runs past its crossing (to -2.0 dB at both levels), and the run
-reports two crossings of 1e-2, the first fall through it and the last one,
-after which every point stays below. The AL4 figures below come from
-``python3 dv/bler/run_bler.py --workers 3``, which is ``make bler`` with
-three worker processes in place of four (the seeds and the figures do not
-depend on the worker count). That run took 772 s on a shared 8-core machine.
-The AL8 figures come from ``python3 dv/bler/run_bler.py --levels 8`` at the
-recommended AL8 values, which took 190 s with the floating-point results
-taken from the cache of the first run.
+``python3 dv/bler/run_bler.py --parts noise --noise-frames 30`` or the like
+runs one part. ``dv/bler/sweep.py`` runs the noise part and a count of
+correct frames lost to the limit (frames decoded right without the limit and
+lost with it, every level, the payload sizes above, at the crossing and 1.5
+and 3 dB above it) for a list of settings.
 
-.. list-table:: Recommended values, ``make bler``, 2,000 frames a point
+Stream LLRs are 4 times the exact LLR, rounded and clipped to 8 bits.
+Noise-only candidates are taken at the total power of signal plus noise.
+Settings below are written (BASE_FACTOR, SLOPE_FACTOR).
+
+.. list-table:: ``python3 dv/bler/sweep.py --frames 60 --noise-frames 30 --setting 20,51 --setting 13,61 --setting 8,67``
    :header-rows: 1
 
    * - figure
-     - AL4 (490, 8, 12)
-     - AL8 (565, 8, 12)
-   * - Es/N0 points
-     - -4.5, -4.25, -4.0, -3.75, -3.0, -2.0 dB
-     - -7.5, -7.25, -7.0, -6.75, -6.5, -6.0, -5.0, -4.0, -3.0, -2.0 dB
-   * - BLER of the floating-point CA-SCL
-     - 1.90, 0.55, 0.25, 0.25, 0.00, 0.00 %
-     - 2.05, 0.75, 0.40, 0.15, 0.00, 0.00, 0.00, 0.00, 0.00, 0.00 %
-   * - BLER of the fixed-point model
-     - 2.35, 1.00, 0.90, 0.70, 0.50, 0.85 %
-     - 2.75, 1.25, 0.55, 0.70, 0.40, 0.50, 0.80, 0.80, 0.80, 0.10 %
-   * - Es/N0 at BLER 1e-2, floating point
-     - -4.37 dB
-     - -7.32 dB
-   * - fixed point, first crossing and gap (target at most 0.3 dB)
-     - -4.25 dB, 0.12 dB
-     - -7.18 dB, 0.14 dB
-   * - fixed point, last crossing and gap
-     - -4.25 dB, 0.12 dB
-     - -7.18 dB, 0.14 dB
+     - (20, 51)
+     - (13, 61), recommended
+     - (8, 67)
+   * - frames decoded right without the limit and lost with it, of 4,140 (60 a point)
+     - 1
+     - 0
+     - 0
+   * - noise-only cells above 0.60 of a full decode, L = 8 (large)
+     - 114 of 138
+     - 118 of 138
+     - 120 of 138
+   * - worst cell, L = 8 (large)
+     - 0.935
+     - 0.937
+     - 0.938
+   * - noise-only cells above 0.60, L = 4 (small)
+     - 92 of 114
+     - 92 of 114
+     - 92 of 114
+   * - false-detection estimate, L = 8, one / four RNTIs, mean over cells
+     - 1.0e-5 / 4.0e-5
+     - 1.1e-5 / 4.3e-5
+     - 1.1e-5 / 4.4e-5
+   * - highest cell, L = 8, four RNTIs
+     - 1.8e-4
+     - 1.8e-4
+     - 1.8e-4
+   * - false-detection estimate, L = 4, one / four RNTIs, mean over cells
+     - 2.6e-6 / 1.0e-5
+     - 2.7e-6 / 1.1e-5
+     - 2.7e-6 / 1.1e-5
+   * - false detections counted, 8,280 decodes at L = 8 and 6,840 at L = 4
+     - 0
+     - 0
+     - 0
 
-The settings are written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). AL4 meets the
-target, with little margin, since the model reaches exactly 1.00 % at -4.25 dB
-and stays between 0.50 and 0.90 % up to -2.0 dB. AL8 meets it at both
-crossings, also with little margin. Both curves flatten instead of falling
-with the floating-point ones, and AL8 stays at 0.80 % from -5.0 to -3.0 dB,
-where the floating-point decoder makes no error. The floor comes mostly from
-correct paths that the threshold profile kills. We decoded the same 2,000
-frames of the -3.75 dB (AL4) and the -7.0 and -6.75 dB (AL8) points once more
-with CRC_GATE = 8 and without the threshold, by a script outside the
-repository. They had 7, 8 and 9 errors, against 14, 12 and 18 with the
-AL4 values and the former AL8 values (560, 8, 12). The metric of a correct path need not fall as
-Es/N0 rises, since the LLR scale grows with it.
+That sweep took 17 minutes on a shared 8-core machine. Thirty candidates a
+cell give the cycle fraction to about 0.03. The recommended setting is the
+one of the three that loses no correct frame with the larger base. The
+cycle fraction hardly moves between them, because it is set by where the
+noise-only course crosses the limit late in the decode.
 
-.. list-table:: Noise-only candidates, ``make bler``, 2,000 candidates a level
+.. list-table:: Noise-only budgeted cycles at (13, 61) by level, one RNTI, from the sweep above
    :header-rows: 1
 
-   * - figure
-     - AL4, one RNTI
-     - AL4, four RNTIs
-     - AL8, one RNTI
-     - AL8, four RNTIs
-   * - et_index / N
-     - 0.881
-     - 0.881
-     - 0.923
-     - 0.923
-   * - budgeted cycles, large and small (target at most 0.60)
-     - 0.488, 0.539
-     - 0.488, 0.539
-     - 0.647, 0.683
-     - 0.647, 0.683
-   * - candidates with a path alive at p_0
-     - 52.6 %
-     - 52.6 %
-     - 83.5 %
-     - 83.5 %
-   * - mean CRC kill probability k_j
-     - 0.395
-     - 0.395
-     - 0.393
-     - 0.393
-   * - false detections counted
-     - 0
-     - 0
-     - 0
-     - 0
-   * - false-detection estimate
-     - 1.9e-5
-     - 7.5e-5
-     - 3.1e-5
-     - 1.3e-4
-   * - floating-point CA-SCL, four RNTIs, false detections counted and estimate
-     -
-     - 0, 1.9e-6
-     -
-     - 0, 1.9e-6
-
-AL8 misses the noise-only target on both builds. At CRC_GATE = 8 the kill
-probability k_j of a noise path stays below the 0.5 of the hard rule, so the
-estimates are 40 to 60 times the floating-point decoder's. Every count is 0
-in 2,000 candidates, which bounds no rate below about 1.5e-3 (95 %). The
-core-level test measures the real cycles on 24 candidates a row (test plan,
-``test_noise_fraction``).
-
-.. list-table:: Settings tried, (THRESHOLD, CRC_GATE, THRESHOLD_RAMP) at AL4 and AL8
-   :header-rows: 1
-
-   * - AL4, AL8
-     - frames a point, noise-only candidates
-     - AL4 gap
-     - AL8 gap
-     - AL4 noise-only budgeted cycles, large and small, one RNTI (four RNTIs)
-     - AL4 false detections, four RNTIs
-   * - (512, 0, 0), (640, 0, 0), the former rule
-     - 500, 500
-     - 0.33 dB
-     - not run
-     - 0.773, 0.797 (0.774, 0.799)
-     - 0
-   * - (512, 2, 0), (640, 2, 0)
-     - 500, 500
-     - 0.30 dB
-     - not run
-     - 0.773, 0.797 (0.775, 0.799)
-     - 0
-   * - (512, 4, 0), (640, 4, 0)
-     - 500, 500
-     - 0.22 dB
-     - not run
-     - 0.774, 0.798 (0.775, 0.799)
-     - 0
-   * - (512, 8, 0), (640, 8, 0)
-     - 500, 500
-     - 0.15 dB
-     - not run
-     - 0.774, 0.798 (0.776, 0.800)
-     - 0
-   * - (490, G, 11), (600, G, 12) for G = 0, 2, 4
-     - 500, 500
-     - no crossing, 1.0 % or more down to -3.75 dB
-     - not run
-     - 0.512, 0.561 (same)
-     - 0
-   * - (490, 8, 11), (600, 8, 12)
-     - 500, 500
-     - 0.47 dB
-     - not run
-     - 0.512, 0.561 (same)
-     - 0
-   * - (500, G, 14), (620, G, 16) for G = 0, 2, 4
-     - 500, 500
-     - no crossing, 1.0 % or more down to -3.75 dB
-     - not run
-     - 0.504, 0.553 (same)
-     - 0
-   * - (500, 8, 14), (620, 8, 16)
-     - 500, 500
-     - 0.47 dB
-     - not run
-     - 0.504, 0.553 (same)
-     - 0
-   * - (490, 8, 12), (560, 8, 12)
-     - 2,000, 2,000
-     - 0.12 dB
-     - 0.15 dB at the first crossing, 4.40 dB at the last
-     - 0.488, 0.539 (same)
-     - 0
-   * - (490, 8, 12), (565, 8, 12), recommended
-     - 2,000, 2,000
-     - 0.12 dB
-     - 0.14 dB at both crossings
-     - 0.488, 0.539 (same)
-     - 0
-
-The 500-frame rows come from ``python3 dv/bler/sweep.py`` (BLER) and
-``python3 dv/bler/sweep.py --levels '' --frames 0`` (noise only). That run
-was stopped after the first AL8 point, so it has no AL8 gaps, and its
-floating-point crossing at AL4 was -4.40 dB. At 500 frames a crossing moves
-by about 0.1 dB with one error, and the ramped rows at 500 frames show the
-same floor as above. A 2,000-frame run of three settings was stopped after
-its first point (AL4, -4.5 dB), where the BLER was 2.70 % with CRC_GATE = 4,
-2.35 % with 8 and 3.45 % with the former rule, all with THRESHOLD_RAMP = 12 and
-THRESHOLD 490 except the former rule (512, no ramp), against 1.90 % for the
-floating-point decoder. We chose CRC_GATE = 8 over 4 for the BLER margin and
-accept the higher false-detection estimate.
-
-We swept the AL8 values with CRC_GATE kept at 8 and the AL4 values kept at
-(490, 8, 12). Every row below ran on frames apart from the BLER run (seed tag
-1): 400 AL8 noise-only candidates at -7.0 dB, and for the BLER 2,000 frames at
--7.5, -7.25 and -7.0 dB, where the floating-point CA-SCL crosses 1e-2 at
--7.35 dB. A gap above 0.35 dB shows as the fixed-point BLER at -7.0 dB, since
-the curve had not crossed by then. No noise-only candidate was falsely
-detected in any row, with one RNTI or with four.
-
-.. list-table:: AL8 settings tried, (THRESHOLD, CRC_GATE, THRESHOLD_RAMP)
-   :header-rows: 1
-
-   * - AL8 setting
-     - AL8 gap, or BLER where it had not crossed
-     - budgeted cycles, large and small, one RNTI (four RNTIs)
-     - false-detection estimate, four RNTIs
-   * - (520, 8, 12)
-     - 3.55 % at -7.0 dB
-     - 0.351, 0.412 (same)
-     - 2.2e-5
-   * - (530, 8, 12)
-     - 2.45 % at -7.0 dB
-     - 0.395, 0.454 (same)
-     - 4.0e-5
-   * - (540, 8, 12)
-     - 1.80 % at -7.0 dB
-     - 0.449, 0.504 (same)
-     - 6.0e-5
-   * - (540, 8, 14)
-     - 2.25 % at -7.0 dB
-     - 0.399, 0.456 (same)
-     - 4.1e-5
-   * - (550, 8, 12)
-     - 0.31 dB
-     - 0.517, 0.565 (same)
-     - 8.3e-5
-   * - (550, 8, 13)
-     - 1.00 % at -7.0 dB
-     - 0.484, 0.535 (same)
-     - 7.3e-5
-   * - (550, 8, 14)
-     - 1.50 % at -7.0 dB
-     - 0.459, 0.511 (0.459, 0.512)
-     - 6.1e-5
-   * - (555, 8, 13)
-     - 0.27 dB
-     - 0.525, 0.573 (same)
-     - 8.3e-5
-   * - (560, 8, 12)
-     - 0.22 dB
-     - 0.596, 0.637 (0.597, 0.638)
-     - 1.1e-4
-   * - (560, 8, 14)
-     - 0.27 dB
-     - 0.536, 0.582 (same)
-     - 8.3e-5
-   * - (560, 8, 15)
-     - 1.10 % at -7.0 dB
-     - 0.500, 0.549 (same)
-     - 7.4e-5
-   * - (560, 8, 16)
-     - 1.30 % at -7.0 dB
-     - 0.469, 0.521 (0.470, 0.521)
-     - 6.4e-5
-   * - (565, 8, 14)
-     - 0.22 dB
-     - 0.581, 0.623 (0.581, 0.624)
-     - 9.8e-5
-   * - (565, 8, 15)
-     - 0.27 dB
-     - 0.546, 0.591 (0.546, 0.592)
-     - 8.4e-5
-   * - (565, 8, 16)
-     - 1.05 % at -7.0 dB
-     - 0.517, 0.564 (same)
-     - 7.6e-5
-   * - (570, 8, 16)
-     - 0.27 dB
-     - 0.559, 0.602 (0.559, 0.603)
-     - 8.5e-5
-   * - (570, 8, 17)
-     - 1.00 % at -7.0 dB
-     - 0.519, 0.566 (0.520, 0.566)
-     - 7.6e-5
-   * - (575, 8, 18)
-     - 1.20 % at -7.0 dB
-     - 0.521, 0.566 (0.521, 0.567)
-     - 7.5e-5
-
-The settings below ran for the noise-only fraction alone, because their
-fraction misses the target or lies well inside it, where the kill of correct
-paths raises the BLER (the 520 and 540 rows above).
-
-.. list-table:: AL8 settings tried for the noise-only fraction only
-   :header-rows: 1
-
-   * - AL8 setting
-     - budgeted cycles, large and small, one RNTI (four RNTIs)
-     - false-detection estimate, four RNTIs
-   * - (520, 8, 13)
-     - 0.326, 0.387 (same)
-     - 1.5e-5
-   * - (520, 8, 14)
-     - 0.299, 0.360 (same)
-     - 8.6e-6
-   * - (520, 8, 16)
-     - 0.234, 0.291 (same)
-     - 3.6e-6
-   * - (540, 8, 13)
-     - 0.419, 0.476 (same)
-     - 4.8e-5
-   * - (540, 8, 16)
-     - 0.336, 0.395 (same)
-     - 2.4e-5
-   * - (560, 8, 13)
-     - 0.570, 0.613 (0.570, 0.614)
-     - 9.5e-5
-   * - (565, 8, 12), recommended
-     - 0.631, 0.669 (same)
-     - 1.2e-4
-   * - (570, 8, 12)
-     - 0.670, 0.704 (0.670, 0.705)
-     - 1.2e-4
-   * - (580, 8, 12)
-     - 0.726, 0.755 (0.727, 0.756)
-     - 1.3e-4
-   * - (580, 8, 13)
-     - 0.707, 0.738 (0.708, 0.739)
-     - 1.3e-4
-   * - (580, 8, 14)
-     - 0.689, 0.721 (0.690, 0.722)
-     - 1.3e-4
-   * - (580, 8, 16)
-     - 0.643, 0.679 (0.643, 0.680)
-     - 1.1e-4
-   * - (600, 8, 12)
-     - 0.791, 0.813 (0.792, 0.814)
-     - 1.4e-4
-   * - (600, 8, 13)
-     - 0.784, 0.807 (0.785, 0.808)
-     - 1.4e-4
-   * - (600, 8, 14)
-     - 0.776, 0.800 (0.777, 0.801)
-     - 1.4e-4
-   * - (600, 8, 16)
-     - 0.757, 0.782 (0.758, 0.783)
-     - 1.4e-4
-
-Lowering THRESHOLD by 5 or raising THRESHOLD_RAMP by 1 lowers the noise-only
-fraction by about 0.03 and raises the BLER at -7.0 dB by up to 0.5 percentage
-points. These rows come from ``python3 dv/bler/sweep.py --levels 8
---noise-levels 8 --points=-7.5,-7.25,-7.0 --seed-tag 1`` with one
-``--setting`` per row, and for the noise-only rows from ``--levels ''
---frames 0 --noise-frames 400``. The first BLER run also had the -6.75 and
--6.5 dB points in its grid and was stopped after -7.0 dB.
-
-Near the crossing, (555, 8, 13) met both targets (0.27 dB, 0.573 on the small
-build). Past the crossing it loses correct frames that the decode without a
-threshold keeps, because the ramped limit is low over the first leaves,
-where a correct path at high Es/N0 can pay for a few large LLRs at once. We
-counted these losses on 2,000 AL8 frames a point, on seeds apart from the
-BLER run, with a script outside the repository.
-
-.. list-table:: AL8 errors past the crossing, 2,000 frames a point
-   :header-rows: 1
-
-   * - AL8 setting
-     - -6.0 dB
-     - -5.0 dB
-     - -4.0 dB
-   * - (555, 8, 13)
-     - 23
-     - 37
-     - 30
-   * - (560, 8, 12)
-     - 15
-     - 19
-     - 15
-   * - (560, 8, 13)
-     - 21
-     - 28
-     - 24
-   * - (565, 8, 12), recommended
+   * - level
+     - cells, L = 8
+     - L = 8 (large), lowest, mean, highest
+     - L = 4 (small), lowest, mean, highest
+   * - AL1
+     - 9
+     - 0.603, 0.690, 0.754
+     - 0.583, 0.665, 0.737
+   * - AL2
      - 12
-     - 14
-     - 9
-   * - (565, 8, 13)
-     - 15
-     - 21
-     - 20
-   * - (570, 8, 12)
-     - 9
-     - 10
-     - 6
-   * - (560, 8, 0), flat threshold
-     - 4
-     - 1
-     - 0
-   * - no threshold (CRC_GATE = 8)
-     - 4
-     - 1
-     - 0
+     - 0.659, 0.753, 0.852
+     - 0.631, 0.690, 0.763
+   * - AL4
+     - 12
+     - 0.320, 0.719, 0.884
+     - 0.398, 0.700, 0.856
+   * - AL8
+     - 18
+     - 0.253, 0.760, 0.932
+     - 0.331, 0.665, 0.831
+   * - AL16
+     - 18
+     - 0.241, 0.718, 0.925
+     - 0.320, 0.673, 0.848
 
-Every setting in this table that meets the AL8 noise-only target loses more
-than 1 % at some point past the crossing. The settings that stay below 1 %
-have a THRESHOLD of 560 or more with a ramp of 12, and they all miss the
-noise-only target (0.637, 0.669 and 0.704 on the small build for THRESHOLD
-560, 565 and 570). We chose (565, 8, 12). On the frames of ``make bler`` the
-former (560, 8, 12) reaches 1.00 to 1.15 % from -5.0 to -3.0 dB, so its last
-crossing of 1e-2 is 4.40 dB from the floating-point one, while (565, 8, 12)
-stays at 0.80 % there (above). The AL8 noise-only target is missed at the
-recommended values, by 0.047 on the large build and 0.083 on the small one.
-A profile that is not linear in the leaf index, or a limit scaled to the
-channel, might meet both targets, and either needs a change of the
-specification.
+Only A = 12 meets the target at AL4, AL8 and AL16 (0.24 to 0.44), and every
+cell with A = 40 or more misses it, the worst being A = 140 with N = 1,024.
+Four RNTIs add at most 0.007. The model tests give the same picture on their
+own seeds at (13, 61): AL4 at -4.25 dB budgets 0.82 (large) and 0.84
+(small), AL8 at -7.0 dB 0.77 and 0.80, AL16 at -10.5 dB 0.78 and 0.80, AL1
+and AL2 at their crossings 0.75 to 0.79, and AL4 with A = 100 0.91 and 0.92.
 
-With the AL8 values given to the AL4 candidates of a mixed job, as the single
-profile did, AL4 noise-only candidates stop late. On the 2,000 AL4 noise-only
-candidates of ``make bler`` (-4.25 dB), the budgeted cycles on the large and
-small builds are 0.808 and 0.829 at (560, 8, 12), the former single profile,
-and 0.799 and 0.820 at (555, 8, 13), with one RNTI. Four RNTIs add at most
-0.002. These come from ``python3 dv/bler/sweep.py --levels '' --noise-levels
-4 --frames 0 --noise-frames 2000`` with the two settings. The job-level model
-test ``test_noise_cycles_al4_in_mixed_job`` decodes such candidates through
-the level selection of a mixed job.
+.. list-table:: ``python3 dv/bler/run_bler.py --parts gap``, recommended (13, 61), 2,000 frames a point
+   :header-rows: 1
+
+   * - figure
+     - AL4
+     - AL8
+   * - Es/N0 points
+     - -4.75, -4.5, -4.25, -4.0, -3.75 dB
+     - -7.75, -7.5, -7.25, -7.0, -6.75 dB
+   * - BLER of the floating-point CA-SCL
+     - 3.50, 2.00, 0.90, 0.60, 0.20 %
+     - 3.10, 1.60, 0.90, 0.35, 0.15 %
+   * - BLER of the fixed-point model
+     - 5.35, 3.65, 2.40, 1.25, 0.70 %
+     - 5.15, 2.50, 2.15, 1.50, 0.95 %
+   * - Es/N0 at BLER 1e-2, floating point and fixed point
+     - -4.28 dB, -3.90 dB
+     - -7.30 dB, -6.78 dB
+   * - gap (target at most 0.3 dB)
+     - 0.38 dB
+     - 0.52 dB
+
+The run took 649 s on a shared 8-core machine with four workers. Both gaps
+miss the target. The sweep above lost no correct frame to the limit, so the
+gap comes from the hard CRC rule, which kills a correct path whose decision
+at a CRC bit is wrong, where the floating-point decoder forks CRC bits and
+checks them at the end.
+
+We decoded the frames of four of these points once more with the former gate
+(CRC_GATE 8, a mismatch below abs(lambda) 8 takes the expected bit at that
+cost) in place of the hard rule, by a script outside the repository. With
+and without the limit the BLER was the same, 1.30 and 0.60 % at AL4 (-4.25
+and -4.0 dB) and 1.05 and 0.65 % at AL8 (-7.25 and -7.0 dB), which puts both
+gaps near 0.1 dB. The gate lets a noise path through a mismatching CRC bit,
+though, and the former measurements put its false-detection estimate 40 to
+70 times above the floating-point decoder's, further from that target than
+the hard rule. We kept the hard rule, as the decision on the rule asks, and
+the BLER target is missed.
+
+``python3 dv/bler/run_bler.py --parts floor`` (10,000 frames a point, every
+level) and the 500-candidate noise part were not run. At the machine's load
+during this work the floor part needs several hours and the noise part about
+an hour. ``python3 dv/bler/run_bler.py --parts clean`` detected all 20
+noiseless codewords of each of AL8 and AL16 with A = 84 and 140 at
+N = 1,024, and the model tests detect one with A = 100 at each level
+(``test_n1024_clean_codeword_recommended``).

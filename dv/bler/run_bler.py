@@ -81,7 +81,8 @@ class TailSurvey(decoder.ListDecoder):
     def weight(self):
         if not self.active.any():
             return 0.0
-        rntis = np.array([bin(int(m)).count("1") for m in self.tail_mask])
+        masks = self.mask if self.tail_mask is None else self.tail_mask
+        rntis = np.array([bin(int(m)).count("1") for m in masks])
         return float((rntis * self.active).sum()) * 2.0 ** -len(self.tail)
 
 

@@ -49,10 +49,10 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   planning, least-loaded dispatch to the cores, withdrawal after a detection.
 - Min-sum SCL with rate-0, repetition, rate-1 and SPC nodes, lock-step
   copy-on-write stage banks, pipelined 2L-to-L selection, CRC bits checked
-  against their expected values with RNTI masks, a reliability gate on CRC
-  mismatches (`CRC_GATE`) and a metric threshold that rises along the decode
-  (`THRESHOLD_RAMP`) for early termination, with a second threshold profile
-  for the higher aggregation levels of a job (`HIGH_LEVEL`).
+  against their expected values with RNTI masks, and an early-termination
+  limit that scales with the sum of the candidate's recovered LLR magnitudes
+  and rises along the decode (`BASE_FACTOR`, `SLOPE_FACTOR`), one setting for
+  every level, code length and payload size.
 - Polar encoder and rate matcher: CRC6 or CRC11 with parity-check bits and
   optional coded-bit interleaving for uplink control, CRC24C with RNTI
   scrambling and input interleaving for downlink loopback, N from 32 to N_MAX,
@@ -63,8 +63,8 @@ The interface is specified in `doc/interface.rst`, the arithmetic and
 microarchitecture in `doc/architecture.rst`, the test plan in
 `doc/test_plan.rst` and the design review in `doc/design_review.rst`. Software
 sees the block through `sw/include/gsk_regs.h`. The recommended values of
-`THRESHOLD`, `CRC_GATE`, `THRESHOLD_RAMP` and the second profile are in the
-decode descriptor section of the interface specification.
+`BASE_FACTOR` and `SLOPE_FACTOR` are in the decode descriptor section of the
+interface specification.
 
 ## Running
 
@@ -84,7 +84,7 @@ make lint test elab formal mutants
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row, or proves the copy equivalent (`make mutant-proofs` and `make mutant-runs` are its two halves) |
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
-| `make bler` | fixed-point model against a floating-point CA-SCL at the recommended descriptor values (outside CI) |
+| `make bler` | fixed-point model against a floating-point CA-SCL, noise-only cycles and false-detection estimate at the recommended limit (outside CI) |
 | `make synth` | ASAP7 synthesis with the OpenROAD flow and OpenSTA timing (outside CI) |
 
 ## Measured results
@@ -96,27 +96,31 @@ counts come from Verilator simulation of the RTL.
 |---|---|---|---|---|
 | target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
 | same code, decoder core alone, task to result | 680 cycles | 781 cycles | | `make test` (`test_latency_target`) |
-| AL4 noise-only mean cycles over a full decode at the AL4 values, one / four RNTIs | 0.549 / 0.462 | 0.566 / 0.506 | at most 0.60 | `make test` (`test_noise_fraction`) |
+| AL4 noise-only mean cycles over a full decode, former rule at the former AL4 values, one / four RNTIs | 0.549 / 0.462 | 0.566 / 0.506 | at most 0.60 | `make test` (`test_noise_fraction`) |
 | same, CRC bits only, one / four RNTIs | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
-| AL8 noise-only mean cycles at the AL8 values, one / four RNTIs | 0.597 / 0.638 | 0.603 / 0.624 | at most 0.60 | `make test` (`test_noise_fraction_al8`, expected failure) |
+| AL8 noise-only mean cycles, former rule at the former AL8 values, one / four RNTIs | 0.597 / 0.638 | 0.603 / 0.624 | at most 0.60 | `make test` (`test_noise_fraction_al8`, expected failure) |
 | same, CRC bits only, one / four RNTIs | 0.807 / 0.811 | 0.759 / 0.793 | reported | `make test` (`test_noise_fraction_al8`) |
-| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels at the per-level values | 0.908 | 0.969 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
-| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8, first and last crossing | 0.12 / 0.14 dB | | at most 0.3 dB | `make bler` |
-| noise-only budgeted cycles in the model, 2,000 candidates, AL4 / AL8 | 0.488 / 0.647 | 0.539 / 0.683 | at most 0.60 | `make bler` |
+| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels, former rule at the per-level values | 0.908 | 0.969 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
+| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / 0.52 dB | | at most 0.3 dB | `make bler` (`--parts gap`) |
+| noise-only budgeted cycles in the model at the recommended limit, cells (level, payload size, N, LLR scale) above 0.60, 30 candidates a cell | 118 of 138 (worst 0.937) | 92 of 114 (worst 0.857) | at most 0.60 | `dv/bler/sweep.py` |
+| false-detection estimate in the model, four RNTIs, mean over the same cells | 4.3e-5 | 1.1e-5 | floating-point CA-SCL at L=8, 1.9e-6 | `dv/bler/sweep.py` |
 
-The noise-fraction tests decode 24 noise-only candidates a row, AL4 at
--4.25 dB and AL8 at -7.0 dB (near each level's BLER 1e-2 point), and the
-small build runs them at L=4. The BLER run decodes 2,000 frames a point at
-fixed seeds (N=512, K=64, L=8, QPSK over AWGN, one RNTI) from the crossing
-up to -2.0 dB, at the recommended values (490, 8, 12) for AL4 and
-(565, 8, 12) for AL8, written (THRESHOLD, CRC_GATE, THRESHOLD_RAMP). Its
-AL4 part took 772 s and its AL8 part 190 s (floating-point results taken
-from the cache) on a shared 8-core machine. The fixed-point curves flatten
-below 1e-2, at 0.50 to 0.90 % for AL4 and 0.80 % for AL8 from -5.0 to
--3.0 dB, where the floating-point decoder makes no error. None of the 2,000
-noise-only candidates of each level was falsely detected. The estimate from
-the measured per-bit kill probability at the CRC bits is 7.5e-5 (AL4) and
-1.3e-4 (AL8) with four RNTIs, against 1.9e-6 for the floating-point CA-SCL.
+The RTL rows above were measured with the former early-termination rule
+(an absolute threshold with a ramp, a CRC gate and two per-level profiles),
+which the RTL still implements. The model now follows the scaled limit, so
+those rows will be measured again when the RTL follows it. The noise-fraction
+tests decoded 24 noise-only candidates a row, AL4 at -4.25 dB and AL8 at
+-7.0 dB, and the small build ran them at L=4.
+
+The model rows come from `python3 dv/bler/sweep.py --frames 60
+--noise-frames 30 --setting 20,51 --setting 13,61 --setting 8,67` (17
+minutes on a shared 8-core machine) at the recommended (13, 61), written
+(BASE_FACTOR, SLOPE_FACTOR). That sweep lost no correct frame to the limit
+in 4,140 frames over every level, payload sizes 12 to 140 bits and N from
+128 to 1,024, from each crossing to 3 dB above it, and counted no false
+detection. The gap row comes from `python3 dv/bler/run_bler.py --parts gap`
+(N=512, K=64, L=8, QPSK over AWGN, one RNTI, 2,000 frames a point, 649 s),
+which is the first part of `make bler`.
 
 Synthesis on ASAP7 (`make synth`, the OpenROAD flow's synthesis, timed with
 OpenSTA at the slow corner at 575 MHz, ideal clock and no wires, before
@@ -178,42 +182,38 @@ for. At the CPU time above, two cores need at least 49 minutes.
 
 ## Known issues
 
-- AL8 misses the noise-only target. At the AL8 values (565, 8, 12) AL8
-  noise-only candidates stop at 0.597 to 0.638 (large) and 0.603 to 0.624
-  (small) of a full decode in the core test (`test_noise_fraction_al8`, an
-  expected failure) and at 0.647 (large) and 0.683 (small) in the budget
-  model over 2,000 candidates. AL8 values that
-  meet 0.60, such as (555, 8, 13), keep the AL8 BLER above 1e-2 from -6.0 to
-  -3.0 dB, and so do the former (560, 8, 12) values on the frames of
-  `make bler` (design review L1). The architecture document has the
-  trade-off table.
-- The ramped threshold kills correct paths whose final metric would meet
-  `THRESHOLD`, because the metric of a correct path grows with the LLR scale.
-  The fixed-point BLER curves flatten at 0.50 to 0.90 % (AL4) and 0.80 % (AL8)
-  above the crossing, where the floating-point CA-SCL makes no error, and
-  AL16 candidates at the AL8 values lose 1.5 % or more at -8.0 dB (L1). The
-  BLER target is met with little margin.
-- The recommended values hold for N=512 only. With N_MAX 10 a candidate with
-  N=1,024 starts below a negative limit, so even a clean codeword is never
-  detected (L2).
-- The noise-only target holds only near the Es/N0 and payload size at which
-  each profile was chosen. AL4 noise-only candidates at -5.5 to -7.0 dB
-  budget about 0.83 of a full decode, an AL4 task with A=100 about 0.91, AL1
-  and AL2 candidates at the AL4 values 0.76 to 0.78 and AL16 candidates at the
-  AL8 values about 0.80 (L3 to L5). Two profiles a job cannot give AL1, AL2,
-  AL4, AL8 and AL16 values of their own.
-- At L=1 the threshold ramp can kill a path whose final metric meets
-  `THRESHOLD`, so L=1 equals SC decoding only with `THRESHOLD_RAMP` 0 (L6).
-- `CRC_GATE` 127 is accepted but kills only at abs(lambda) 127 (L7).
-- At `CRC_GATE` 8 the false-detection estimates for four RNTIs are 7.5e-5
-  (AL4) and 1.3e-4 (AL8), 40 to 70 times the floating-point CA-SCL's 1.9e-6.
-  None was counted in 2,000 noise-only candidates of each level, nor in the
-  review's 40,000-candidate runs.
-- The review's failing model cases stay in
-  `dv/model/tests/test_model_rule_review.py` and
-  `dv/model/tests/test_model_level_review.py` as expected failures.
-- No test shows bits 21 to 23 of `THRESHOLD_HIGH`, because no ramp can bring
-  such a limit down to the metrics of a decode.
+- The RTL, the core-level and top-level tests, the host tests and the test
+  plan still follow the former rule (THRESHOLD, CRC_GATE, THRESHOLD_RAMP and
+  the HIGH_LEVEL profile), while the model, the specifications and
+  `gsk_regs.h` follow the scaled limit. The testbench's model adapter imports
+  names the model no longer has, so the cocotb tests do not run until the RTL
+  and the testbench follow the new descriptor words.
+- The noise-only cycle target is missed at the recommended limit (13, 61).
+  In the model sweep 118 of 138 cells (large build) and 92 of 114 (small)
+  stay above 0.60 of a full decode, with AL4 at about 0.82 for A=40 and the
+  worst cells at 0.93 (A=140, N=1,024). Only A=12 meets it at AL4 to AL16.
+  Near a level's crossing the metric of a correct path reaches that of the
+  best noise-only path, so a limit that keeps correct paths stops noise late
+  (model tests `test_noise_cycles_*`, expected failures).
+- The false-detection estimate misses the floating-point CA-SCL's. With the
+  hard CRC rule and no fork after the last payload bit, up to L paths reach
+  the end checked by the tail bits only (21 for K=64, 17 for A=140). The
+  estimate at the recommended limit is 4.3e-5 with four RNTIs at L=8 (mean
+  over the sweep's cells, 1.8e-4 in the worst cell) against 1.9e-6 for the
+  floating-point CA-SCL. None was counted in the sweep.
+- Two paths lose the codeword of `test_list2_rep_crc_bit_small_lambda`
+  (expected failure), whose REP decision at p_2 leans the wrong way with a
+  small abs(lambda). The hard CRC rule kills that path, where the former gate
+  kept it.
+- The fixed-point model misses the 0.3 dB BLER target: the gap to the
+  floating-point CA-SCL at 1e-2 is 0.38 dB at AL4 and 0.52 dB at AL8
+  (`make bler`, gap part, 2,000 frames a point). The limit loses no correct
+  frame there. The loss comes from the hard CRC rule, which kills a correct
+  path whose decision at a CRC bit is wrong. A gate on such mismatches, as
+  in the former rule, recovers part of it and raises the false-detection
+  estimate.
+- The BLER floor check (`make bler`, `--parts floor`, 10,000 frames a point
+  for every level) and the 500-candidate noise part have not been run.
 - The large `gsk_top` has no synthesis figure (its run did not finish), and
   the large core was last timed at -563.0 ps before its pipeline changes.
 - The small `gsk_cand_buf` alone misses 575 MHz by 6.3 ps on a port-to-port
@@ -221,8 +221,6 @@ for. At the CPU time above, two cores need at least 49 minutes.
   meets it with +24.4 ps, and so does the small `gsk_top` above. A
   region register write and a scrub-interval write now take effect one cycle
   later.
-- The path-manager testbench drives no CRC pass with a nonzero gate or ramp.
-  The gate and the ramp are tested in the core-level and top-level tests.
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
