@@ -1029,8 +1029,10 @@ correct path with them, from each level's crossing to 3 dB above it, for
 every aggregation level, payload sizes from 12 to 140 bits and N from 128 to
 1,024. Noise-only candidates are stopped well after 60 % of the decode at
 these values (the microarchitecture specification has the figures), so the
-noise-only cycle target is not met. LIMIT_ENABLE = 0 gives decoding with CRC
-kills only.
+noise-only cycle target is not met. The hard CRC rule also leaves the
+fixed-point BLER more than 0.3 dB from the floating-point CA-SCL, and the
+false-detection estimate above the floating-point decoder's (same section).
+LIMIT_ENABLE = 0 gives decoding with CRC kills only.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 
