@@ -1,4 +1,5 @@
 import os
+import sys
 
 import cocotb
 import numpy as np
@@ -9,7 +10,14 @@ from pyuvm import ConfigDB, uvm_sequence, uvm_test
 from gsk_tb import model
 from gsk_tb.clock import reset, start_clock
 from gsk_tb.core_env import CoreCancel, CoreEnv, CoreTask, current_build
+from gsk_tb.pkg import REPO
 from gsk_tb.runner import write_figures
+
+sys.path.insert(0, str(REPO / "dv" / "bler"))
+
+import run_bler  # noqa: E402
+from gsk_model import reference  # noqa: E402
+from gsk_model.decoder import Limit  # noqa: E402
 
 LONG = os.environ.get("GSK_LONG", "0") == "1"
 RNTI = 0x4A3C
@@ -22,6 +30,18 @@ RESULT_LIMIT = 200_000
 LATENCY_TARGET = {"large": 900, "small": 1500}
 RATE_RECOVERY_ALLOWANCE = {"large": 90, "small": 100}
 NOISE_FRACTION_TARGET = 0.60
+
+# Noise-only candidates carry the total power of signal plus noise near each level's crossing
+NOISE_ES_N0 = {1: 3.25, 2: -1.0, 4: -4.25, 8: -7.0, 16: -10.25}
+
+
+def recommended():
+    """Limit and CRC gate of the recommended setting, as task keywords."""
+    return dict(limit=Limit(*run_bler.RECOMMENDED[:2]),
+                gate_factor=int(getattr(run_bler, "RECOMMENDED_GATE", 0)))
+
+
+CRC_ONLY = dict(limit=None, gate_factor=0)
 
 
 class ItemSequence(uvm_sequence):
@@ -58,8 +78,10 @@ def cover_bins(item):
     bins = {f"n{plan.n}", f"list{item.list_size}", f"mode_{mode}", f"outcome_{outcome}",
             f"rntis{bin(item.rnti_valid).count('1')}"}
     bins |= {f"node_{node.kind}" for node in plan.nodes}
-    if item.threshold != model.THRESHOLD_OFF:
-        bins.add("threshold_on")
+    if item.limit is not None:
+        bins.add("limit_on")
+    if item.gate_factor:
+        bins.add("gate_on")
     first_crc = next((bit.leaf for bit in plan.info if bit.is_crc), None)
     if not item.expect_cancel and item.expected.et_index == first_crc:
         bins.add("killed_at_first_crc")
@@ -109,7 +131,7 @@ class CoreTest(uvm_test):
         return CoreTask(name, plan, llrs, list_size, tag=self.next_tag(), **kwargs)
 
     def dci_task(self, name, a, e, list_size, rng, es_n0_db=20.0, rnti=(RNTI,), n_max_log2=9,
-                 threshold=model.THRESHOLD_OFF, noise_only=False, sent_rnti=None, **kwargs):
+                 noise_only=False, sent_rnti=None, **kwargs):
         plan = model.dci_plan(a, e, n_max_log2)
         if noise_only:
             channel = model.noise_llrs(e, es_n0_db, rng)
@@ -120,7 +142,7 @@ class CoreTest(uvm_test):
             channel = model.qpsk_llrs(bits, es_n0_db, rng)
         recovered = model.recover(channel, plan)
         return self.task(f"{name} a={a} e={e} es_n0={es_n0_db}", plan, recovered, list_size,
-                         rnti=rnti, threshold=threshold, **kwargs)
+                         rnti=rnti, **kwargs)
 
     def list_sizes(self):
         return [size for size in (1, 2, 4, 8) if size <= self.build.num_paths]
@@ -344,66 +366,86 @@ class test_first_crc_kill(CoreTest):
         await self.run_items(items)
 
 
-@pyuvm.test()
-class test_first_crc_kill_gated(CoreTest):
-    """Every path killed at the first CRC bit with the recommended CRC gate."""
+def crc_leaves(plan):
+    """(leaf, j) of every CRC bit, in decoding order."""
+    return sorted((bit.leaf, bit.index) for bit in plan.info if bit.is_crc)
 
-    cover = {"killed_at_first_crc", "list1", "list{L}"}
+
+def first_pass_metric(plan, llrs):
+    """Penalty of the first node when it is rate-0: the f steps from the root, then the sum of
+    abs(alpha) over negative alpha."""
+    node = plan.nodes[0]
+    if node.kind != model.planner.RATE0 or node.leaf != 0:
+        raise ValueError("the first node is not a rate-0 node at leaf 0")
+    alpha = np.asarray(llrs, dtype=np.int64)
+    while len(alpha) > 1 << node.size_log2:
+        half = len(alpha) // 2
+        alpha = model.decoder.f_op(alpha[:half], alpha[half:])
+    return int(np.abs(alpha[alpha < 0]).sum())
+
+
+def gate_of(scale, gate_factor, n_log2):
+    """CRC gate of a task with more than one path."""
+    return min(127, (scale * gate_factor) >> (n_log2 + 4))
+
+
+@pyuvm.test()
+class test_first_crc_kill_limited(CoreTest):
+    """Every path killed at the first CRC bit at the recommended setting, by the CRC rule."""
+
+    cover = {"killed_at_first_crc", "limit_on", "list1", "list{L}"}
 
     async def body(self):
         plan = model.dci_plan(TARGET_A, TARGET_E)
-        first = next(bit.leaf for bit in plan.info if bit.is_crc)
-        gate = model.bler_setting()["crc_gate"]
+        first, j = crc_leaves(plan)[0]
+        setting = recommended()
         items = []
         for size in self.list_sizes():
-            found = None
             for seed in range(4000):
                 rng = np.random.default_rng(50_000 + seed)
                 recovered = model.recover(model.noise_llrs(TARGET_E, 0.0, rng), plan)
-                result, events, _ = model.crc_trace(plan, recovered, size, (RNTI,),
-                                                    crc_gate=gate)
-                if result.et_index == first and any(e["magnitude"] >= gate for e in events):
-                    found = (seed, recovered)
+                item = self.task(f"first CRC kill at the recommended setting L={size} "
+                                 f"seed={50_000 + seed}", plan, recovered, size, rnti=(RNTI,),
+                                 **setting)
+                result = item.expected
+                if result.et_index == first and result.crc_kills[j] > 0:
                     break
-            assert found is not None, f"no input kills every path at leaf {first} for L={size}"
-            self.notes.append(f"L={size}: seed {found[0]} kills every path at leaf {first}")
-            items.append(self.task(f"gated first CRC kill L={size} seed={found[0]}", plan,
-                                   found[1], size, rnti=(RNTI,), crc_gate=gate))
+            else:
+                raise AssertionError(f"no input kills every path at leaf {first} for L={size}")
+            self.notes.append(f"L={size}: {item.get_name()} stops at leaf {first}, "
+                              f"{int(result.crc_kills[j])} killed by p_{j}")
+            items.append(item)
         await self.run_items(items)
 
 
 @pyuvm.test()
 class test_crc_gate_boundary(CoreTest):
-    """The gate one above, at and one below abs(lambda) of a mismatching CRC bit, and no gate at
-    L = 1."""
+    """GATE_FACTOR that puts the gate one above, at and one below abs(lambda) of the first
+    mismatching CRC check, and the same factors at L = 1, where the gate is 0."""
 
-    cover = {"outcome_detected", "outcome_early_termination", "rntis2", "list1"}
+    cover = {"outcome_detected", "outcome_early_termination", "gate_on", "rntis2", "list1"}
 
     def first_mismatch(self, plan, llrs, size, rnti, from_bit):
-        """The first CRC check from p_from_bit on that no agreeing RNTI or expected bit meets,
-        provided every earlier mismatch stays below all three gates."""
-        _, events, _ = model.crc_trace(plan, llrs, size, rnti, crc_gate=model.GATE_MAX)
-        for index, event in enumerate(events):
-            if event["mismatch"] and event["j"] >= from_bit:
-                earlier = [e["magnitude"] for e in events[:index] if e["mismatch"]]
-                if all(magnitude < event["magnitude"] - 1 for magnitude in earlier):
-                    return event
+        """abs(lambda) and j of the first CRC check, from p_from_bit on, that exactly one
+        path fails, when no earlier check fails."""
+        result = model.expected(plan, llrs, size, rnti)
+        for _, j in crc_leaves(plan):
+            if result.crc_kills[j] == 0:
+                continue
+            if j < from_bit or result.crc_kills[j] != 1:
                 return None
+            return int(np.flatnonzero(result.crc_mismatches[j])[0]), j
         return None
 
-    def boundary(self, name, plan, llrs, size, rnti, event):
-        items = []
-        for gate, outcome in ((event["magnitude"] + 1, "below"), (event["magnitude"], "at"),
-                              (event["magnitude"] - 1, "above")):
-            label = f"{name} L={size} p_{event['j']} |lambda| {event['magnitude']} {outcome}"
-            items.append(self.task(label, plan, llrs, size, rnti=rnti, crc_gate=gate))
-            self.notes.append(f"{label}: gate {gate}, model et_index "
-                              f"{items[-1].expected.et_index}")
-        if size == 1:
-            # one path keeps the hard rule, so every gate stops it at the mismatch
-            survived = [item.expected.et_index > event_leaf(plan, event) for item in items]
-            assert survived == [False, False, False], survived
-        return items
+    def factors(self, scale, n_log2, magnitude):
+        """GATE_FACTOR for a gate of magnitude + 1, magnitude and magnitude - 1."""
+        out = []
+        for want in (magnitude + 1, magnitude, magnitude - 1):
+            factor = next((f for f in range(256) if gate_of(scale, f, n_log2) == want), None)
+            if factor is None:
+                return None
+            out.append((want, factor))
+        return out
 
     async def body(self):
         rng = np.random.default_rng(1515)
@@ -411,12 +453,10 @@ class test_crc_gate_boundary(CoreTest):
         sent = RNTI
         listed = (sent ^ 0x8000, sent ^ 0x0080)  # split at p_8, the one left fails at p_16
         items = []
-        # The masked case starts its search at p_16, since a list of two or more paths
-        # nearly always meets an unmasked mismatch first.
-        cases = [(1, "noise", (RNTI,), 0), (self.build.num_paths, "noise", (RNTI,), 0),
-                 (1, "masked", listed, 16), (2, "masked", listed, 16)]
+        cases = [(2, "noise", (RNTI,), 0), (self.build.num_paths, "noise", (RNTI,), 0),
+                 (2, "masked", listed, 16)]
         for size, name, rnti, from_bit in cases:
-            for _ in range(500):
+            for _ in range(2000):
                 if name == "noise":
                     channel = model.noise_llrs(TARGET_E, -2.0, rng)
                 else:
@@ -424,28 +464,49 @@ class test_crc_gate_boundary(CoreTest):
                     channel = model.qpsk_llrs(model.dci_codeword(payload, sent, TARGET_E),
                                               -3.0, rng)
                 recovered = model.recover(channel, plan)
-                event = self.first_mismatch(plan, recovered, size, rnti, from_bit)
-                if event is not None and 1 < event["magnitude"] < 127:
+                found = self.first_mismatch(plan, recovered, size, rnti, from_bit)
+                if found is None or not 1 < found[0] < 126:
+                    continue
+                scale = model.coding.llr_scale(recovered, plan.code)
+                gates = self.factors(scale, plan.n_log2, found[0])
+                if gates is not None:
                     break
             else:
                 raise AssertionError(f"no {name} input with a usable mismatch at L={size}")
-            items += self.boundary(name, plan, recovered, size, rnti, event)
+            magnitude, j = found
+            outcomes = []
+            for gate, factor in gates:
+                label = (f"{name} L={size} p_{j} |lambda| {magnitude} GATE_FACTOR {factor} "
+                         f"(gate {gate}, S {scale})")
+                item = self.task(label, plan, recovered, size, rnti=rnti, gate_factor=factor)
+                outcomes.append(item.expected)
+                items.append(item)
+                single = self.task(f"{label} at L=1", plan, recovered, 1, rnti=rnti,
+                                   gate_factor=factor)
+                items.append(single)
+                self.notes.append(f"{label}: model et_index {item.expected.et_index}, "
+                                  f"flips {int(item.expected.crc_flips[j])}")
+            if outcomes[0].crc_flips[j] != 1 or outcomes[1].crc_flips[j] != 0:
+                raise AssertionError(f"{name} L={size}: the model does not take p_{j} through "
+                                     f"the gate exactly when abs(lambda) is below it")
         await self.run_items(items)
 
 
 @pyuvm.test()
-class test_single_path_gate(CoreTest):
-    """L = 1 at the recommended CRC_GATE, on inputs whose first CRC mismatch lies below the
-    gate, decides as the hard rule."""
+class test_single_path_rule(CoreTest):
+    """L = 1 with the limit on and a nonzero GATE_FACTOR decides as plain SC with the CRC
+    checked at the end."""
 
-    cover = {"list1", "outcome_detected", "outcome_early_termination"}
+    cover = {"list1", "limit_on", "gate_on", "outcome_detected", "outcome_early_termination"}
 
     async def body(self):
         rng = np.random.default_rng(1717)
         plan = model.dci_plan(TARGET_A, TARGET_E)
-        gate = model.bler_setting()["crc_gate"]
+        frozen = plan.leaf_kind == model.planner.FROZEN
+        settings = [dict(limit=Limit(0, 0), gate_factor=255),
+                    dict(recommended(), gate_factor=max(recommended()["gate_factor"], 64))]
+        wanted = {"noise": 6, "weak": 4, "clean": 2}
         items = []
-        wanted = {"noise": 6, "weak": 3, "clean": 2}
         for kind, count in wanted.items():
             for _ in range(2000):
                 if count == 0:
@@ -455,75 +516,91 @@ class test_single_path_gate(CoreTest):
                 else:
                     payload = rng.integers(0, 2, TARGET_A)
                     channel = model.qpsk_llrs(model.dci_codeword(payload, RNTI, TARGET_E),
-                                              -5.0 if kind == "weak" else 6.0, rng)
+                                              -4.0 if kind == "weak" else 6.0, rng)
                 recovered = model.recover(channel, plan)
-                _, events, _ = model.crc_trace(plan, recovered, 1, (RNTI,), crc_gate=gate)
-                mismatch = next((e for e in events if e["mismatch"]), None)
-                if kind != "clean" and (mismatch is None or mismatch["magnitude"] >= gate):
-                    continue
-                item = self.task(f"L=1 {kind} gate {gate}", plan, recovered, 1, rnti=(RNTI,),
-                                 crc_gate=gate)
-                hard = model.expected(plan, recovered, 1, (RNTI,))
-                assert (item.expected.detected, item.expected.et_index) == (
-                    hard.detected, hard.et_index), "the model's L = 1 decode depends on the gate"
-                if mismatch is not None:
-                    self.notes.append(f"{kind}: p_{mismatch['j']} |lambda| "
-                                      f"{mismatch['magnitude']} below gate {gate}, model stops "
-                                      f"at {item.expected.et_index}")
-                items.append(item)
+                u, leaf_llr = reference.sc_decode(recovered, frozen)
+                failure, _ = reference.crc_first_failure(plan, u, [RNTI])
+                scale = model.coding.llr_scale(recovered, plan.code)
+
+                # noise and weak inputs must fail a CRC bit below the gate that L = 2 would use
+                if kind != "clean":
+                    if failure is None:
+                        continue
+                    if abs(int(leaf_llr[failure])) >= gate_of(scale, 255, plan.n_log2):
+                        continue
+                for setting in settings:
+                    item = self.task(f"L=1 {kind} {setting}", plan, recovered, 1, rnti=(RNTI,),
+                                     **setting)
+                    result = item.expected
+                    sc_outcome = (failure is None, plan.n if failure is None else failure)
+                    if (result.detected, result.et_index) != sc_outcome:
+                        raise AssertionError(f"the model's L = 1 decode differs from SC: "
+                                             f"{(result.detected, result.et_index)} against "
+                                             f"{sc_outcome}")
+                    if result.detected and list(result.decided[0]) != list(u):
+                        raise AssertionError("the model's L = 1 path differs from SC")
+                    items.append(item)
                 count -= 1
-            assert count == 0, f"too few {kind} inputs for the L = 1 gate check"
+            assert count == 0, f"too few {kind} inputs for the L = 1 check"
         await self.run_items(items)
-
-
-def event_leaf(plan, event):
-    return next(bit.leaf for bit in plan.info if bit.is_crc and bit.index == event["j"])
 
 
 @pyuvm.test()
-class test_threshold_profile_ends(CoreTest):
-    """The ramped threshold exactly at and one unit past its limit at the first and last pass."""
+class test_limit_ends(CoreTest):
+    """The limit exactly met and missed by one unit of S at the first and at the last pass,
+    and both factors at 255 with the largest S of the build's longest code."""
 
-    cover = {"threshold_on", "outcome_detected", "outcome_early_termination"}
+    cover = {"limit_on", "outcome_detected", "outcome_early_termination"}
 
     async def body(self):
         rng = np.random.default_rng(1616)
-        plan = model.dci_plan(TARGET_A, TARGET_E)
-        ramp = model.bler_setting()["threshold_ramp"]
         size = self.build.num_paths
-        first = plan.nodes[0].last_leaf
-        span = plan.n - 1 - first
         items = []
 
-        # first pass: limit(first) is 16 threshold - ramp span, so 16 M1 meets it exactly
-        recovered = model.recover(model.noise_llrs(TARGET_E, -4.0, rng), plan)
-        _, _, offsets = model.crc_trace(plan, recovered, size, (RNTI,))
-        first_metric = offsets[0]
-        for extra, stops in ((0, False), (-1, True)):
-            threshold = first_metric + (ramp * span) // 16 + extra
-            item = self.task(f"first pass, threshold {threshold} ramp {ramp}", plan, recovered,
-                             size, rnti=(RNTI,), threshold=threshold, threshold_ramp=ramp)
+        # first pass: BASE_FACTOR 1 and SLOPE_FACTOR 0 make the limit S itself, and S stays
+        # within 63 N
+        plan = model.dci_plan(TARGET_A, TARGET_E)
+        first = plan.nodes[0].last_leaf
+        for _ in range(200):
+            recovered = model.recover(model.noise_llrs(TARGET_E, -4.0, rng), plan)
+            start = first_pass_metric(plan, recovered)
+            if 1 <= start <= 126:
+                break
+        else:
+            raise AssertionError("no input with a first-pass metric between 1 and 126")
+        for scale, stops in ((256 * start, False), (256 * start - 1, True)):
+            item = self.task(f"first pass metric {start}, S {scale}, factors (1, 0)", plan,
+                             recovered, size, rnti=(RNTI,), limit=Limit(1, 0), scale=scale)
             assert (item.expected.et_index == first) == stops, item.expected.et_index
             items.append(item)
 
-        # last pass: with N = 32 and K = 1 the whole code is one REP node that ends at leaf
-        # N - 1, where the limit is the threshold whatever the ramp
+        # last pass: N = 32, K = 1 is one REP node over every leaf, so with BASE_FACTOR 0 and
+        # SLOPE_FACTOR 1 the limit is (S >> 5) x 32
         plain = model.plain_plan(32, 1)
-        for _ in range(100):
+        for _ in range(200):
             channel = model.qpsk_llrs(model.plain_codeword(plain, rng.integers(0, 2, 1)), -6.0,
                                       rng)
             recovered = model.plain_recover(channel)
-            base = model.expected(plain, recovered, size).metric
-            if base > 0:
+            end = model.expected(plain, recovered, size).metric
+            if 1 <= end <= 7:
                 break
-        for threshold, stops in ((base, False), (base - 1, True)):
-            item = self.task(f"N=32 K=1 REP, threshold {threshold} ramp 0xffff", plain,
-                             recovered, size, threshold=threshold,
-                             threshold_ramp=model.RAMP_MAX)
+        else:
+            raise AssertionError("no N=32 input with an end metric between 1 and 7")
+        for scale, stops in ((256 * end, False), (256 * end - 1, True)):
+            item = self.task(f"N=32 K=1 REP metric {end}, S {scale}, factors (0, 1)", plain,
+                             recovered, size, limit=Limit(0, 1), scale=scale)
             assert item.expected.detected != stops and item.expected.et_index == 32 - stops
             items.append(item)
-        await self.run_items(items)
 
+        # largest limit: every bit of start, step and their sum in use
+        n_max_log2 = self.build.n_max_log2
+        a, e = (140, 1728) if n_max_log2 == 10 else (TARGET_A, TARGET_E)
+        for es_n0 in (-6.0, 30.0):
+            item = self.dci_task("factors (255, 255), S 63 N", a, e, size, rng,
+                                 es_n0_db=es_n0, n_max_log2=n_max_log2, limit=Limit(255, 255),
+                                 gate_factor=255, scale=63 * model.dci_plan(a, e, n_max_log2).n)
+            items.append(item)
+        await self.run_items(items)
 
 @pyuvm.test()
 class test_equal_fork_metrics(CoreTest):
@@ -659,9 +736,14 @@ class test_latency_target(CoreTest):
     async def body(self):
         rng = np.random.default_rng(1313)
         size = self.build.num_paths
-        tasks = [self.dci_task("target", TARGET_A, TARGET_E, size, rng, es_n0_db=es_n0)
+        tasks = [self.dci_task("target", TARGET_A, TARGET_E, size, rng, es_n0_db=es_n0,
+                               **recommended())
                  for es_n0 in (20.0, 20.0, 3.0, 1.0)]
         await self.run_serial(tasks)
+        if not all(item.expected.detected for item in tasks):
+            self.env.scoreboard.failures.append(
+                ("target code at the recommended setting", "every task detected by the model",
+                 [item.expected.et_index for item in tasks]))
         latencies = [item.latency for item in tasks]
         reported = [item.result["cycles"] for item in tasks]
         allowance = RATE_RECOVERY_ALLOWANCE[self.build.name]
@@ -680,10 +762,11 @@ class test_latency_target(CoreTest):
 
 @pyuvm.test()
 class test_noise_fraction(CoreTest):
-    """Mean noise-only cycles against a full decode, at the recommended AL4 setting and CRC only."""
+    """Mean noise-only cycles against a full decode, at the recommended setting and CRC only."""
 
-    cover = {"rntis1", "rntis4", "outcome_early_termination"}
+    cover = {"rntis1", "rntis4", "limit_on", "outcome_early_termination"}
     level = 4
+    a = TARGET_A
     seed = 1414
 
     async def body(self):
@@ -691,22 +774,17 @@ class test_noise_fraction(CoreTest):
         size = self.build.num_paths
         count = 300 if LONG else 24
         e = model.coreset.LLR_PER_CCE * self.level
-        try:
-            setting = model.bler_setting(self.level)
-        except LookupError as error:
-            setting = None
-            self.env.scoreboard.failures.append(("recommended setting", "given by the BLER run",
-                                                 str(error)))
-        es_n0 = setting.pop("es_n0_db") if setting else -4.25
-        settings = [("crc_only", dict(threshold=model.THRESHOLD_OFF))]
-        if setting is not None:
-            settings.insert(0, ("recommended", setting))
-        self.figures.update(level=self.level, setting=setting, noise_es_n0_db=es_n0)
-        for label, fields in settings:
+        es_n0 = NOISE_ES_N0[self.level]
+        setting = recommended()
+        self.figures.update(level=self.level, a=self.a, noise_es_n0_db=es_n0,
+                            setting=dict(base_factor=setting["limit"].base_factor,
+                                         slope_factor=setting["limit"].slope_factor,
+                                         gate_factor=setting["gate_factor"]))
+        for label, fields in (("recommended", setting), ("crc_only", CRC_ONLY)):
             for rnti in ((RNTI,), RNTIS4):
-                full = [self.dci_task("full", TARGET_A, e, size, rng, es_n0_db=20.0,
-                                      rnti=rnti, **fields) for _ in range(2)]
-                noise = [self.dci_task("noise", TARGET_A, e, size, rng, es_n0_db=es_n0,
+                full = [self.dci_task("full", self.a, e, size, rng, es_n0_db=20.0, rnti=rnti,
+                                      **fields) for _ in range(2)]
+                noise = [self.dci_task("noise", self.a, e, size, rng, es_n0_db=es_n0,
                                        rnti=rnti, noise_only=True, **fields)
                          for _ in range(count)]
                 await self.run_serial(full + noise)
@@ -724,18 +802,51 @@ class test_noise_fraction(CoreTest):
                                          model_leaf_fraction=round(model_fraction, 3),
                                          model_detections=sum(i.expected.detected for i in noise),
                                          trials=count)
-                self.logger.info(f"AL{self.level} {key}: noise {noise_mean:.1f} / full "
-                                 f"{full_mean:.1f} = {fraction:.3f} (model leaf fraction "
+                self.logger.info(f"AL{self.level} A={self.a} {key}: noise {noise_mean:.1f} / "
+                                 f"full {full_mean:.1f} = {fraction:.3f} (model leaf fraction "
                                  f"{model_fraction:.3f})")
                 if label == "recommended" and fraction > NOISE_FRACTION_TARGET:
                     self.env.scoreboard.failures.append(
-                        (f"AL{self.level} noise-only, {len(rnti)} RNTIs, {fields}",
-                         f"mean fraction <= {NOISE_FRACTION_TARGET}", f"{fraction:.3f}"))
+                        (f"AL{self.level} A={self.a} noise-only, {len(rnti)} RNTIs, "
+                         f"recommended setting", f"mean fraction <= {NOISE_FRACTION_TARGET}",
+                         f"{fraction:.3f}"))
 
 
 @pyuvm.test()
 class test_noise_fraction_al8(test_noise_fraction):
-    """The same measurement for AL8 candidates near the AL8 crossing, at the AL8 setting."""
+    """The same measurement for AL8 candidates."""
 
     level = 8
     seed = 1418
+
+
+@pyuvm.test()
+class test_noise_fraction_al1(test_noise_fraction):
+    """The same measurement for AL1 candidates."""
+
+    level = 1
+    seed = 1411
+
+
+@pyuvm.test()
+class test_noise_fraction_al2(test_noise_fraction):
+    """The same measurement for AL2 candidates."""
+
+    level = 2
+    seed = 1412
+
+
+@pyuvm.test()
+class test_noise_fraction_al16(test_noise_fraction):
+    """The same measurement for AL16 candidates."""
+
+    level = 16
+    seed = 1416
+
+
+@pyuvm.test()
+class test_noise_fraction_a100(test_noise_fraction):
+    """The same measurement for AL4 candidates with a 100-bit payload."""
+
+    a = 100
+    seed = 1400
