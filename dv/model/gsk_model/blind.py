@@ -49,6 +49,7 @@ class DecodeJob:
     limit_enable: bool = False
     base_factor: int = 0
     slope_factor: int = 0
+    gate_factor: int = 0
 
     def valid_mask(self):
         if self.rnti_valid is None:
@@ -159,7 +160,8 @@ def decode_task(job, candidate, size_index, channel_llrs):
     plan = planner.dci_plan(job.sizes[size_index], candidate.e, job.n_max_log2)
     recovered = coding.rate_recover(channel_llrs, plan.code)
     scale = coding.llr_scale(recovered, plan.code)
-    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), job.limit, scale)
+    return decode(plan, recovered, job.list_size, job.rnti, job.valid_mask(), job.limit, scale,
+                  gate_factor=job.gate_factor)
 
 
 def decode_candidate(job, candidate, cce_llrs):

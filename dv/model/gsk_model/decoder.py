@@ -15,6 +15,7 @@ MAX_PATHS = 8
 SCALE_MAX = 0xFFFF
 FACTOR_MAX = 0xFF
 LIMIT_FRACTION = 8  # the limit counts 1/256 metric units
+GATE_SHIFT = 4  # GATE_FACTOR counts sixteenths of S / N
 
 
 def f_op(a, b):
@@ -49,6 +50,7 @@ class DecodeResult:
     plain_passes: int = 0
     crc_checks: np.ndarray = field(default=None, repr=False)  # active paths at each CRC bit p_j
     crc_kills: np.ndarray = field(default=None, repr=False)  # of those, killed by the CRC rule
+    crc_flips: np.ndarray = field(default=None, repr=False)  # of those, taken through the gate
     crc_mismatches: np.ndarray = field(default=None, repr=False)  # abs(lambda) histogram per p_j
     decided: np.ndarray = field(default=None, repr=False)  # u of every path index
     bank_log: list = field(default=None, repr=False)
@@ -74,6 +76,13 @@ class Limit(NamedTuple):
         return (scale * self.slope_factor) >> n_log2
 
 
+def crc_gate(scale, gate_factor, n_log2, list_size):
+    """CRC gate of a task: a mismatching CRC bit below it is taken at its cost, not killed."""
+    if list_size == 1:
+        return 0
+    return min(INT_MAX, (scale * gate_factor) >> (n_log2 + GATE_SHIFT))
+
+
 class _Terminated(Exception):
     def __init__(self, leaf):
         super().__init__(leaf)
@@ -84,7 +93,7 @@ class ListDecoder:
     """CA-SCL decoder state for one task. Use decode() rather than this class."""
 
     def __init__(self, plan, list_size, rnti=(), rnti_valid=None, scale=0, limit=None,
-                 track_banks=False):
+                 track_banks=False, gate_factor=0):
         if list_size not in (1, 2, 4, 8):
             raise ValueError("list size must be 1, 2, 4 or 8")
         if not 0 <= scale <= SCALE_MAX:
@@ -92,6 +101,8 @@ class ListDecoder:
         if limit is not None and not (0 <= limit.base_factor <= FACTOR_MAX
                                       and 0 <= limit.slope_factor <= FACTOR_MAX):
             raise ValueError("BASE_FACTOR and SLOPE_FACTOR are 8 bits, unsigned")
+        if not 0 <= gate_factor <= FACTOR_MAX:
+            raise ValueError("GATE_FACTOR is 8 bits, unsigned")
         self.plan = plan
         self.size = list_size
         self.scale = int(scale)
@@ -101,6 +112,7 @@ class ListDecoder:
         if self.limit_rule is not None:
             self.limit_start = self.limit_rule.start(self.scale)
             self.limit_step = self.limit_rule.step(self.scale, plan.n_log2)
+        self.gate = crc_gate(self.scale, int(gate_factor), plan.n_log2, list_size)
         self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
         if rnti_valid is None:
             rnti_valid = (1 << len(rnti)) - 1
@@ -121,6 +133,7 @@ class ListDecoder:
         self.plain_passes = 0
         self.crc_checks = np.zeros(24, dtype=np.int64)
         self.crc_kills = np.zeros(24, dtype=np.int64)
+        self.crc_flips = np.zeros(24, dtype=np.int64)
         self.crc_mismatches = np.zeros((24, INT_MAX + 1), dtype=np.int64)
         self.banks = BankTable(plan.n_log2, paths) if track_banks else None
         self.bank_log = [] if track_banks else None
@@ -231,7 +244,7 @@ class ListDecoder:
         return bits
 
     def _crc_check(self, j, llr):
-        """Hard CRC rule at CRC bit p_j: a path whose decision mismatches is killed."""
+        """Gated CRC rule at CRC bit p_j. Returns the bit each path takes."""
         hd = hard(llr)
         magnitude = np.abs(llr)
         expected = (self.crc >> (23 - j)) & 1
@@ -247,11 +260,16 @@ class ListDecoder:
             agree = hd_mask != 0
             self.mask = np.where(agree, hd_mask, self.mask)
 
+        # a mismatch below the gate takes the other bit, which every RNTI left expects
+        flip = ~agree & (magnitude < self.gate)
         self.crc_checks[j] += int(self.active.sum())
         np.add.at(self.crc_mismatches[j], np.minimum(magnitude, INT_MAX)[self.active & ~agree], 1)
-        self.crc_kills[j] += int((self.active & ~agree).sum())
-        self.active &= agree
-        return hd
+        self.crc_kills[j] += int((self.active & ~(agree | flip)).sum())
+        self.crc_flips[j] += int((self.active & flip).sum())
+        self.active &= agree | flip
+        self.metric = np.where(self.active & flip,
+                               np.minimum(self.metric + magnitude, METRIC_MAX), self.metric)
+        return np.where(flip, 1 - hd, hd)
 
     def _decide(self, leaf, bits):
         self.decided[:, leaf] = bits
@@ -403,22 +421,24 @@ class ListDecoder:
         decided[~self.active] = 0
         return DecodeResult(detected, payload, rnti_index, metric, path_metrics, selected,
                             et_index, self.fork_passes, self.plain_passes, self.crc_checks,
-                            self.crc_kills, self.crc_mismatches, decided, self.bank_log)
+                            self.crc_kills, self.crc_flips, self.crc_mismatches, decided,
+                            self.bank_log)
 
 
 def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, limit=None, scale=None,
-           track_banks=False):
+           track_banks=False, gate_factor=0):
     """Decode one task.
 
     plan: planner.Plan (dci_plan or plain_plan). llrs: N recovered LLRs (7-bit, d_0 first).
     rnti: up to four 16-bit RNTIs; rnti_valid: 4-bit mask of listed entries (all given by
     default). limit: Limit of the descriptor, None when LIMIT_ENABLE is clear. scale: the
     16-bit LLR scale S that rate recovery forms, computed from llrs and the plan's code when
-    not given.
+    not given. gate_factor: GATE_FACTOR of the descriptor, 0 for the hard CRC rule.
     """
     if scale is None:
         scale = llr_scale(llrs, plan.code)
-    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, scale, limit, track_banks)
+    decoder = ListDecoder(plan, list_size, rnti, rnti_valid, scale, limit, track_banks,
+                          gate_factor)
     result = decoder.run(llrs)
     if result.et_index == plan.n and decoder.visited != plan.nodes:
         raise AssertionError("walk order differs from the node list")

@@ -96,6 +96,72 @@ def test_masked_bit_one_rnti_left():
     assert dec.mask[1] == 0b10 and dec.offset == 0
 
 
+# SCALED CRC GATE
+def test_gate_arithmetic():
+    plan = _plan()
+    assert ListDecoder(plan, 8, scale=4096, gate_factor=20).gate == 10  # 81,920 >> 13
+    assert ListDecoder(plan, 8, scale=4095, gate_factor=20).gate == 9
+    assert ListDecoder(plan, 8, scale=4096, gate_factor=0).gate == 0
+    assert ListDecoder(plan, 8, scale=0xFFFF, gate_factor=0xFF).gate == 127
+    assert ListDecoder(plan, 2, scale=0xFFFF, gate_factor=1).gate == 7
+    for factor in (0, 1, 128, 0xFF):
+        assert ListDecoder(plan, 1, scale=0xFFFF, gate_factor=factor).gate == 0
+    with pytest.raises(ValueError):
+        ListDecoder(plan, 8, scale=100, gate_factor=256)
+
+
+def test_gate_below_and_at_gate():
+    plan = _plan()
+    dec = _all_active(plan, paths=4, rnti=[0x1234], scale=4096, gate_factor=20)
+    dec.crc[:] = 1 << 23  # p_0 expects 1
+    dec.metric[:] = [4, 6, 0, METRIC_MAX - 2]
+    llr = np.array([9, 10, -3, 0])
+    bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 0), 0, llr)
+
+    # 9 and 0 are below the gate and take the expected bit, 10 is not
+    assert list(dec.active) == [True, False, True, True]
+    assert list(bits[[0, 2, 3]]) == [1, 1, 1]
+    assert list(dec.metric[[0, 2, 3]]) == [13, 0, METRIC_MAX - 2]
+    assert dec.crc_kills[0] == 1 and dec.crc_flips[0] == 2
+    dec = _all_active(plan, paths=2, rnti=[0x1234], scale=4096, gate_factor=20)
+    dec.crc[:] = 1 << 23
+    dec.metric[:] = [METRIC_MAX - 2, 0]
+    dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([9, -1]))
+    assert dec.active.all() and dec.metric[0] == METRIC_MAX
+
+
+def test_gate_on_masked_bit():
+    plan = _plan()
+    rnti = [0x8000, 0x0000]  # p_8 expects 1 and 0 with a zero CRC state
+    dec = _all_active(plan, paths=4, rnti=rnti, scale=4096, gate_factor=20)
+    dec.crc[:] = 0
+    dec.mask[:] = [0b01, 0b10, 0b11, 0b01]
+    llr = np.array([3, -3, 3, 12])
+    bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 8), 8, llr)
+
+    # paths 0 and 1 flip and keep their masks, path 2 narrows, path 3 is above the gate
+    assert list(dec.active) == [True, True, True, False]
+    assert list(bits[:3]) == [1, 0, 0]
+    assert list(dec.mask[:3]) == [0b01, 0b10, 0b10]
+    assert list(dec.metric[:3]) == [3, 3, 0]
+
+
+def test_gate_bit_enters_rep_codeword():
+    plan = _plan()
+    rep = next(node for node in plan.nodes if node.rep_crc)
+    j = plan.leaf_index[rep.last_leaf]
+    dec = _all_active(plan, paths=2, rnti=[0x1234], scale=0xFFFF, gate_factor=0xFF)
+    wanted = (dec.crc[0] >> (23 - j)) & 1
+    sign = 1 if wanted else -1
+    alpha = np.array([[sign * 4, sign * 3], [-sign * 5, -sign * 3]])
+    beta = dec._rep(alpha, rep)
+
+    # path 0 decides against the expected bit at abs(lambda) 7 and pays 7
+    assert dec.active.all()
+    assert list(beta[0]) == [wanted, wanted] and list(beta[1]) == [wanted, wanted]
+    assert dec.metric[0] + dec.offset == 7 and dec.metric[1] + dec.offset == 0
+
+
 def test_rep_node_crc_bit():
     plan = _plan()
     rep = next(node for node in plan.nodes if node.rep_crc)
@@ -239,9 +305,11 @@ def test_limit_against_written_rule(seed):
         plan, llrs = _frame(rng, trial % 2 == 1, float(rng.uniform(-8, 3)), rnti[0], level)
         size = int(rng.choice([2, 4, 8]))
         rule = Limit(int(rng.integers(0, 40)), int(rng.integers(0, 120)))
+        gate_factor = int(rng.integers(0, 256))
         scale = coding.llr_scale(llrs, plan.code)
-        new = decoder.decode(plan, llrs, size, rnti, limit=rule)
-        old = WrittenLimit(plan, size, rnti, scale=scale, limit=rule).run(llrs)
+        new = decoder.decode(plan, llrs, size, rnti, limit=rule, gate_factor=gate_factor)
+        old = WrittenLimit(plan, size, rnti, scale=scale, limit=rule,
+                           gate_factor=gate_factor).run(llrs)
         for name in ("detected", "rnti_index", "metric", "path_metrics", "selected_path",
                      "et_index", "fork_passes", "plain_passes"):
             assert getattr(new, name) == getattr(old, name), name
@@ -255,16 +323,18 @@ def _sc_outcome(plan, llrs, rnti):
     return u, stop, mask
 
 
+@pytest.mark.parametrize("gate_factor", [0, 16, 255])
 @pytest.mark.parametrize("rule", [None, Limit(0, 0), Limit(20, 51), Limit(255, 255)])
-def test_list1_equals_sc_then_crc(rule):
+def test_list1_equals_sc_then_crc(rule, gate_factor):
     rng = np.random.default_rng(2000 + (0 if rule is None else rule.base_factor))
     outcomes = set()
     for trial in range(16):
         rnti = [int(r) for r in rng.integers(0, 1 << 16, 1 + trial % 4)]
         level = (1, 2, 4, 8)[trial % 4]
         plan, llrs = _frame(rng, trial % 3 == 0, float(rng.uniform(-8, 4)), rnti[-1], level)
-        assert ListDecoder(plan, 1, rnti, limit=rule).limit(plan.n - 1) is None
-        result = decoder.decode(plan, llrs, 1, rnti, limit=rule)
+        alone = ListDecoder(plan, 1, rnti, limit=rule, gate_factor=gate_factor)
+        assert alone.limit(plan.n - 1) is None and alone.gate == 0
+        result = decoder.decode(plan, llrs, 1, rnti, limit=rule, gate_factor=gate_factor)
         u, stop, mask = _sc_outcome(plan, llrs, rnti)
         outcomes.add(stop is None)
         if stop is not None:

@@ -162,11 +162,13 @@ def _job(**fields):
     return DecodeJob(**base)
 
 
-@pytest.mark.parametrize("enable,base_factor,slope_factor", [
-    (False, 0, 0), (True, 0, 0), (True, 255, 255), (False, 255, 0), (True, 0, 255),
+@pytest.mark.parametrize("enable,base_factor,slope_factor,gate_factor", [
+    (False, 0, 0, 0), (True, 0, 0, 255), (True, 255, 255, 0), (False, 255, 0, 128),
+    (True, 0, 255, 1),
 ])
-def test_limit_fields_never_rejected(enable, base_factor, slope_factor):
-    job = _job(limit_enable=enable, base_factor=base_factor, slope_factor=slope_factor)
+def test_limit_fields_never_rejected(enable, base_factor, slope_factor, gate_factor):
+    job = _job(limit_enable=enable, base_factor=base_factor, slope_factor=slope_factor,
+               gate_factor=gate_factor)
     assert job.check() is None
 
 
