@@ -55,17 +55,24 @@ def test_top_fault(build, testcase):
                seed=zlib.crc32(testcase.encode()) & 0x7FFFFFFF)
 
 
-PROFILE_TESTS = [
-    "test_top_level_profiles",
-    "test_top_termination_checks",
+LIMIT_TESTS = [
+    ("test_top_limit_mixed_levels", ("large", "small")),
+    ("test_top_limit_n1024_clean", ("large",)),
+    ("test_top_limit_word3_ends", ("large", "small")),
+    ("test_top_limit_llr_scale", ("large", "small")),
 ]
 
 
-@pytest.mark.parametrize("testcase", PROFILE_TESTS)
-@pytest.mark.parametrize("build", ["large", "small"])
-def test_top_profile(build, testcase):
+def limit_cases():
+    for testcase, builds in LIMIT_TESTS:
+        for build in builds:
+            yield pytest.param(build, testcase, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", limit_cases())
+def test_top_limit(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
-    runner.run("top", build, "gsk_top", sources, HERE / "top_profile_tests.py", testcase)
+    runner.run("top", build, "gsk_top", sources, HERE / "top_limit_tests.py", testcase)
 
 
 ENCODE_TESTS = [

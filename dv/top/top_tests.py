@@ -1,4 +1,5 @@
 import os
+import sys
 import zlib
 
 import cocotb
@@ -9,12 +10,17 @@ from pyuvm import uvm_test
 
 from gsk_tb import model
 from gsk_tb.clock import power_on_reset, start_clock
+from gsk_tb.pkg import REPO
 from gsk_tb.pkg import build as get_build
 from gsk_tb.runner import write_figures
 from gsk_tb.top_env import (CheckJobsSequence, DecodeSpec, EncodeSpec, PostJobsSequence,
                             ProgramRegionsSequence, StreamOccasionSequence, TopBench,
                             check_job, decode_descriptor, encode_descriptor, find_cores,
                             masked_record, occasion_llrs)
+
+sys.path.insert(0, str(REPO / "dv" / "bler"))
+
+import run_bler  # noqa: E402
 
 Candidate = model.blind.Candidate
 Region = model.coreset.Region
@@ -25,21 +31,12 @@ BUSY_TARGET = 0.85
 LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 
 
-def recommended(level):
-    """Recommended THRESHOLD, CRC_GATE and THRESHOLD_RAMP for a job up to this level."""
-    setting = model.bler_setting(level)
-    setting.pop("es_n0_db")
-    return setting
-
-
-def recommended_mixed(high_level=8):
-    """Recommended values of a job that mixes levels: AL4 values, AL8 values from high_level."""
-    low, high = recommended(4), recommended(8)
-    if low["crc_gate"] != high["crc_gate"]:
-        raise LookupError(f"AL4 and AL8 recommend CRC_GATE {low['crc_gate']} and "
-                          f"{high['crc_gate']}, and one job carries one gate")
-    return dict(low, high_level=high_level, threshold_high=high["threshold"],
-                threshold_ramp_high=high["threshold_ramp"])
+def recommended():
+    """LIMIT_ENABLE, BASE_FACTOR, SLOPE_FACTOR and GATE_FACTOR of the recommended setting, one
+    for every level, code length and payload size."""
+    return dict(limit_enable=True, base_factor=int(run_bler.RECOMMENDED.base_factor),
+                slope_factor=int(run_bler.RECOMMENDED.slope_factor),
+                gate_factor=int(getattr(run_bler, "RECOMMENDED_GATE", 0)))
 
 
 class TopTest(uvm_test):
@@ -208,7 +205,7 @@ class test_top_rntis(TopTest):
                 (cands[1], self.payload(24), rntis[3], 8.0, 9),
                 (cands[3], self.payload(40), 0x1111, 8.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        spec = self.spec(setup, 0, cands, sizes=(24, 40), rnti=rntis, **recommended(4))
+        spec = self.spec(setup, 0, cands, sizes=(24, 40), rnti=rntis, **recommended())
         await self.occasion([(0, spec)], 0, 0, llrs)
         sparse = self.spec(setup, 1, cands, sizes=(40, 24), rnti=rntis, rnti_valid=0b1010)
         llrs = occasion_llrs(setup.region, sent, self.rng)
@@ -800,8 +797,11 @@ class test_top_latency(TopTest):
             cand = Candidate(0, 4)
             llrs = occasion_llrs(setup.region, [(cand, self.payload(40), RNTI, 8.0, 9)],
                                  self.rng)
-            spec = self.spec(setup, occasion, [cand])
+            spec = self.spec(setup, occasion, [cand], **recommended())
             spec.predict(llrs)
+            if not spec.records[0].detected:
+                self.failures.append(("target code at 8 dB", "detected by the model",
+                                      "not detected"))
             await PostJobsSequence("post", bench, [(0, spec)]).start()
             for _ in range(5000):
                 if await bench.regs.read("DESC_CONS", ring=0) == bench.rings[0].prod:
@@ -843,7 +843,7 @@ class test_top_busy_fraction(TopTest):
         sent = [(Candidate(48, 4), self.payload(40), RNTI, 6.0, 9),
                 (Candidate(56, 8), self.payload(40), RNTI, 6.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        spec = self.spec(setup, 0, cands, **recommended_mixed())
+        spec = self.spec(setup, 0, cands, **recommended())
         spec.predict(llrs)
         await bench.stream(0, 0, llrs)
         cores = find_cores(dut)

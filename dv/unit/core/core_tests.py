@@ -355,7 +355,7 @@ class test_first_crc_kill(CoreTest):
             for seed in range(2000):
                 rng = np.random.default_rng(seed)
                 recovered = model.recover(model.noise_llrs(TARGET_E, 0.0, rng), plan)
-                result = model.expected(plan, recovered, size, (RNTI,))
+                result = decode(plan, recovered, size, (RNTI,))
                 if result.et_index == first:
                     found = (seed, recovered)
                     break
@@ -384,9 +384,20 @@ def first_pass_metric(plan, llrs):
     return int(np.abs(alpha[alpha < 0]).sum())
 
 
+def decode(plan, llrs, list_size, rnti=(), **kwargs):
+    """The model's result of a task, for choosing stimulus."""
+    return model.decoder.decode(plan, [int(v) for v in llrs], list_size, list(rnti), **kwargs)
+
+
+def visible(result):
+    """Fields of a task result that the result port shows."""
+    return (result.detected, result.et_index, result.metric, tuple(result.path_metrics),
+            tuple(int(b) for b in result.payload), result.rnti_index, result.selected_path)
+
+
 def gate_of(scale, gate_factor, n_log2):
     """CRC gate of a task with more than one path."""
-    return min(127, (scale * gate_factor) >> (n_log2 + 4))
+    return model.decoder.crc_gate(scale, gate_factor, n_log2, 2)
 
 
 @pyuvm.test()
@@ -401,18 +412,17 @@ class test_first_crc_kill_limited(CoreTest):
         setting = recommended()
         items = []
         for size in self.list_sizes():
-            for seed in range(4000):
-                rng = np.random.default_rng(50_000 + seed)
+            for seed in range(50_000, 54_000):
+                rng = np.random.default_rng(seed)
                 recovered = model.recover(model.noise_llrs(TARGET_E, 0.0, rng), plan)
-                item = self.task(f"first CRC kill at the recommended setting L={size} "
-                                 f"seed={50_000 + seed}", plan, recovered, size, rnti=(RNTI,),
-                                 **setting)
-                result = item.expected
+                result = decode(plan, recovered, size, (RNTI,), **setting)
                 if result.et_index == first and result.crc_kills[j] > 0:
                     break
             else:
                 raise AssertionError(f"no input kills every path at leaf {first} for L={size}")
-            self.notes.append(f"L={size}: {item.get_name()} stops at leaf {first}, "
+            item = self.task(f"first CRC kill at the recommended setting L={size} seed={seed}",
+                             plan, recovered, size, rnti=(RNTI,), **setting)
+            self.notes.append(f"L={size}: seed {seed} stops at leaf {first}, "
                               f"{int(result.crc_kills[j])} killed by p_{j}")
             items.append(item)
         await self.run_items(items)
@@ -423,16 +433,16 @@ class test_crc_gate_boundary(CoreTest):
     """GATE_FACTOR that puts the gate one above, at and one below abs(lambda) of the first
     mismatching CRC check, and the same factors at L = 1, where the gate is 0."""
 
-    cover = {"outcome_detected", "outcome_early_termination", "gate_on", "rntis2", "list1"}
+    cover = {"outcome_detected", "gate_on", "rntis2", "list1"}
 
-    def first_mismatch(self, plan, llrs, size, rnti, from_bit):
-        """abs(lambda) and j of the first CRC check, from p_from_bit on, that exactly one
-        path fails, when no earlier check fails."""
-        result = model.expected(plan, llrs, size, rnti)
+    def first_mismatch(self, plan, llrs, size, rnti):
+        """abs(lambda) and j of the first CRC check that any path fails, when exactly one
+        path fails it."""
+        result = decode(plan, llrs, size, rnti)
         for _, j in crc_leaves(plan):
             if result.crc_kills[j] == 0:
                 continue
-            if j < from_bit or result.crc_kills[j] != 1:
+            if result.crc_kills[j] != 1:
                 return None
             return int(np.flatnonzero(result.crc_mismatches[j])[0]), j
         return None
@@ -450,45 +460,41 @@ class test_crc_gate_boundary(CoreTest):
     async def body(self):
         rng = np.random.default_rng(1515)
         plan = model.dci_plan(TARGET_A, TARGET_E)
-        sent = RNTI
-        listed = (sent ^ 0x8000, sent ^ 0x0080)  # split at p_8, the one left fails at p_16
         items = []
-        cases = [(2, "noise", (RNTI,), 0), (self.build.num_paths, "noise", (RNTI,), 0),
-                 (2, "masked", listed, 16)]
-        for size, name, rnti, from_bit in cases:
+        cases = [(2, (RNTI,)), (self.build.num_paths, (RNTI, RNTI ^ 0x0080))]
+        for size, rnti in cases:
             for _ in range(2000):
-                if name == "noise":
-                    channel = model.noise_llrs(TARGET_E, -2.0, rng)
-                else:
-                    payload = rng.integers(0, 2, TARGET_A)
-                    channel = model.qpsk_llrs(model.dci_codeword(payload, sent, TARGET_E),
-                                              -3.0, rng)
+                payload = rng.integers(0, 2, TARGET_A)
+                channel = model.qpsk_llrs(model.dci_codeword(payload, RNTI, TARGET_E), -3.0, rng)
                 recovered = model.recover(channel, plan)
-                found = self.first_mismatch(plan, recovered, size, rnti, from_bit)
+                found = self.first_mismatch(plan, recovered, size, rnti)
                 if found is None or not 1 < found[0] < 126:
                     continue
                 scale = model.coding.llr_scale(recovered, plan.code)
                 gates = self.factors(scale, plan.n_log2, found[0])
-                if gates is not None:
+                if gates is None:
+                    continue
+                below = decode(plan, recovered, size, rnti, gate_factor=gates[0][1])
+                at = decode(plan, recovered, size, rnti, gate_factor=gates[1][1])
+                if visible(below) != visible(at):
                     break
             else:
-                raise AssertionError(f"no {name} input with a usable mismatch at L={size}")
+                raise AssertionError(f"no input at L={size} whose record shows the gate")
             magnitude, j = found
             outcomes = []
             for gate, factor in gates:
-                label = (f"{name} L={size} p_{j} |lambda| {magnitude} GATE_FACTOR {factor} "
-                         f"(gate {gate}, S {scale})")
+                label = (f"L={size} RNTIs {len(rnti)} p_{j} |lambda| {magnitude} GATE_FACTOR "
+                         f"{factor} (gate {gate}, S {scale})")
                 item = self.task(label, plan, recovered, size, rnti=rnti, gate_factor=factor)
                 outcomes.append(item.expected)
                 items.append(item)
-                single = self.task(f"{label} at L=1", plan, recovered, 1, rnti=rnti,
-                                   gate_factor=factor)
-                items.append(single)
+                items.append(self.task(f"{label} at L=1", plan, recovered, 1, rnti=rnti,
+                                       gate_factor=factor))
                 self.notes.append(f"{label}: model et_index {item.expected.et_index}, "
-                                  f"flips {int(item.expected.crc_flips[j])}")
+                                  f"detected {item.expected.detected}")
             if outcomes[0].crc_flips[j] != 1 or outcomes[1].crc_flips[j] != 0:
-                raise AssertionError(f"{name} L={size}: the model does not take p_{j} through "
-                                     f"the gate exactly when abs(lambda) is below it")
+                raise AssertionError(f"L={size}: the model does not take p_{j} through the "
+                                     f"gate exactly when abs(lambda) is below it")
         await self.run_items(items)
 
 
@@ -581,7 +587,7 @@ class test_limit_ends(CoreTest):
             channel = model.qpsk_llrs(model.plain_codeword(plain, rng.integers(0, 2, 1)), -6.0,
                                       rng)
             recovered = model.plain_recover(channel)
-            end = model.expected(plain, recovered, size).metric
+            end = decode(plain, recovered, size).metric
             if 1 <= end <= 7:
                 break
         else:

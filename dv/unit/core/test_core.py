@@ -17,10 +17,10 @@ TESTS = [
     "test_n32",
     "test_repetition_saturation",
     "test_first_crc_kill",
-    "test_first_crc_kill_gated",
+    "test_first_crc_kill_limited",
     "test_crc_gate_boundary",
-    "test_single_path_gate",
-    "test_threshold_profile_ends",
+    "test_single_path_rule",
+    "test_limit_ends",
     "test_equal_fork_metrics",
     "test_cancel_running",
     "test_cancel_queued",
@@ -30,16 +30,15 @@ TESTS = [
     "test_latency_target",
     "test_noise_fraction",
     "test_noise_fraction_al8",
+    "test_noise_fraction_al1",
+    "test_noise_fraction_al2",
+    "test_noise_fraction_al16",
+    "test_noise_fraction_a100",
 ]
 
 
-# Keyed by (build, test).
-AL8_NOISE_MISS = ("AL8 noise-only candidates at the recommended AL8 values stop later than 0.60 "
-                  "of a full decode (0.597 and 0.638 large, 0.603 and 0.624 small, one and four "
-                  "RNTIs)")
+# Keyed by (build, test), with the figures measured at the recommended setting.
 KNOWN_FAILING = {
-    ("large", "test_noise_fraction_al8"): AL8_NOISE_MISS,
-    ("small", "test_noise_fraction_al8"): AL8_NOISE_MISS,
 }
 
 
@@ -51,7 +50,7 @@ def cases():
     for testcase in TESTS:
         for build in ("large", "small"):
             reason = KNOWN_FAILING.get((build, testcase))
-            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
             yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
 
 
