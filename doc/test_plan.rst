@@ -66,8 +66,8 @@ Cycles are measured but not compared. A cancelled task must return the status
 task, or a task without a result within 200,000 cycles is a failure.
 
 Cover points are counted per completed task: code length, list size,
-rate-matching mode, node kinds in the plan, number of listed RNTIs, threshold
-on, outcome (detected, early termination, undetected at the end, cancelled)
+rate-matching mode, node kinds in the plan, number of listed RNTIs, limit
+on, gate on (GATE_FACTOR not 0), outcome (detected, early termination, undetected at the end, cancelled)
 and "every path killed at the first CRC bit". A test fails when it misses a
 cover point that it lists.
 
@@ -116,26 +116,35 @@ cover point that it lists.
        at the first CRC bit, at each list size
      - killed_at_first_crc
      - DR1
-   * - ``test_first_crc_kill_gated``
-     - as ``test_first_crc_kill`` with the recommended CRC_GATE, on inputs
-       where at least one path meets the first CRC bit with abs(lambda) at or
-       above the gate
-     - killed_at_first_crc
+   * - ``test_first_crc_kill_limited``
+     - as ``test_first_crc_kill`` at the recommended setting, on inputs where
+       the CRC rule kills at least one path at the first CRC bit
+     - killed_at_first_crc, limit on
      - DR1
    * - ``test_crc_gate_boundary``
-     - CRC_GATE one above, equal to and one below abs(lambda) of the first
-       mismatching CRC check that the model finds: noise at L = 1 and at L,
-       and at L = 1 a codeword whose two listed RNTIs split at p_8 while the
-       one left disagrees with the sent RNTI at p_16. At L = 1 the model must
-       show the path surviving only with abs(lambda) below the gate
-     - detected, early termination, rntis2
+     - GATE_FACTOR that puts the gate one above, at and one below abs(lambda)
+       of the first CRC check that exactly one path fails, on AWGN codewords
+       at -3 dB at L = 2 (one RNTI) and at L (two RNTIs), and the same
+       factors at L = 1. The inputs are drawn until the records at the gate
+       above and at abs(lambda) differ, and the model must take the bit
+       through the gate only below it
+     - detected, gate on, rntis2, list 1
      -
-   * - ``test_threshold_profile_ends``
-     - THRESHOLD and THRESHOLD_RAMP that meet the first pass of the target code
-       (leaf 127) exactly and miss it by one unit, and an N = 32, K = 1 code
-       (one REP node ending at the last leaf) with THRESHOLD_RAMP = 0xFFFF,
-       THRESHOLD equal to its metric and one below
-     - threshold on, detected, early termination
+   * - ``test_single_path_rule``
+     - L = 1 with the limit on, at factors (0, 0) with GATE_FACTOR 255 and at
+       the recommended factors with GATE_FACTOR at least 64, over noise and
+       weak inputs whose first failing CRC bit has abs(lambda) below the gate
+       that L = 2 would use, and clean codewords. The model's outcome must
+       equal the plain SC decoder's with the CRC checked at the end
+     - list 1, limit on, gate on, detected, early termination
+     - DR5
+   * - ``test_limit_ends``
+     - the limit met exactly and missed by one unit of S at the first pass of
+       the target code (factors (1, 0), S = 256 times its first-pass metric
+       and one less) and at the last pass of an N = 32, K = 1 code (factors
+       (0, 1)), and factors (255, 255) with GATE_FACTOR 255 and S = 63 N on
+       the build's longest code
+     - limit on, detected, early termination
      -
    * - ``test_equal_fork_metrics``
      - zero LLRs, one magnitude everywhere and one magnitude with random
@@ -167,15 +176,23 @@ cover point that it lists.
      -
      -
    * - ``test_latency_target``
-     - target code on an idle core, measured from the task handshake to
-       ``result_valid_o``
+     - target code on an idle core at the recommended setting, measured from
+       the task handshake to ``result_valid_o``
      -
      - DR10, DR12
    * - ``test_noise_fraction``
      - noise-only mean cycles over full-decode cycles of the target code,
-       one and four RNTIs, at the recommended AL4 descriptor values and CRC
-       only (24 noise tasks each, 300 with ``GSK_LONG``)
-     - rntis1, rntis4, early termination
+       one and four RNTIs, at the recommended setting and CRC only (24 noise
+       tasks each, 300 with ``GSK_LONG``)
+     - rntis1, rntis4, limit on, early termination
+     - DR2
+   * - ``test_noise_fraction_al1``, ``_al2``, ``_al8``, ``_al16``
+     - the same at AL1, AL2, AL8 and AL16 with A = 40
+     - as above
+     - DR2
+   * - ``test_noise_fraction_a100``
+     - the same at AL4 with A = 100
+     - as above
      - DR2
 
 Measurements at the core
@@ -191,12 +208,13 @@ same path end to end.
 
 The noise-only fraction divides the mean cycles of noise-only tasks by the
 mean cycles of full decodes of the same code, list size and RNTI list. The
-noise has the total power of signal plus noise at Es/N0 = -4.25 dB, near the
-AL4 crossing of the BLER run. The descriptor values (THRESHOLD, CRC_GATE and
-THRESHOLD_RAMP) are the recommended AL4 values, which the test reads from the
-BLER script together with the noise level. The requirement (at most 60%) is
-asserted at those values. The CRC-only figure is reported beside it and not
-asserted, since CRC bits alone cannot reach 60% for this code.
+noise has the total power of signal plus noise near the level's crossing
+(+3.25, -1.0, -4.25, -7.0 and -10.25 dB for AL1 to AL16). The descriptor
+values are the recommended setting of the interface specification, which the
+test reads from the BLER script, and the target (at most 60 %) is asserted
+at it for every row. A row that misses it is an expected failure with its
+measured figure. The CRC-only figure is reported beside it and not asserted,
+since CRC bits alone cannot reach 60 %.
 
 Results so far
 ~~~~~~~~~~~~~~
@@ -437,37 +455,43 @@ test only.
        interrupt)
      - DR8
    * - ``test_top_latency``
-     - target code, from the last LLR beat of the candidate to the candidate
-       record write, at most 900 (large) or 1,500 (small) cycles
+     - target code at the recommended setting, from the last LLR beat of the
+       candidate to the candidate record write, at most 900 (large) or 1,500
+       (small) cycles
      - DR10, DR12
    * - ``test_top_busy_fraction``
      - 64 candidates at AL1 to AL16 over a 64-CCE region at the recommended
-       values of a mixed job (AL4 values, AL8 values from HIGH_LEVEL 8), busy
-       fraction of the cores from the first to the last busy cycle, at least
-       85% on the large build (reported on the small build)
+       setting, busy fraction of the cores from the first to the last busy
+       cycle, at least 85% on the large build (reported on the small build)
      -
-   * - ``test_top_level_profiles``
-     - seven jobs of one occasion on both rings over noisy AL4 and AL8 PDCCHs
-       and noise-only CCEs: a blind set of eight AL4 and four AL8 candidates
-       at the recommended mixed-job values, HIGH_LEVEL 0 with words 12 and 13
-       set, HIGH_LEVEL 1, HIGH_LEVEL 4 over AL2 and AL4 candidates, and
-       HIGH_LEVEL 16 over AL8 and AL16 candidates, and two AL16 jobs that
-       depend on the upper bits of THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH.
-       Every record is compared with the model at the candidate's own
-       profile, and on each side of every boundary some candidate must read
-       differently at the other profile
+   * - ``test_top_limit_mixed_levels``
+     - one job of 17 candidates at AL1 to AL16 over a 32-CCE region at the
+       recommended setting, with one PDCCH per level a little above its
+       crossing and noise elsewhere. Every record is compared with the
+       model, each PDCCH must be detected by the model, and some record must
+       differ with LIMIT_ENABLE = 0
      - E1
-   * - ``test_top_termination_checks``
-     - on one ring, BAD_TERMINATION for CRC_GATE 128 and 255 (INFO word 7),
-       HIGH_LEVEL 3 and 32 (word 13), both at once (word 7), HIGH_LEVEL 3
-       over a table with AGG_LEVEL 3 and an SLVERR armed on it (the table
-       must not be read), and BAD_LIST_SIZE ahead of CRC_GATE 128, each
-       followed by a good job. Expected codes come from the model's
-       descriptor checks. The good jobs include HIGH_LEVEL 2, CRC_GATE 127
-       and LIST_SIZE 1 at CRC_GATE 8 over AL4 frames at -5 dB, drawn from
-       fixed seeds until the model's single path meets a CRC mismatch with
-       abs(lambda) below 8
+   * - ``test_top_limit_n1024_clean``
+     - large build only: two clean AL16 codewords at n_max 10 (N = 1,024,
+       A = 140 and 100, sizes searched in that order) at the recommended
+       setting, both detected
+     - E1
+   * - ``test_top_limit_word3_ends``
+     - on one ring, LIMIT_ENABLE 0 and 1 with BASE_FACTOR and SLOPE_FACTOR at
+       0 and 255 (GATE_FACTOR 255 where the two are equal, 0 otherwise),
+       LIST_SIZE 1 with the limit on at factors (0, 0) and (255, 255) and
+       GATE_FACTOR 255, and the recommended setting with every reserved bit
+       of word 3 and words 7, 12 and 13 set. Every job is accepted and every
+       record is the model's. Some record must change with LIMIT_ENABLE,
+       with each factor and with GATE_FACTOR, and the L = 1 job must differ
+       from the same job at L
      - E2, E3
+   * - ``test_top_limit_llr_scale``
+     - four AL4 and AL8 candidates in one occasion and the same stream LLRs
+       halved (rounded toward zero) in the next, at the recommended setting.
+       Both occasions are compared with the model, and whether the model's
+       outcome is the same at both scales is reported
+     - E1
    * - ``test_top_fault_ecc_double_mid_decode``
      - ECC_INJECT.DOUBLE on the first word of CCE 4 while candidate 0
        decodes: that candidate's record is the model's LLR_ERROR record (64
@@ -556,32 +580,16 @@ test only.
        codeword beat in reset, then an encode job at once
      -
 
-Threshold profiles
-~~~~~~~~~~~~~~~~~~
+Early-termination limit
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The model's blind search picks each candidate's profile from HIGH_LEVEL and
-takes CRC_GATE as 0 at LIST_SIZE 1, so the expected records of the profile
-tests come from it like any other. A stimulus that reads the same at both
-profiles could not show a wrong choice. ``test_top_level_profiles`` therefore
-also predicts every candidate at the other profile and fails when, on either
-side of a boundary, no record changes. The values that are not recommended
-(THRESHOLD 150 with no ramp, and the threshold off) serve only that contrast.
-
-Both tests pass on both builds
-(``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_profile``, 4 runs).
-On the tree before the second profile and the checks were built, the first
-form of these tests (without the two AL16 jobs below) failed 13 checks of
-``test_top_level_profiles`` and 15 of ``test_top_termination_checks`` on the
-large build. One of them was an L = 1 frame reported detected with the gate
-applied, which the model at L = 1 does not detect.
-
-Two more jobs of the same test show the upper bits of the second profile on an
-AL16 candidate. THRESHOLD_RAMP_HIGH 0x100 over THRESHOLD_HIGH 3000 stops it at
-the first pass, and THRESHOLD_HIGH 0x1503E8 with THRESHOLD_RAMP_HIGH 0xE000
-puts the limit near 1,000 at leaf 127. The test requires that these records
-change when the ramp is cut to 8 bits or the threshold to 16 or 20 bits. Bits
-21 to 23 of THRESHOLD_HIGH cannot be shown, since even the largest ramp cannot
-bring such a limit down to the metrics of a decode.
+A stimulus that reads the same with a field at either value cannot show that
+the field reaches the decoder. ``test_top_limit_mixed_levels`` and
+``test_top_limit_word3_ends`` therefore decode every candidate again in the
+model with the field changed and fail when no record differs. The values
+that are not recommended serve only that contrast. The LLR scale test
+compares each occasion with the model alone, since halving changes the
+rounding and the 6-bit saturation on ingest.
 
 Fault and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
