@@ -197,7 +197,10 @@ for. At the CPU time above, two cores need at least 49 minutes.
   worst cells at 0.93 (A=140, N=1,024). Only A=12 meets it at AL4 to AL16.
   Near a level's crossing the metric of a correct path reaches that of the
   best noise-only path, so a limit that keeps correct paths stops noise late
-  (model tests `test_noise_cycles_*`, expected failures).
+  (model tests `test_noise_cycles_*`, expected failures). The core-level
+  rows at AL1, AL2, AL4, AL8 and AL16 with A=40 and at AL4 with A=100
+  (`test_noise_fraction*`) are expected failures on both builds for the
+  same reason.
 - The false-detection estimate misses the floating-point CA-SCL's. With the
   hard CRC rule and no fork after the last payload bit, up to L paths reach
   the end checked by the tail bits only (21 for K=64, 17 for A=140). The
