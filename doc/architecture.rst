@@ -509,12 +509,13 @@ Lanes at or beyond N in the single row of a code shorter than 2P read 0.
 The copy also forms the LLR scale S of the task. An adder tree sums the
 magnitudes of the 2P lanes written in a cycle, with the lanes of shortening
 fills and the lanes at or beyond N masked to 0, into a 16-bit accumulator
-that is cleared at the first row. A lane is a fill when its code position is
-at or above E in shortening mode, which the copy already knows for its
-stage-entry select. The accumulator is final in the cycle after the last row
+that is cleared at the first row. A lane is a fill when it holds +63 in
+shortening mode. Channel LLRs stay within 31 and shortening never combines, so
+no other recovered LLR of a shortened code reaches +63, and the copy needs no
+comparison with E. The accumulator is final in the cycle after the last row
 and is stored with the channel-slot tag, so S costs no cycle. The tree has
 2P inputs of 6 bits (128 in the large build, 32 in the small one) and is
-registered once in the middle to keep the copy at one row a cycle.
+registered once, after its 16-lane sums, to keep the copy at one row a cycle.
 
 Planner
 -------

@@ -110,6 +110,7 @@ module gsk_rate_recovery #(
   // STAGING AND COPY
   logic stage_idle;
   logic copy_done;
+  logic [ScaleW-1:0] scale;
 
   gsk_rr_stage #(
       .Cfg(Cfg)
@@ -118,6 +119,7 @@ module gsk_rate_recovery #(
       .rst_ni,
       .clear_i      (state_q == StStart),
       .n_log2_i     (req_q.n_log2),
+      .shorten_i    (req_q.mode == RmShorten),
       .chunk_valid_i(chunk_valid),
       .chunk_row_i  (chunk_row),
       .chunk_mask_i (chunk_mask),
@@ -130,7 +132,8 @@ module gsk_rate_recovery #(
       .chan_wr_slot_o,
       .chan_wr_row_o,
       .chan_wr_data_o,
-      .copy_done_o  (copy_done)
+      .copy_done_o  (copy_done),
+      .scale_o      (scale)
   );
 
   // CONTROL
@@ -167,6 +170,7 @@ module gsk_rate_recovery #(
   always_comb begin
     done_o = '0;
     done_o.llr_error = error_q;
+    done_o.scale = error_q ? '0 : scale;
   end
 
 `ifndef SYNTHESIS

@@ -9,6 +9,7 @@ module gsk_rr_stage #(
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                                 clear_i,
     input  logic [                    gsk_pkg::NLog2W-1:0]                       n_log2_i,
+    input  logic                                                                 shorten_i,
     input  logic                                                                 chunk_valid_i,
     input  logic [                                    5:0]                       chunk_row_i,
     input  logic [                gsk_pkg::LlrPerBeat-1:0]                       chunk_mask_i,
@@ -21,7 +22,8 @@ module gsk_rr_stage #(
     output logic                                                                 chan_wr_slot_o,
     output logic [$clog2(gsk_pkg::cfg_chan_rows(Cfg))-1:0]                       chan_wr_row_o,
     output logic [    gsk_pkg::cfg_chan_row_llrs(Cfg)-1:0][gsk_pkg::RecLlrW-1:0] chan_wr_data_o,
-    output logic                                                                 copy_done_o
+    output logic                                                                 copy_done_o,
+    output logic [                    gsk_pkg::ScaleW-1:0]                       scale_o
 );
 
   import gsk_pkg::*;
@@ -181,6 +183,49 @@ module gsk_rr_stage #(
     out_data_q <= deinterleaved;
   end
 
+  // LLR SCALE
+  // A shortening fill is the only recovered LLR at +63 in shortening mode, because channel
+  // LLRs stay within 31 and shortening never combines, so the value marks the fill. Lanes at
+  // or beyond N already read 0. The tree is registered after its first 16-lane sums.
+  localparam int unsigned Groups = RowLlrs / Lanes;
+  localparam int unsigned GroupW = $clog2(Lanes * RecLlrMax + 1);
+
+  logic [Groups-1:0][GroupW-1:0] group_sum;
+  logic [Groups-1:0][GroupW-1:0] group_sum_q;
+  logic [ScaleW-1:0]             row_sum;
+  logic [ScaleW-1:0]             scale_q;
+
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_sum[g] = '0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        logic signed [RecLlrW-1:0] value;
+        logic        [RecLlrW-1:0] magnitude;
+        value = deinterleaved[g*Lanes+lane];
+        magnitude = value[RecLlrW-1] ? RecLlrW'(-value) : RecLlrW'(value);
+        if (shorten_i && value == RecLlrW'(RecLlrMax)) magnitude = '0;
+        group_sum[g] += GroupW'(magnitude);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_sum_q <= group_sum;
+  end
+
+  always_comb begin
+    row_sum = '0;
+    for (int unsigned g = 0; g < Groups; g++) row_sum += ScaleW'(group_sum_q[g]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scale_q <= '0;
+    else if (copy_i) scale_q <= '0;
+    else if (out_valid_q) scale_q <= scale_q + row_sum;
+  end
+
+  assign scale_o = scale_q;
+
   assign chan_wr_valid_o = out_valid_q ? core_i : '0;
   assign chan_wr_slot_o = slot_i;
   assign chan_wr_row_o = out_row_q;
@@ -197,6 +242,28 @@ module gsk_rr_stage #(
   row_in_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chunk_valid_i |-> 32'(chunk_row_i) < (1 << n_log2_i) / Lanes);
+  scale_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_done_o |=> 32'(scale_q) <= RecLlrMax * (1 << n_log2_i));
+
+  // Only a fill may reach +63 in shortening mode, which the scale mask relies on.
+  logic chunk_in_channel_range;
+
+  always_comb begin
+    chunk_in_channel_range = 1'b1;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (chunk_llr_i[lane] != RecLlrW'(RecLlrMax) && $signed(
+              chunk_llr_i[lane]
+          ) > $signed(
+              RecLlrW'(ChanLlrMax)
+          ))
+        chunk_in_channel_range = 1'b0;
+    end
+  end
+
+  fill_marks_shortening :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chunk_valid_i && shorten_i |-> chunk_in_channel_range);
 `endif
 
 endmodule

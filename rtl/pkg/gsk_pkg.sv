@@ -105,6 +105,7 @@ package gsk_pkg;
   localparam int unsigned OffsetW = 24;
   localparam int signed ChanLlrMax = 31;
   localparam int signed RecLlrMax = 63;
+  localparam int unsigned ScaleW = 16;  // LLR scale S, at most 63 N
   localparam int signed IntLlrMax = 127;
   localparam logic [OffsetW-1:0] MetricNone = '1;  // inactive path
 
@@ -489,7 +490,8 @@ package gsk_pkg;
   } gsk_rr_req_t;
 
   typedef struct packed {
-    logic llr_error;  // uncorrectable ECC error on a gather read
+    logic              llr_error;  // uncorrectable ECC error on a gather read
+    logic [ScaleW-1:0] scale;      // LLR scale S of the copied slot
   } gsk_rr_rsp_t;
 
   // Candidate buffer read port, in-order responses.

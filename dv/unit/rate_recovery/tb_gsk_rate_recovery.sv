@@ -34,7 +34,8 @@ module tb_gsk_rate_recovery
     output logic [           RowW-1:0] chan_wr_row_o,
     output logic [RowLlrs*RecLlrW-1:0] chan_wr_data_o,
     output logic                       done_valid_o,
-    output logic                       done_llr_error_o
+    output logic                       done_llr_error_o,
+    output logic [         ScaleW-1:0] done_scale_o
 );
 
   gsk_rr_req_t req;
@@ -85,5 +86,6 @@ module tb_gsk_rate_recovery
 
   assign buf_req_addr_o   = buf_req.addr;
   assign done_llr_error_o = done.llr_error;
+  assign done_scale_o     = done.scale;
 
 endmodule

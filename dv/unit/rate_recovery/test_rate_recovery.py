@@ -154,6 +154,7 @@ async def run_case(dut, case, build, rng):
             rows[row] = values
         if int(dut.done_valid_o.value):
             error = int(dut.done_llr_error_o.value)
+            scale = int(dut.done_scale_o.value)
             break
         await RisingEdge(dut.clk_i)
         cycles += 1
@@ -177,6 +178,9 @@ async def run_case(dut, case, build, rng):
     if not set(memory.reads) <= set(wanted_reads):
         problems.append("read outside the candidate")
     expected = expected_slot(llrs, n, e, mode)
+    expected_scale = coding.llr_scale(expected, SimpleNamespace(n=n, e=e, mode=mode))
+    if scale != expected_scale:
+        problems.append(f"LLR scale {scale}, expected {expected_scale}")
     row_count = max(1, n // row_llrs)
     if sorted(rows) != list(range(row_count)):
         problems.append(f"rows {sorted(rows)}, expected 0..{row_count - 1}")
@@ -234,10 +238,18 @@ def make_cases(build, rng):
         cases[-1]["bad"] = where
     # A clean task right after an error
     add("errors", region_for(4), 4, 512, coding.PUNCTURE)
+    # LLR scale with shortening fills, codes shorter than a channel row and saturated sums
+    for al, n, mode in ((1, 128, coding.SHORTEN), (2, 256, coding.SHORTEN),
+                        (4, 512, coding.SHORTEN), (1, 128, coding.PUNCTURE),
+                        (2, 32, coding.REPEAT), (16, 64, coding.REPEAT)):
+        if n <= n_max:
+            add("scale", region_for(al), al, n, mode, extreme=True)
+            add("scale", region_for(al), al, n, mode)
     return cases
 
 
-GROUPS = ["target", "duration1", "duration2", "duration3", "repetition", "largest", "errors"]
+GROUPS = ["target", "duration1", "duration2", "duration3", "repetition", "largest", "errors",
+          "scale"]
 
 
 async def run_group(dut, group):
@@ -305,6 +317,11 @@ async def rr_largest(dut):
 @cocotb.test()
 async def rr_errors(dut):
     await run_group(dut, "errors")
+
+
+@cocotb.test()
+async def rr_scale(dut):
+    await run_group(dut, "scale")
 
 
 def sources():
