@@ -50,18 +50,16 @@ module gsk_path_ctrl #(
   typedef logic [MetricW-1:0] metric_t;
 
   // TASK STATE
-  logic                             running_q;
-  logic                             in_flight_q;
-  logic [       PathW:0]            list_size_q;
-  logic [ThresholdW-1:0]            threshold_q;
-  logic [     RampW-1:0]            ramp_q;
-  logic [  CrcGateW-1:0]            gate_q;
-  logic [    NLog2W-1:0]            n_log2_q;
-  logic [   NumRnti-1:0][RntiW-1:0] rnti_q;
-  logic [   OffsetW-1:0]            offset_q;
-  logic [   NIndexW-1:0]            et_index_q;
-  logic                             limit_ready;
-  logic                             pass_accept;
+  logic                           running_q;
+  logic                           in_flight_q;
+  logic [     PathW:0]            list_size_q;
+  logic [CrcGateW-1:0]            gate_q;
+  logic [  NLog2W-1:0]            n_log2_q;
+  logic [ NumRnti-1:0][RntiW-1:0] rnti_q;
+  logic [ OffsetW-1:0]            offset_q;
+  logic [ NIndexW-1:0]            et_index_q;
+  logic                           limit_ready;
+  logic                           pass_accept;
 
   assign pass_ready_o = running_q && !in_flight_q && limit_ready;
   assign pass_accept  = pass_valid_i && pass_ready_o;
@@ -97,35 +95,91 @@ module gsk_path_ctrl #(
     end
   end
 
-  // THRESHOLD LIMIT
-  // The limit of a pass ending at leaf j is 16 THRESHOLD - THRESHOLD_RAMP (N - 1 - j), in
-  // sixteenths. Passes of the node list advance by a power of two, so the limit is kept as a
-  // running value and the next pass picks one of the precomputed steps. Any other leaf waits
-  // for the multiplier pipeline below, which holds the pass for up to three cycles.
-  localparam int unsigned LimitW = ThresholdW + 6;  // signed, covers leaves up to 2 N_MAX
-  localparam int unsigned HeadW = LimitW - 3;  // floor of the limit less the offset
-  localparam int unsigned NumSteps = Cfg.NMaxLog2 + 1;
-  localparam int unsigned LeafW = NIndexW + 2;  // signed leaf distances
+  // LIMIT SETUP
+  // Start, step and gate are products of S and a descriptor factor. The multiplies take a
+  // stage of their own and the shifts another, and passes wait until both have finished.
+  localparam int unsigned ProductW = ScaleW + FactorW;
+  localparam int unsigned StepW = 14;  // S is at most 63 N, so the step is at most 63 x 255
+  localparam int unsigned GateShift = 4;
 
-  typedef logic signed [LimitW-1:0] limit_t;
+  logic [  ScaleW-1:0] scale_q;
+  logic [ FactorW-1:0] base_factor_q;
+  logic [ FactorW-1:0] slope_factor_q;
+  logic [ FactorW-1:0] gate_factor_q;
+  logic                limit_on_q;
+  logic                gate_on_q;
+  logic [         2:0] setup_q;
+  logic                setup_done_q;
+  logic [ProductW-1:0] base_product_q;
+  logic [ProductW-1:0] slope_product_q;
+  logic [ProductW-1:0] gate_product_q;
+  logic [ProductW-1:0] start_q;  // 1/256 metric units
+  logic [   StepW-1:0] step_q;
+  logic [ProductW-1:0] gate_wide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q      <= '0;
+      setup_done_q <= 1'b0;
+    end else if (cancel_i) begin
+      setup_q      <= '0;
+      setup_done_q <= 1'b0;
+    end else if (start_i) begin
+      setup_q      <= 3'b001;
+      setup_done_q <= 1'b0;
+    end else begin
+      setup_q <= {setup_q[1:0], 1'b0};
+      if (setup_q[1]) setup_done_q <= 1'b1;
+    end
+  end
+
+  assign gate_wide = gate_product_q >> (n_log2_q + NLog2W'(GateShift));
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      scale_q        <= start_task_i.scale;
+      base_factor_q  <= start_task_i.base_factor;
+      slope_factor_q <= start_task_i.slope_factor;
+      gate_factor_q  <= start_task_i.gate_factor;
+    end
+    if (setup_q[0]) begin
+      base_product_q  <= ProductW'(scale_q) * ProductW'(base_factor_q);
+      slope_product_q <= ProductW'(scale_q) * ProductW'(slope_factor_q);
+      gate_product_q  <= ProductW'(scale_q) * ProductW'(gate_factor_q);
+    end
+    if (setup_q[1]) begin
+      start_q <= base_product_q;
+      step_q <= StepW'(slope_product_q >> n_log2_q);
+      gate_q  <= !gate_on_q ? '0 :
+                 (gate_wide > ProductW'(CrcGateMax)) ? CrcGateW'(CrcGateMax) : CrcGateW'(gate_wide);
+    end
+  end
+
+  // RUNNING LIMIT
+  // The limit of a pass ending at leaf j is start + step (j + 1) in 1/256 metric units. Passes
+  // of the node list advance by a power of two, so the limit is kept as a running value and
+  // the next pass picks one of the precomputed steps. Any other leaf waits for the multiplier
+  // pipeline below, which holds the pass for up to three cycles.
+  localparam int unsigned LimitW = ProductW + 2;  // step sums past the last leaf stay unwrapped
+  localparam int unsigned HeadW = OffsetW + 1;  // limit >> 8 less the offset, signed
+  localparam int unsigned NumSteps = Cfg.NMaxLog2 + 1;
+  localparam int unsigned LeafW = NIndexW + 2;
+
+  typedef logic [LimitW-1:0] limit_t;
   typedef logic signed [HeadW-1:0] head_t;
 
-  limit_t                limit_q;  // limit at the leaf before next_leaf_q
-  logic   [   LeafW-1:0] next_leaf_q;
-  limit_t [NumSteps-1:0] step_limit_q;
-  limit_t                start_limit;
-  logic                  step_fits;
-
-  assign start_limit = (LimitW'(start_task_i.threshold) << 4) -
-      (LimitW'(start_task_i.threshold_ramp) << start_task_i.n_log2);
+  limit_t                           limit_q;  // limit at the leaf before next_leaf_q
+  logic   [   LeafW-1:0]            next_leaf_q;
+  limit_t [NumSteps-1:0]            step_limit_q;
+  logic                             step_fits;
 
   // A step of 2^k ends at next_leaf_q + 2^k - 1, so the leaf is matched by equality alone.
-  logic [NumSteps-1:0][LeafW-1:0] step_end_q;
-  logic [NumSteps-1:0]            step_match;
+  logic   [NumSteps-1:0][LeafW-1:0] step_end_q;
+  logic   [NumSteps-1:0]            step_match;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_limit_q[k] <= limit_q + (LimitW'(ramp_q) << k);
+      step_limit_q[k] <= limit_q + (LimitW'(step_q) << k);
       step_end_q[k]   <= next_leaf_q + LeafW'((1 << k) - 1);
     end
   end
@@ -135,7 +189,7 @@ module gsk_path_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) limit_moved_q <= 1'b0;
-    else limit_moved_q <= start_i || pass_accept;
+    else limit_moved_q <= setup_q[1] || pass_accept;
   end
 
   always_comb begin
@@ -147,13 +201,12 @@ module gsk_path_ctrl #(
   assign step_fits = !limit_moved_q && step_match != '0;
 
   // GENERAL LIMIT PIPELINE
-  logic        [       2:0]              pre_valid_q;
-  logic        [       2:0][NIndexW-1:0] pre_leaf_q;
-  logic signed [ LeafW-1:0]              pre_span_q;  // N - 1 - j
-  logic signed [LimitW-1:0]              pre_product_q;
-  limit_t                                pre_limit_q;
-  logic                                  pre_hit;
-  logic                                  flat;  // no ramp, every step keeps the limit
+  logic   [      2:0]              pre_valid_q;
+  logic   [      2:0][NIndexW-1:0] pre_leaf_q;
+  logic   [LeafW-1:0]              pre_span_q;  // j + 1
+  limit_t                          pre_product_q;
+  limit_t                          pre_limit_q;
+  logic                            pre_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,35 +214,32 @@ module gsk_path_ctrl #(
     end else if (start_i || cancel_i) begin
       pre_valid_q <= '0;
     end else begin
-      pre_valid_q <= {pre_valid_q[1:0], running_q};
+      pre_valid_q <= {pre_valid_q[1:0], running_q && setup_done_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     pre_leaf_q    <= {pre_leaf_q[1:0], pass_leaf_i};
-    pre_span_q    <= (LeafW'(1) << n_log2_q) - LeafW'(1) - LeafW'(pass_leaf_i);
-    pre_product_q <= LimitW'($signed({1'b0, ramp_q})) * LimitW'(pre_span_q);
-    pre_limit_q   <= (LimitW'(threshold_q) << 4) - pre_product_q;
+    pre_span_q    <= LeafW'(pass_leaf_i) + LeafW'(1);
+    pre_product_q <= LimitW'(step_q) * LimitW'(pre_span_q);
+    pre_limit_q   <= LimitW'(start_q) + pre_product_q;
   end
 
   assign pre_hit     = pre_valid_q[2] && pre_leaf_q[2] == pass_leaf_i;
-  assign flat        = ramp_q == '0;
-  assign limit_ready = step_fits || pre_hit || flat;
+  assign limit_ready = setup_done_q && (!limit_on_q || step_fits || pre_hit);
 
   // HEADROOM OF THE ACCEPTED PASS
   // Floor of the limit minus the offset, one subtractor per source ahead of the select.
   head_t  [NumSteps-1:0] step_head;
   head_t                 pre_head;
-  head_t                 flat_head;
   head_t                 pick_head;
   limit_t                pick_limit;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_head[k] = HeadW'(step_limit_q[k] >>> 4) - HeadW'({1'b0, offset_q});
+      step_head[k] = HeadW'(step_limit_q[k] >> LimitFraction) - HeadW'({1'b0, offset_q});
     end
-    pre_head   = HeadW'(pre_limit_q >>> 4) - HeadW'({1'b0, offset_q});
-    flat_head  = HeadW'(limit_q >>> 4) - HeadW'({1'b0, offset_q});
+    pre_head   = HeadW'(pre_limit_q >> LimitFraction) - HeadW'({1'b0, offset_q});
     pick_head  = pre_head;
     pick_limit = pre_limit_q;
     if (step_fits) begin
@@ -201,9 +251,6 @@ module gsk_path_ctrl #(
           pick_limit |= step_limit_q[k];
         end
       end
-    end else if (flat && !pre_hit) begin
-      pick_head  = flat_head;
-      pick_limit = limit_q;
     end
   end
 
@@ -214,25 +261,23 @@ module gsk_path_ctrl #(
       limit_q     <= '0;
       next_leaf_q <= '0;
       head_q      <= '0;
-    end else if (start_i) begin
-      limit_q     <= start_limit;
+    end else if (setup_q[1]) begin
+      limit_q     <= LimitW'(base_product_q);
       next_leaf_q <= '0;
-    end else if (pass_accept) begin
+    end else if (pass_accept && limit_on_q) begin
       limit_q     <= pick_limit;
       next_leaf_q <= LeafW'(pass_leaf_i) + 1'b1;
       head_q      <= pick_head;
     end
   end
 
-  // The absolute metric saturates at 24 bits, so it passes any limit at or above that value.
-  // The running value holds the limit of the pass from its acceptance on.
-  logic    limit_top;
+  // The headroom is at most 2^17, far below the saturated absolute metric, so a saturated
+  // path never passes. Without the limit every path passes.
   logic    headroom_all;
   logic    headroom_none;
   metric_t headroom_low;
 
-  assign limit_top     = (limit_q >>> 4) >= limit_t'(MetricNone);
-  assign headroom_all  = limit_top || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
+  assign headroom_all  = !limit_on_q || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
   assign headroom_none = head_q[HeadW-1];
   assign headroom_low  = head_q[MetricW-1:0];
 
@@ -484,9 +529,8 @@ module gsk_path_ctrl #(
     if (!rst_ni) begin
       running_q   <= 1'b0;
       list_size_q <= '0;
-      threshold_q <= '0;
-      ramp_q      <= '0;
-      gate_q      <= '0;
+      limit_on_q  <= 1'b0;
+      gate_on_q   <= 1'b0;
       n_log2_q    <= '0;
       rnti_q      <= '0;
       offset_q    <= '0;
@@ -503,10 +547,9 @@ module gsk_path_ctrl #(
     end else if (start_i) begin
       running_q   <= 1'b1;
       list_size_q <= list_size;
-      threshold_q <= start_task_i.threshold;
-      ramp_q      <= start_task_i.threshold_ramp;
-      // A single path keeps the hard CRC rule, so that L = 1 decodes as SC does.
-      gate_q      <= (start_task_i.list_log2 == '0) ? '0 : start_task_i.crc_gate;
+      // A single path runs without the limit and the gate, so that L = 1 decodes as SC does.
+      limit_on_q  <= start_task_i.limit_enable && start_task_i.list_log2 != '0;
+      gate_on_q   <= start_task_i.list_log2 != '0;
       n_log2_q    <= start_task_i.n_log2;
       rnti_q      <= start_task_i.rnti;
       offset_q    <= '0;
@@ -649,21 +692,25 @@ module gsk_path_ctrl #(
   result_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |=> !result_valid_o);
 
-  // Rule checks written from the limit formula, not from the running value.
+  // Rule checks written from the formulas, not from the running value.
   longint limit_formula;
+  longint gate_formula;
+  longint pass_limit;
   logic   over_limit;
   logic   crc_mask_bad;
   logic   crc_flip_bad;
 
   always_comb begin
-    limit_formula = 16 * longint'(threshold_q) -
-        longint'(ramp_q) * ((longint'(1) << n_log2_q) - 1 - longint'(pass_leaf_i));
+    gate_formula = (longint'(scale_q) * longint'(gate_factor_q)) >> (32'(n_log2_q) + GateShift);
+    if (gate_formula > longint'(CrcGateMax)) gate_formula = longint'(CrcGateMax);
+    limit_formula = longint'(start_q) + longint'(step_q) * (longint'(pass_leaf_i) + 1);
+    pass_limit = longint'(limit_q);
     over_limit = 1'b0;
     crc_mask_bad = 1'b0;
     crc_flip_bad = 1'b0;
     for (int unsigned l = 0; l < NumPaths; l++) begin
-      if (apply_active[l] && !limit_top &&
-          16 * (longint'(offset_q) + longint'(apply_metric[l])) > longint'(limit_q))
+      if (apply_active[l] && limit_on_q &&
+          256 * (longint'(offset_q) + longint'(apply_metric[l])) > pass_limit)
         over_limit = 1'b1;
       if (apply_active[l] && ((apply_mask[l] & ~mask_q[l]) != '0 || apply_mask[l] == '0))
         crc_mask_bad = 1'b1;
@@ -672,8 +719,20 @@ module gsk_path_ctrl #(
     end
   end
 
+  scale_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |->
+      32'(start_task_i.scale) <= RecLlrMax * (1 << start_task_i.n_log2));
+  setup_formula_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] |->
+      longint'(start_q) == longint'(scale_q) * longint'(base_factor_q) &&
+      longint'(step_q) == (longint'(scale_q) * longint'(slope_factor_q)) >> n_log2_q);
+  gate_formula_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && gate_on_q |->
+      longint'(gate_q) == gate_formula);
+  no_pass_in_setup_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |-> setup_done_q);
   limit_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && limit_on_q |->
       longint'(pick_limit) == limit_formula);
   survivor_limit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid |-> !over_limit);
@@ -683,9 +742,9 @@ module gsk_path_ctrl #(
   crc_gate_closed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) plain_start_q && kind_q == PassCrc &&
       gate_q == '0 |-> crc_flip == '0);
-  single_path_hard_crc_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && list_size_q == (PathW + 1)'(1)
-      |-> gate_q == '0);
+  single_path_rule_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && setup_done_q &&
+      list_size_q == (PathW + 1)'(1) |-> gate_q == '0 && !limit_on_q);
   crc_flip_cost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
       kind_q == PassCrc |-> !crc_flip_bad);

@@ -32,11 +32,9 @@ module gsk_host_check #(
   localparam int unsigned Crc6Len = 6;
   localparam int unsigned Crc11Len = 11;
   localparam int unsigned PcBitsCrc6 = 3;
-  localparam int unsigned WordCrcGate = 7;
-  localparam int unsigned WordHighLevel = 13;
 
   // FIELDS
-  // The threshold and RNTI words need no check.
+  // The limit and RNTI words need no check.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [          DescWords-1:0][WordW-1:0] word;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -53,10 +51,6 @@ module gsk_host_check #(
   logic [     gsk_pkg::EncEW-1:0]            enc_e;
   logic                                      enc_loopback;
   logic                                      enc_bit_interleave;
-  logic [  gsk_pkg::CrcGateW-1:0]            crc_gate;
-  logic [                    7:0]            high_level;
-  logic                                      gate_bad;
-  logic                                      high_level_bad;
 
   assign word               = word_i;
   assign opcode             = word[0][7:0];
@@ -72,12 +66,6 @@ module gsk_host_check #(
   assign enc_e              = word[1][29:16];
   assign enc_loopback       = word[2][0];
   assign enc_bit_interleave = word[2][1];
-  assign crc_gate           = word[WordCrcGate][gsk_pkg::CrcGateW-1:0];
-  assign high_level         = word[WordHighLevel][7:0];
-
-  // TERMINATION FIELDS
-  assign gate_bad           = crc_gate > gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax);
-  assign high_level_bad     = (high_level != '0) && !gsk_host_pkg::level_code(high_level).legal;
 
   // CHECKS
   function automatic logic end_past_limit(input logic [63:0] base, input logic [15:0] bytes);
@@ -140,7 +128,6 @@ module gsk_host_check #(
       check_flags[FlagAlignment] = (table_addr[3:0] != '0) || (result_addr[5:0] != '0);
       check_flags[FlagAddress] = end_past_limit(table_addr, 16'(cand_count) << 2) ||
           end_past_limit(result_addr, 16'(cand_count) << EntryBytesLog2);
-      check_flags[FlagTermination] = gate_bad || high_level_bad;
     end else begin
       if (enc_loopback) begin
         check_flags[FlagPayload] = (enc_a < gsk_pkg::EncAW'(ADecMin))
@@ -172,8 +159,6 @@ module gsk_host_check #(
     end else if (check_flags[FlagAddress]) begin
       check_info_word = (opcode == OpEncode) || end_past_limit(table_addr, 16'(cand_count) << 2) ?
           8'd8 : 8'd10;
-    end else if (check_flags[FlagTermination]) begin
-      check_info_word = gate_bad ? 8'(WordCrcGate) : 8'(WordHighLevel);
     end else check_info_word = 8'd1;
   end
 

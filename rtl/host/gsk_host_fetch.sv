@@ -100,10 +100,10 @@ module gsk_host_fetch #(
   logic               [ FlagCount-1:0]                                 flags_q;
   logic               [           7:0]                                 info_word_q;
   logic               [           7:0]                                 max_a_q;
-  logic               [ MaxAlLog2-1:0]                                 min_al_q;
   logic               [     CandW-1:0]                                 first_agg_q;
   logic               [     CandW-1:0]                                 first_range_q;
   logic               [     CandW-1:0]                                 first_align_q;
+  logic               [     CandW-1:0]                                 first_ke_q;
 
   // PER-RING STATE
   // The reader fills the state of the ring it serves, which is never a ring whose stage is full.
@@ -206,6 +206,7 @@ module gsk_host_fetch #(
   logic [EntriesPerBeat-1:0] entry_bad_agg;
   logic [EntriesPerBeat-1:0] entry_bad_range;
   logic [EntriesPerBeat-1:0] entry_bad_align;
+  logic [EntriesPerBeat-1:0] entry_bad_ke;
   logic [EntriesPerBeat-1:0][MaxAlLog2-1:0] entry_al_log2;
   logic [EntriesPerBeat-1:0][CceW-1:0] entry_start;
   logic [EntriesPerBeat-1:0][CandW-1:0] entry_index;
@@ -225,6 +226,8 @@ module gsk_host_fetch #(
       entry_bad_range[slot] = !entry_bad_agg[slot]
           && ((9'(entry_start[slot]) + 9'(level)) > 9'(region_cces));
       entry_bad_align[slot] = !entry_bad_agg[slot] && ((entry_start[slot] & (level - 8'd1)) != '0);
+      entry_bad_ke[slot] = !entry_bad_agg[slot] &&
+          ((13'(max_a_q) + 13'(DciCrcLen)) > (13'(CceLlrs) << entry_al_log2[slot]));
     end
   end
 
@@ -250,21 +253,12 @@ module gsk_host_fetch #(
   first_t beat_agg;
   first_t beat_range;
   first_t beat_align;
+  first_t beat_ke;
 
   assign beat_agg   = first_slot(entry_bad_agg & entry_in_job, entry_index);
   assign beat_range = first_slot(entry_bad_range & entry_in_job, entry_index);
   assign beat_align = first_slot(entry_bad_align & entry_in_job, entry_index);
-
-  // MINIMUM AGGREGATION LEVEL
-  logic [MaxAlLog2-1:0] beat_min_al;
-  always_comb begin
-    beat_min_al = min_al_q;
-    for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
-      if (entry_in_job[slot] && !entry_bad_agg[slot] && (entry_al_log2[slot] < beat_min_al)) begin
-        beat_min_al = entry_al_log2[slot];
-      end
-    end
-  end
+  assign beat_ke    = first_slot(entry_bad_ke & entry_in_job, entry_index);
 
   // SEQUENCE
   logic desc_last;
@@ -274,7 +268,6 @@ module gsk_host_fetch #(
   logic [TableBeatW-1:0] table_beats;
   logic [StatusW-1:0] final_code;
   logic [StatusW-1:0] decide_code;
-  logic ke_bad;
 
   assign desc_last = rd_data_valid_i && rd_data_i.last;
   assign table_last = rd_data_valid_i && rd_data_i.last;
@@ -282,7 +275,6 @@ module gsk_host_fetch #(
   assign live = entry_live_i[ring_q][entry_q[ring_q]];
   assign table_beats = TableBeatW'((cand_count + 7'd3) >> 2);
   assign decide_code = first_code(flags_q);
-  assign ke_bad = (13'(max_a_q) + 13'(DciCrcLen)) > (13'(CceLlrs) << min_al_q);
 
   always_comb begin
     final_code = StOk;
@@ -290,7 +282,7 @@ module gsk_host_fetch #(
     else if (flags_q[FlagAggLevel]) final_code = ErrBadAggLevel;
     else if (flags_q[FlagCceRange]) final_code = ErrBadCceRange;
     else if (flags_q[FlagCceAlign]) final_code = ErrBadCceAlign;
-    else if (ke_bad) final_code = ErrBadKE;
+    else if (flags_q[FlagKE]) final_code = ErrBadKE;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,10 +297,10 @@ module gsk_host_fetch #(
       flags_q       <= '0;
       info_word_q   <= '0;
       max_a_q       <= '0;
-      min_al_q      <= '0;
       first_agg_q   <= '0;
       first_range_q <= '0;
       first_align_q <= '0;
+      first_ke_q    <= '0;
       is_decode_q   <= '0;
       enc_n_log2_q  <= '0;
       enc_k_q       <= '0;
@@ -354,7 +346,6 @@ module gsk_host_fetch #(
           flags_q              <= check_flags;
           info_word_q          <= check_info_word;
           max_a_q              <= max_a;
-          min_al_q             <= 4'(MaxAlLog2);
           is_decode_q[ring_q]  <= (opcode == OpDecode);
           enc_n_log2_q[ring_q] <= enc_n_log2;
           enc_k_q[ring_q]      <= enc_k;
@@ -397,7 +388,10 @@ module gsk_host_fetch #(
               flags_q[FlagCceAlign] <= 1'b1;
               first_align_q <= beat_align.index;
             end
-            min_al_q <= beat_min_al;
+            if (beat_ke.hit && !flags_q[FlagKE]) begin
+              flags_q[FlagKE] <= 1'b1;
+              first_ke_q <= beat_ke.index;
+            end
             if (table_last) state_q <= FFinal;
           end
         end
@@ -488,7 +482,7 @@ module gsk_host_fetch #(
         ErrBadAggLevel: resolve_o.info = {2'b0, first_agg_q, 8'd8};
         ErrBadCceRange: resolve_o.info = {2'b0, first_range_q, 8'd8};
         ErrBadCceAlign: resolve_o.info = {2'b0, first_align_q, 8'd8};
-        ErrBadKE: resolve_o.info = 16'd4;
+        ErrBadKE: resolve_o.info = {2'b0, first_ke_q, 8'd4};
         default: resolve_o.info = 16'd8;
       endcase
     end
@@ -514,12 +508,10 @@ module gsk_host_fetch #(
   for (genvar ring = 0; ring < NumRings; ring++) begin : gen_dec_job
     logic     [DescWords-1:0][WordW-1:0] stage_word;
     logic     [          3:0]            stage_list;
-    logic     [          7:0]            stage_high;
     dec_job_t                            stage_job;
 
     assign stage_word = ring_word[ring];
     assign stage_list = stage_word[2][11:8];
-    assign stage_high = stage_word[13][7:0];
 
     assign dec_job_o[ring] = stage_job;
 
@@ -546,14 +538,11 @@ module gsk_host_fetch #(
         4'd8: stage_job.list_log2 = 2'd3;
         default: stage_job.list_log2 = 2'd0;
       endcase
-      stage_job.threshold = stage_word[3][23:0];
-      stage_job.threshold_ramp = stage_word[7][31:16];
-      stage_job.crc_gate = stage_word[7][7:0];
-      stage_job.high_profile = (stage_high != '0);
-      stage_job.high_al_log2 = level_code(stage_high).log2;
-      stage_job.threshold_high = stage_word[12][23:0];
-      stage_job.threshold_ramp_high = stage_word[13][31:16];
-      stage_job.result_addr = {stage_word[11][BaseW-33:0], stage_word[10]};
+      stage_job.base_factor  = stage_word[3][7:0];
+      stage_job.slope_factor = stage_word[3][15:8];
+      stage_job.limit_enable = stage_word[3][16];
+      stage_job.gate_factor  = stage_word[3][31:24];
+      stage_job.result_addr  = {stage_word[11][BaseW-33:0], stage_word[10]};
     end
 
 `ifndef SYNTHESIS
@@ -569,14 +558,6 @@ module gsk_host_fetch #(
     ) && $stable(
         seq_q[ring]
     )) || !dec_job_valid_o[ring]);
-
-    dec_job_termination_legal_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dec_job_valid_o[ring]
-        |-> (stage_job.crc_gate <= gsk_pkg::CrcGateW'(gsk_pkg::CrcGateMax))
-        && (stage_high == '0 || level_code(
-        stage_high
-    ).legal));
 `endif
   end
 

@@ -42,7 +42,7 @@ package gsk_host_pkg;
     ErrBadCceRange      = 8'h1F,
     ErrBadCceAlign      = 8'h20,
     ErrBadKE            = 8'h21,
-    ErrBadTermination   = 8'h22,
+    ErrBadTermination   = 8'h22,  // reserved, no longer raised
     ErrDescRead         = 8'h28,
     ErrTableRead        = 8'h29,
     ErrPayloadRead      = 8'h2A,
@@ -82,7 +82,6 @@ package gsk_host_pkg;
     FlagCceRange,
     FlagCceAlign,
     FlagKE,
-    FlagTermination,
     FlagCount
   } flag_e;
 

@@ -316,13 +316,13 @@ package gsk_pkg;
 
   localparam int unsigned SeqW = 16;
   localparam int unsigned JobTagW = 16;
-  localparam int unsigned ThresholdW = 24;
-  localparam int unsigned CrcGateW = 8;
-  localparam int unsigned CrcGateMax = IntLlrMax;  // a higher gate never kills
-  localparam int unsigned RampW = 16;  // sixteenths of a metric unit per leaf
+  localparam int unsigned FactorW = 8;  // BASE_FACTOR, SLOPE_FACTOR and GATE_FACTOR
+  localparam int unsigned CrcGateW = 7;  // abs(lambda) below the gate flips a CRC bit
+  localparam int unsigned CrcGateMax = IntLlrMax;
+  localparam int unsigned LimitFraction = 8;  // the limit counts 1/256 metric units
 
   typedef struct packed {
-    logic                          ring;                 // 0 urgent, 1 normal
+    logic                          ring;              // 0 urgent, 1 normal
     logic [SeqW-1:0]               seq;
     logic [JobTagW-1:0]            tag;
     logic [RegionW-1:0]            region;
@@ -331,18 +331,15 @@ package gsk_pkg;
     logic [CandCountW-1:0]         num_cands;
     gsk_cand_t [MaxCands-1:0]      cands;
     logic [SizeW:0]                num_sizes;
-    logic [MaxSizes-1:0][AW-1:0]   sizes;                // payload bits A
-    logic                          n_max_log2_ten;       // 1: n_max 10, 0: n_max 9
+    logic [MaxSizes-1:0][AW-1:0]   sizes;             // payload bits A
+    logic                          n_max_log2_ten;    // 1: n_max 10, 0: n_max 9
     logic [NumRnti-1:0]            rnti_valid;
     logic [NumRnti-1:0][RntiW-1:0] rnti;
     logic [ListW-1:0]              list_log2;
-    logic [ThresholdW-1:0]         threshold;
-    logic [RampW-1:0]              threshold_ramp;
-    logic [CrcGateW-1:0]           crc_gate;
-    logic                          high_profile;         // HIGH_LEVEL not 0
-    logic [AlW-1:0]                high_al_log2;         // log2 of HIGH_LEVEL
-    logic [ThresholdW-1:0]         threshold_high;
-    logic [RampW-1:0]              threshold_ramp_high;
+    logic                          limit_enable;
+    logic [FactorW-1:0]            base_factor;
+    logic [FactorW-1:0]            slope_factor;
+    logic [FactorW-1:0]            gate_factor;
     logic [AxiAddrW-1:0]           result_addr;
   } gsk_dec_job_t;
 
@@ -391,9 +388,11 @@ package gsk_pkg;
     logic [ListW-1:0]              list_log2;
     logic [NumRnti-1:0]            rnti_valid;
     logic [NumRnti-1:0][RntiW-1:0] rnti;
-    logic [ThresholdW-1:0]         threshold;
-    logic [RampW-1:0]              threshold_ramp;
-    logic [CrcGateW-1:0]           crc_gate;
+    logic [ScaleW-1:0]             scale;         // LLR scale S of the channel slot
+    logic                          limit_enable;
+    logic [FactorW-1:0]            base_factor;
+    logic [FactorW-1:0]            slope_factor;
+    logic [FactorW-1:0]            gate_factor;
   } gsk_task_t;
 
   typedef enum logic [1:0] {

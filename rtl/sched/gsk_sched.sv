@@ -211,6 +211,7 @@ module gsk_sched
       .rr_req_o        (rr_req_o),
       .rr_done_i       (rr_done_valid_i),
       .rr_llr_error_i  (rr_done_i.llr_error),
+      .rr_scale_i      (rr_done_i.scale),
       .parity_valid_o  (parity_valid_o),
       .parity_core_o   (parity_core_o),
       .parity_job_o    (parity_job_o)

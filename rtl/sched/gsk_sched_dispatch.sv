@@ -57,6 +57,7 @@ module gsk_sched_dispatch
     output rr_req_t rr_req_o,
     input  logic    rr_done_i,
     input  logic    rr_llr_error_i,
+    input  logic    [ScaleW-1:0] rr_scale_i,
 
     // Parity events towards the recovery controller
     output logic                parity_valid_o,
@@ -92,6 +93,7 @@ module gsk_sched_dispatch
   logic            [SlotsPerCore-1:0] chan_valid    [  NumCores];
   logic            [SlotsPerCore-1:0] chan_loading  [  NumCores];
   logic            [SlotsPerCore-1:0] chan_error    [  NumCores];
+  logic            [      ScaleW-1:0] chan_scale    [  NumCores] [SlotsPerCore];
   gsk_chan_key_t                      chan_key      [  NumCores] [SlotsPerCore];
   logic            [SlotsPerCore-1:0] plan_valid    [  NumCores];
   logic            [SlotsPerCore-1:0] plan_loading  [  NumCores];
@@ -287,7 +289,9 @@ module gsk_sched_dispatch
       .rr_req_ready_i  (rr_req_ready_i),
       .rr_req_o        (rr_req_o),
       .rr_done_i       (rr_done_i),
-      .rr_llr_error_i  (rr_llr_error_i)
+      .rr_llr_error_i  (rr_llr_error_i),
+      .rr_scale_i      (rr_scale_i),
+      .chan_scale_o    (chan_scale)
   );
 
   // RESULT ARBITRATION
@@ -431,22 +435,6 @@ module gsk_sched_dispatch
     end
   end
 
-  // THRESHOLD PROFILE
-  // Each entry picks its profile from registered job fields and its own level.
-  logic [NumEntries-1:0][ThresholdW-1:0] ent_threshold;
-  logic [NumEntries-1:0][     RampW-1:0] ent_ramp;
-
-  for (genvar e = 0; e < NumEntries; e++) begin : gen_profile
-    logic [JobSlotW-1:0] job;
-    logic                high;
-    assign job = ent_task_q[e].job;
-    assign high = job_param_i[job].high_profile
-        && (ent_task_q[e].chan_key.al_log2 >= job_param_i[job].high_al_log2);
-    assign ent_threshold[e] = high ? job_param_i[job].threshold_high : job_param_i[job].threshold;
-    assign ent_ramp[e] = high ? job_param_i[job].threshold_ramp_high :
-                                job_param_i[job].threshold_ramp;
-  end
-
   // TASK PORTS AND CANCELS
   logic  [NumCores-1:0]               out_valid_q;
   logic  [NumCores-1:0]               out_pos_q;
@@ -519,19 +507,21 @@ module gsk_sched_dispatch
       logic [EntW-1:0] e;
       e = EntW'(TasksPerCore * c) + EntW'(send_pos[c]);
       if (!out_valid_q[c] && send_found[c]) begin
-        out_task_q[c]                <= '0;
-        out_task_q[c].tag            <= {ent_gen_q[e], EntryIdxW'(e)};
-        out_task_q[c].chan_slot      <= ent_chan_q[e];
-        out_task_q[c].plan_slot      <= ent_plan_q[e];
-        out_task_q[c].n_log2         <= ent_task_q[e].chan_key.n_log2;
-        out_task_q[c].k              <= ent_task_q[e].k;
-        out_task_q[c].a              <= ent_task_q[e].a;
-        out_task_q[c].list_log2      <= job_param_i[ent_task_q[e].job].list_log2;
-        out_task_q[c].rnti_valid     <= job_param_i[ent_task_q[e].job].rnti_valid;
-        out_task_q[c].rnti           <= job_param_i[ent_task_q[e].job].rnti;
-        out_task_q[c].threshold      <= ent_threshold[e];
-        out_task_q[c].threshold_ramp <= ent_ramp[e];
-        out_task_q[c].crc_gate       <= job_param_i[ent_task_q[e].job].crc_gate;
+        out_task_q[c]              <= '0;
+        out_task_q[c].tag          <= {ent_gen_q[e], EntryIdxW'(e)};
+        out_task_q[c].chan_slot    <= ent_chan_q[e];
+        out_task_q[c].plan_slot    <= ent_plan_q[e];
+        out_task_q[c].n_log2       <= ent_task_q[e].chan_key.n_log2;
+        out_task_q[c].k            <= ent_task_q[e].k;
+        out_task_q[c].a            <= ent_task_q[e].a;
+        out_task_q[c].list_log2    <= job_param_i[ent_task_q[e].job].list_log2;
+        out_task_q[c].rnti_valid   <= job_param_i[ent_task_q[e].job].rnti_valid;
+        out_task_q[c].rnti         <= job_param_i[ent_task_q[e].job].rnti;
+        out_task_q[c].scale        <= chan_scale[c][ent_chan_q[e]];
+        out_task_q[c].limit_enable <= job_param_i[ent_task_q[e].job].limit_enable;
+        out_task_q[c].base_factor  <= job_param_i[ent_task_q[e].job].base_factor;
+        out_task_q[c].slope_factor <= job_param_i[ent_task_q[e].job].slope_factor;
+        out_task_q[c].gate_factor  <= job_param_i[ent_task_q[e].job].gate_factor;
       end
       cancel_tag_q[c] <= {
         ent_gen_q[TasksPerCore*c+cancel_pos[c]], EntryIdxW'(TasksPerCore * c + cancel_pos[c])

@@ -625,20 +625,17 @@ module gsk_sched_jobs
 
   // JOB STATE FOR THE OTHER PARTS
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_out
-    assign job_kill_o[j]                      = valid_q[j] && kill_q[j];
-    assign job_drop_o[j]                      = valid_q[j] && drop_q[j];
-    assign job_code_o[j]                      = code_q[j];
-    assign job_seq_o[j]                       = job_q[j].seq;
-    assign job_param_o[j].list_log2           = job_q[j].list_log2;
-    assign job_param_o[j].rnti_valid          = job_q[j].rnti_valid;
-    assign job_param_o[j].rnti                = job_q[j].rnti;
-    assign job_param_o[j].threshold           = job_q[j].threshold;
-    assign job_param_o[j].threshold_ramp      = job_q[j].threshold_ramp;
-    assign job_param_o[j].crc_gate            = job_q[j].crc_gate;
-    assign job_param_o[j].high_profile        = job_q[j].high_profile;
-    assign job_param_o[j].high_al_log2        = job_q[j].high_al_log2;
-    assign job_param_o[j].threshold_high      = job_q[j].threshold_high;
-    assign job_param_o[j].threshold_ramp_high = job_q[j].threshold_ramp_high;
+    assign job_kill_o[j]               = valid_q[j] && kill_q[j];
+    assign job_drop_o[j]               = valid_q[j] && drop_q[j];
+    assign job_code_o[j]               = code_q[j];
+    assign job_seq_o[j]                = job_q[j].seq;
+    assign job_param_o[j].list_log2    = job_q[j].list_log2;
+    assign job_param_o[j].rnti_valid   = job_q[j].rnti_valid;
+    assign job_param_o[j].rnti         = job_q[j].rnti;
+    assign job_param_o[j].limit_enable = job_q[j].limit_enable;
+    assign job_param_o[j].base_factor  = job_q[j].base_factor;
+    assign job_param_o[j].slope_factor = job_q[j].slope_factor;
+    assign job_param_o[j].gate_factor  = job_q[j].gate_factor;
   end
   assign job_active_o = valid_q;
 

@@ -72,13 +72,10 @@ package gsk_sched_pkg;
     logic [ListW-1:0]              list_log2;
     logic [NumRnti-1:0]            rnti_valid;
     logic [NumRnti-1:0][RntiW-1:0] rnti;
-    logic [ThresholdW-1:0]         threshold;
-    logic [RampW-1:0]              threshold_ramp;
-    logic [CrcGateW-1:0]           crc_gate;
-    logic                          high_profile;
-    logic [AlW-1:0]                high_al_log2;
-    logic [ThresholdW-1:0]         threshold_high;
-    logic [RampW-1:0]              threshold_ramp_high;
+    logic                          limit_enable;
+    logic [FactorW-1:0]            base_factor;
+    logic [FactorW-1:0]            slope_factor;
+    logic [FactorW-1:0]            gate_factor;
   } gsk_job_param_t;
 
   // CANDIDATE TABLE

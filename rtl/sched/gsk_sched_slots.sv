@@ -53,7 +53,11 @@ module gsk_sched_slots
     input  logic    rr_req_ready_i,
     output rr_req_t rr_req_o,
     input  logic    rr_done_i,
-    input  logic    rr_llr_error_i
+    input  logic    rr_llr_error_i,
+    input  logic    [ScaleW-1:0] rr_scale_i,
+
+    // LLR scale S of every loaded channel slot
+    output logic [ScaleW-1:0] chan_scale_o[NumCores][SlotsPerCore]
 );
 
   localparam int unsigned LoadDepth = NumCores * SlotsPerCore;
@@ -70,6 +74,7 @@ module gsk_sched_slots
   logic          [SlotsPerCore-1:0] chan_loading_q   [NumCores];
   logic          [SlotsPerCore-1:0] chan_error_q     [NumCores];
   gsk_chan_key_t                    chan_key_q       [NumCores] [SlotsPerCore];
+  logic          [      ScaleW-1:0] chan_scale_q     [NumCores] [SlotsPerCore];
   logic          [SlotsPerCore-1:0] plan_valid_q     [NumCores];
   logic          [SlotsPerCore-1:0] plan_loading_q   [NumCores];
   gsk_plan_key_t                    plan_key_q       [NumCores] [SlotsPerCore];
@@ -207,10 +212,17 @@ module gsk_sched_slots
 
       always_ff @(posedge clk_i) begin
         if (chan_load) chan_key_q[c][s] <= load_key_i;
+        if (chan_done) chan_scale_q[c][s] <= rr_scale_i;
         if (plan_load) plan_key_q[c][s] <= load_plan_key_i;
       end
 
 `ifndef SYNTHESIS
+      // A loaded slot holds at most 63 N.
+      scale_bound_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          chan_valid_q[c][s] && !chan_loading_q[c][s] |->
+          32'(chan_scale_q[c][s]) <= RecLlrMax * (1 << chan_key_q[c][s].n_log2));
+
       // The dispatch never picks a slot whose load is still in flight.
       no_load_over_load_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -222,6 +234,7 @@ module gsk_sched_slots
     assign chan_loading_o[c] = chan_loading_q[c];
     assign chan_error_o[c]   = chan_error_q[c];
     assign chan_key_o[c]     = chan_key_q[c];
+    assign chan_scale_o[c]   = chan_scale_q[c];
     assign plan_valid_o[c]   = plan_valid_q[c];
     assign plan_loading_o[c] = plan_loading_q[c];
     assign plan_key_o[c]     = plan_key_q[c];

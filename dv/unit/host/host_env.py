@@ -69,9 +69,9 @@ def get(value, mask):
 
 def decode_descriptor(tag=0, region=0, occasion=0, last=0, cands=((0, 1),), sizes=(40,),
                       n_max=9, list_size=None, rnti_valid=0x1, rntis=(0x1234, 0, 0, 0),
-                      threshold=0xFFFFFF, table_addr=TABLE_BASE, result_addr=RESULT_BASE,
-                      opcode=None, cand_count=None, size_count=None, crc_gate=0,
-                      threshold_ramp=0, high_level=0, threshold_high=0, threshold_ramp_high=0):
+                      table_addr=TABLE_BASE, result_addr=RESULT_BASE, opcode=None,
+                      cand_count=None, size_count=None, limit_enable=0, base_factor=0,
+                      slope_factor=0, gate_factor=0, word3_spare=0, reserved_words=None):
     words = [0] * 16
     list_size = BUILD["L"] if list_size is None else list_size
     words[0] = field(H["GSK_OPCODE_DECODE"] if opcode is None else opcode, H["GSK_DESC_OPCODE_MASK"])
@@ -82,12 +82,15 @@ def decode_descriptor(tag=0, region=0, occasion=0, last=0, cands=((0, 1),), size
                 | field(len(sizes) if size_count is None else size_count, H["GSK_DEC_SIZE_COUNT_MASK"]))
     words[2] = (field(n_max, H["GSK_DEC_N_MAX_MASK"]) | field(list_size, H["GSK_DEC_LIST_SIZE_MASK"])
                 | field(rnti_valid, H["GSK_DEC_RNTI_VALID_MASK"]))
-    words[3] = threshold & H["GSK_DEC_THRESHOLD_MASK"]
-    words[7] = (field(crc_gate, H["GSK_DEC_CRC_GATE_MASK"])
-                | field(threshold_ramp, H["GSK_DEC_THRESHOLD_RAMP_MASK"]))
-    words[12] = field(threshold_high, H["GSK_DEC_THRESHOLD_HIGH_MASK"])
-    words[13] = (field(high_level, H["GSK_DEC_HIGH_LEVEL_MASK"])
-                 | field(threshold_ramp_high, H["GSK_DEC_THRESHOLD_RAMP_HIGH_MASK"]))
+    words[3] = (field(base_factor, H["GSK_DEC_BASE_FACTOR_MASK"])
+                | field(slope_factor, H["GSK_DEC_SLOPE_FACTOR_MASK"])
+                | (H["GSK_DEC_LIMIT_ENABLE_MASK"] if limit_enable else 0)
+                | field(gate_factor, H["GSK_DEC_GATE_FACTOR_MASK"]))
+    # bits of word 3 outside its fields, and the reserved words, which the block ignores
+    words[3] |= word3_spare & ~(H["GSK_DEC_BASE_FACTOR_MASK"] | H["GSK_DEC_SLOPE_FACTOR_MASK"]
+                                | H["GSK_DEC_LIMIT_ENABLE_MASK"] | H["GSK_DEC_GATE_FACTOR_MASK"])
+    for index, value in (reserved_words or {}).items():
+        words[index] = value
     for index, a in enumerate(list(sizes)[:4]):
         words[4] |= (a & 0xFF) << (8 * index)
     words[5] = rntis[0] | (rntis[1] << 16)
@@ -112,15 +115,12 @@ def encode_descriptor(tag=0, a=40, e=200, loopback=0, bit_interleave=1, rnti=0,
     return b"".join(w.to_bytes(4, "little") for w in words)
 
 
-def termination_mismatches(job, fields):
-    """Termination fields of a decode job that differ from its descriptor's."""
-    level = fields.get("high_level", 0)
-    want = dict(threshold_ramp=fields.get("threshold_ramp", 0), crc_gate=fields.get("crc_gate", 0),
-                high_profile=int(level != 0))
-    if level:
-        want.update(high_al_log2=level.bit_length() - 1,
-                    threshold_high=fields.get("threshold_high", 0),
-                    threshold_ramp_high=fields.get("threshold_ramp_high", 0))
+def limit_mismatches(job, fields):
+    """Word 3 fields of a decode job that differ from its descriptor's."""
+    want = dict(limit_enable=int(bool(fields.get("limit_enable", 0))),
+                base_factor=fields.get("base_factor", 0),
+                slope_factor=fields.get("slope_factor", 0),
+                gate_factor=fields.get("gate_factor", 0))
     return {name: (job[name], value) for name, value in want.items() if job[name] != value}
 
 
@@ -227,13 +227,10 @@ class Scheduler:
             "rnti_valid": field("dec_rnti_valid_o", 4),
             "rntis": [(rnti_word >> (16 * i)) & 0xFFFF for i in range(4)],
             "list_log2": field("dec_list_log2_o", 2),
-            "threshold": field("dec_threshold_o", 24),
-            "threshold_ramp": field("dec_threshold_ramp_o", 16),
-            "crc_gate": field("dec_crc_gate_o", 8),
-            "high_profile": field("dec_high_profile_o", 1),
-            "high_al_log2": field("dec_high_al_log2_o", 3),
-            "threshold_high": field("dec_threshold_high_o", 24),
-            "threshold_ramp_high": field("dec_threshold_ramp_high_o", 16),
+            "limit_enable": field("dec_limit_enable_o", 1),
+            "base_factor": field("dec_base_factor_o", 8),
+            "slope_factor": field("dec_slope_factor_o", 8),
+            "gate_factor": field("dec_gate_factor_o", 8),
             "result_addr": field("dec_result_addr_o", 40),
         }
 

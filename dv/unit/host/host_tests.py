@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from host_env import (BUILD, CPL_BASE, DESC_BASE, PAYLOAD_BASE, RESULT_BASE, SMALL, TABLE_BASE, H,
                       HostEnv, candidate_table, decode_descriptor, encode_descriptor, get,
-                      n_log2_encode, region_reg, ring_reg, termination_mismatches)
+                      n_log2_encode, region_reg, ring_reg, limit_mismatches)
 
 OK = H["GSK_STATUS_OK"]
 
@@ -234,7 +234,9 @@ async def ring_fetch_decode(dut):
                           last=rng.randrange(2), cands=cands, sizes=sizes, list_size=list_size,
                           rnti_valid=rng.randrange(1, 16),
                           rntis=[rng.getrandbits(16) for _ in range(4)],
-                          threshold=rng.getrandbits(24), table_addr=table, result_addr=result)
+                          limit_enable=rng.getrandbits(1), base_factor=rng.getrandbits(8),
+                          slope_factor=rng.getrandbits(8), gate_factor=rng.getrandbits(8),
+                          table_addr=table, result_addr=result)
             descs.append(decode_descriptor(**fields))
             posted[ring].append(fields)
             job_index += 1
@@ -268,7 +270,7 @@ async def ring_fetch_decode(dut):
             assert job["rnti_valid"] == fields["rnti_valid"]
             assert job["rntis"] == fields["rntis"]
             assert 1 << job["list_log2"] == fields["list_size"]
-            assert job["threshold"] == fields["threshold"]
+            assert not limit_mismatches(job, fields), (job, fields)
             assert job["result_addr"] == fields["result_addr"]
             assert job["n_max_ten"] == 0
 
@@ -399,7 +401,7 @@ def illegal_cases():
          None if not SMALL else 2),
         (dict(n_max=10), ok_cands, OK if n10 else H["GSK_ERR_BAD_N_MAX"], None if n10 else 2),
     ]
-    return cases + table_cases() + termination_cases(ok_cands)
+    return cases + table_cases() + limit_cases(ok_cands)
 
 
 def table_cases():
@@ -409,6 +411,10 @@ def table_cases():
         (dict(), [(0, 2), (15, 2)]),
         (dict(), [(0, 2), (4, 4), (2, 4)]),
         (dict(sizes=(40, 100)), [(0, 1)]),
+        # BAD_K_E names the lowest candidate whose E is below the largest K
+        (dict(sizes=(40, 100)), [(0, 4), (4, 2), (8, 1)]),
+        (dict(sizes=(100,)), [(0, 2), (2, 1)]),
+        (dict(sizes=(100, 12)), [(0, 1), (2, 2), (4, 1)]),
         (dict(), [(0, 2), (16, 1), (4, 5), (1, 2)]),
     ]
     return [(fields, cands) + model_outcome(fields, cands) for fields, cands in tables]
@@ -424,43 +430,37 @@ def model_outcome(fields, cands, region_cces=16):
         candidates=[blind.Candidate(start, level) for start, level in cands], sizes=sizes,
         rnti=rntis, rnti_valid=fields.get("rnti_valid", 1),
         list_size=fields.get("list_size", BUILD["L"]), n_max_log2=fields.get("n_max", 9),
-        crc_gate=fields.get("crc_gate", 0), threshold_ramp=fields.get("threshold_ramp", 0),
-        high_level=fields.get("high_level", 0))
+        limit_enable=bool(fields.get("limit_enable", 0)), base_factor=fields.get("base_factor", 0),
+        slope_factor=fields.get("slope_factor", 0), gate_factor=fields.get("gate_factor", 0))
     rejection = job.check(list_max=BUILD["L"], n_max_log2_max=BUILD["n_max_log2"])
     if rejection is None:
         return OK, None
     return rejection.code, rejection.info
 
 
-def termination_cases(ok_cands):
-    """CRC_GATE and HIGH_LEVEL against their limits and against the other checks.
-
-    Status and INFO come from the model, except where a region, alignment or address check
-    decides, which the model does not cover.
-    """
-    gate_max = H["GSK_DEC_CRC_GATE_MAX"]
+def limit_cases(ok_cands):
+    """Word 3 at its extremes, with its spare bits and the reserved words set: no value is
+    rejected, and the other checks still decide. Status and INFO come from the model, except
+    where a region, alignment or address check decides, which the model does not cover."""
+    junk = {7: 0xFFFFFFFF, 12: 0xFFFFFFFF, 13: 0x000000FF}
     modelled = [
-        (dict(crc_gate=gate_max), ok_cands),
-        (dict(crc_gate=gate_max + 1), ok_cands),
-        (dict(crc_gate=0xFF, threshold_ramp=12), ok_cands),
-        (dict(high_level=16, threshold_high=560, threshold_ramp_high=12), ok_cands),
-        (dict(high_level=3), ok_cands),
-        (dict(high_level=32), ok_cands),
-        (dict(high_level=0x81, crc_gate=8), ok_cands),
-        (dict(high_level=6, crc_gate=200), ok_cands),
-        (dict(crc_gate=128, rnti_valid=0), ok_cands),
-        (dict(high_level=3, list_size=3), ok_cands),
-        # the table is not read once a descriptor check fails
-        (dict(high_level=3), [(0, 2), (4, 3)]),
-        (dict(crc_gate=128, sizes=(40, 100)), [(0, 1)]),
-        (dict(high_level=8, threshold_high=1, threshold_ramp_high=0xFFFF), [(0, 2), (15, 2)]),
+        (dict(limit_enable=1, base_factor=255, slope_factor=255, gate_factor=255), ok_cands),
+        (dict(limit_enable=0, base_factor=13, slope_factor=61, word3_spare=0xFFFFFFFF),
+         ok_cands),
+        (dict(gate_factor=0x80, reserved_words=junk), ok_cands),
+        (dict(limit_enable=1, reserved_words={13: 0x03}), ok_cands),
+        (dict(gate_factor=0xFF, rnti_valid=0), ok_cands),
+        (dict(word3_spare=0xFFFFFFFF, list_size=3), ok_cands),
+        (dict(reserved_words=junk, sizes=(40, 100)), [(0, 1)]),
+        (dict(limit_enable=1, base_factor=1, slope_factor=255), [(0, 2), (15, 2)]),
     ]
     cases = [(fields, cands) + model_outcome(fields, cands) for fields, cands in modelled]
     return cases + [
-        (dict(high_level=3, region=1), ok_cands, H["GSK_ERR_BAD_REGION"], 1),
-        (dict(crc_gate=128, result_addr=RESULT_BASE + 0x20), ok_cands,
+        (dict(reserved_words={13: 0x03}, region=1), ok_cands, H["GSK_ERR_BAD_REGION"], 1),
+        (dict(gate_factor=0x80, result_addr=RESULT_BASE + 0x20), ok_cands,
          H["GSK_ERR_BAD_ALIGNMENT"], 10),
-        (dict(high_level=12, table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 8),
+        (dict(word3_spare=0xFFFFFFFF, table_addr=1 << 40), ok_cands, H["GSK_ERR_BAD_ADDRESS"],
+         8),
     ]
 
 
@@ -524,11 +524,11 @@ async def illegal_fields_in_order(dut):
             assert not any(j["ring"] == 0 and j["seq"] == seq for j in env.sched.jobs), (
                 f"seq {seq} was dispatched although rejected")
 
-    # decode jobs that passed carry their termination fields
+    # decode jobs that passed carry their word 3 fields
     seen = {job["seq"]: job for job in env.sched.jobs if job["ring"] == 0}
     for seq, (fields, _, status, _) in enumerate(illegal_cases()):
         if status == OK:
-            wrong = termination_mismatches(seen[seq], fields)
+            wrong = limit_mismatches(seen[seq], fields)
             assert not wrong, f"seq {seq}: (seen, descriptor) {wrong}"
 
     # encode jobs that passed carry the model's K, N and mode
@@ -549,8 +549,9 @@ async def illegal_fields_in_order(dut):
 
 
 @cocotb.test()
-async def termination_fields(dut):
-    """Words 7, 12 and 13 reach the job at every HIGH_LEVEL; a bad one never reads the table."""
+async def limit_fields(dut):
+    """Word 3 reaches the job whole, with any spare bits and reserved words, and no value of it
+    is rejected (BAD_TERMINATION is never raised)."""
     env = HostEnv(dut, seed=13)
     await env.start()
     env.sched.ready_prob = 0.5
@@ -559,14 +560,22 @@ async def termination_fields(dut):
     rng = random.Random(23)
     cands = [(0, 2), (4, 4), (8, 8)]
     posted = []
-    for index, level in enumerate((0, 1, 2, 4, 8, 16, 0, 8, 16, 1)):
+    corners = [(0, 0, 0, 0), (1, 255, 255, 255), (1, 13, 61, 0), (0, 255, 0, 128),
+               (1, 0, 255, 127), (1, 1, 1, 1)]
+    for index in range(12):
+        if index < len(corners):
+            enable, base, slope, gate = corners[index]
+        else:
+            enable, base, slope, gate = (rng.getrandbits(1), rng.getrandbits(8),
+                                         rng.getrandbits(8), rng.getrandbits(8))
         table = TABLE_BASE + 0x100 * index
         env.ram.write(table, candidate_table(cands))
         fields = dict(tag=index, cands=cands, table_addr=table,
-                      result_addr=RESULT_BASE + 0x1000 * index, threshold=rng.getrandbits(24),
-                      crc_gate=rng.choice([0, 1, 8, 126, 127]),
-                      threshold_ramp=rng.getrandbits(16), high_level=level,
-                      threshold_high=rng.getrandbits(24), threshold_ramp_high=rng.getrandbits(16))
+                      result_addr=RESULT_BASE + 0x1000 * index, limit_enable=enable,
+                      base_factor=base, slope_factor=slope, gate_factor=gate,
+                      word3_spare=rng.getrandbits(32),
+                      reserved_words={7: rng.getrandbits(32), 12: rng.getrandbits(32),
+                                      13: rng.getrandbits(32)})
         posted.append(fields)
         env.put(1, decode_descriptor(**fields))
     await env.doorbell(1)
@@ -574,28 +583,8 @@ async def termination_fields(dut):
     seen = {job["seq"]: job for job in env.sched.jobs if job["ring"] == 1}
     for seq, (record, fields) in enumerate(zip(records, posted)):
         assert record.status == OK and record.tag == fields["tag"], record
-        job = seen[seq]
-        assert job["threshold"] == fields["threshold"], (seq, job["threshold"], fields)
-        wrong = termination_mismatches(job, fields)
+        wrong = limit_mismatches(seen[seq], fields)
         assert not wrong, f"seq {seq}: (seen, descriptor) {wrong}"
-
-    # An error response waits on the table of each job below, so a table read would show.
-    dut.inject_rd_error_i.value = 1
-    dut.inject_rd_addr_i.value = TABLE_BASE + 0x1000
-    env.ram.write(TABLE_BASE + 0x1000, candidate_table(cands))
-    rejected = [(dict(high_level=3), H["GSK_ERR_BAD_TERMINATION"], 13),
-                (dict(crc_gate=128, high_level=5), H["GSK_ERR_BAD_TERMINATION"], 7),
-                (dict(crc_gate=127, high_level=16), H["GSK_ERR_TABLE_READ_ERROR"], None)]
-    for index, (fields, _, _) in enumerate(rejected):
-        env.put(1, decode_descriptor(tag=0x80 + index, cands=cands,
-                                     table_addr=TABLE_BASE + 0x1000, **fields))
-    await env.doorbell(1)
-    records = await env.wait_records(1, len(rejected), timeout=50000)
-    for record, (fields, status, info) in zip(records, rejected):
-        assert record.status == status, f"{fields}: {record}, want status {status:#x}"
-        if info is not None:
-            assert record.info == info, f"{fields}: {record}, want info {info}"
-    dut.inject_rd_error_i.value = 0
 
 
 @cocotb.test()

@@ -80,13 +80,10 @@ module tb_gsk_host #(
     output logic [1:0][3:0] dec_rnti_valid_o,
     output logic [1:0][63:0] dec_rnti_o,
     output logic [1:0][1:0] dec_list_log2_o,
-    output logic [1:0][23:0] dec_threshold_o,
-    output logic [1:0][15:0] dec_threshold_ramp_o,
-    output logic [1:0][7:0] dec_crc_gate_o,
-    output logic [1:0] dec_high_profile_o,
-    output logic [1:0][2:0] dec_high_al_log2_o,
-    output logic [1:0][23:0] dec_threshold_high_o,
-    output logic [1:0][15:0] dec_threshold_ramp_high_o,
+    output logic [1:0] dec_limit_enable_o,
+    output logic [1:0][7:0] dec_base_factor_o,
+    output logic [1:0][7:0] dec_slope_factor_o,
+    output logic [1:0][7:0] dec_gate_factor_o,
     output logic [1:0][39:0] dec_result_addr_o,
 
     // encode jobs
@@ -302,13 +299,10 @@ module tb_gsk_host #(
     assign dec_rnti_valid_o[ring] = dec_job[ring].rnti_valid;
     assign dec_rnti_o[ring] = dec_job[ring].rnti;
     assign dec_list_log2_o[ring] = dec_job[ring].list_log2;
-    assign dec_threshold_o[ring] = dec_job[ring].threshold;
-    assign dec_threshold_ramp_o[ring] = dec_job[ring].threshold_ramp;
-    assign dec_crc_gate_o[ring] = dec_job[ring].crc_gate;
-    assign dec_high_profile_o[ring] = dec_job[ring].high_profile;
-    assign dec_high_al_log2_o[ring] = dec_job[ring].high_al_log2;
-    assign dec_threshold_high_o[ring] = dec_job[ring].threshold_high;
-    assign dec_threshold_ramp_high_o[ring] = dec_job[ring].threshold_ramp_high;
+    assign dec_limit_enable_o[ring] = dec_job[ring].limit_enable;
+    assign dec_base_factor_o[ring] = dec_job[ring].base_factor;
+    assign dec_slope_factor_o[ring] = dec_job[ring].slope_factor;
+    assign dec_gate_factor_o[ring] = dec_job[ring].gate_factor;
     assign dec_result_addr_o[ring] = dec_job[ring].result_addr;
   end
 

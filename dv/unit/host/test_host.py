@@ -23,7 +23,7 @@ TESTS = [
     "urgent_ring_overtakes",
     "stage_jobs_under_abort_and_reset",
     "illegal_fields_in_order",
-    "termination_fields",
+    "limit_fields",
     "read_errors",
     "abort_with_jobs_in_flight",
     "job_record_write_error",
@@ -35,7 +35,7 @@ TESTS = [
 ]
 
 SMALL_TESTS = ["registers_reset_and_access", "ring_fetch_decode", "illegal_fields_in_order",
-               "termination_fields"]
+               "limit_fields"]
 
 
 def build(small):

@@ -12,13 +12,14 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from gsk_model import planner  # noqa: E402
 from gsk_model.banks import BankTable  # noqa: E402
-from gsk_model.decoder import ListDecoder, _Terminated  # noqa: E402
+from gsk_model.decoder import Limit, ListDecoder, _Terminated  # noqa: E402
 
 PENALTY_W = 17
 PENALTY_MAX = (1 << PENALTY_W) - 1
 METRIC_W = 16
 OFFSET_MAX = 0xFFFFFF
 MAX_PATHS = 8
+REC_MAX = 63
 PASS_FROZEN, PASS_INFO, PASS_CRC = 0, 1, 2
 FORK_LATENCY = 5
 PLAIN_LATENCY = 3
@@ -52,8 +53,8 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in ("start_i", "cancel_i", "pass_valid_i", "final_i", "alloc_valid_i"):
             getattr(dut, name).value = 0
-        for name in ("n_log2_i", "list_log2_i", "threshold_i", "threshold_ramp_i", "crc_gate_i",
-                     "rnti_valid_i", "rnti_i", "crc_init_i", "pass_kind_i", "pass_is_crc_i",
+        for name in ("n_log2_i", "list_log2_i", "scale_i", "limit_enable_i", "base_factor_i",
+                     "slope_factor_i", "gate_factor_i", "rnti_valid_i", "rnti_i", "crc_init_i", "pass_kind_i", "pass_is_crc_i",
                      "pass_index_i", "pass_row_i", "pass_leaf_i", "pass_hd_i", "pass_base_i",
                      "pass_flip_i", "lookup_stage_i", "alloc_stage_i", "alloc_mask_i"):
             getattr(dut, name).value = 0
@@ -64,19 +65,25 @@ class Bench:
         await FallingEdge(dut.clk_i)
 
     # TASK
-    async def start(self, plan, list_size, rnti, rnti_valid, threshold):
+    async def start(self, plan, list_size, rnti, rnti_valid, limit=None, scale=0, gate_factor=0):
+        """limit: the model's Limit, or None for LIMIT_ENABLE clear. scale: S of the task."""
         dut = self.dut
         assert list_size <= self.paths
         self.plan = plan
         self.list_size = list_size
-        self.model = ListDecoder(plan, list_size, rnti, rnti_valid, threshold)
+        self.model = ListDecoder(plan, list_size, rnti, rnti_valid, scale, limit,
+                                 gate_factor=gate_factor)
         self.banks = BankTable(self.stages, list_size)
         self.et_index = plan.n
         self.terminated = False
         rnti = list(rnti) + [0] * (4 - len(rnti))
         dut.n_log2_i.value = plan.n_log2
         dut.list_log2_i.value = list_size.bit_length() - 1
-        dut.threshold_i.value = threshold
+        dut.scale_i.value = scale
+        dut.limit_enable_i.value = int(limit is not None)
+        dut.base_factor_i.value = limit.base_factor if limit else 0
+        dut.slope_factor_i.value = limit.slope_factor if limit else 0
+        dut.gate_factor_i.value = gate_factor
         dut.rnti_valid_i.value = self.model.rnti_valid
         dut.rnti_i.value = pack(rnti, 16)
         dut.crc_init_i.value = plan.crc_init
@@ -103,9 +110,12 @@ class Bench:
         dut.pass_index_i.value = info.index if info else 0
         dut.pass_row_i.value = info.row if info else 0
         dut.pass_valid_i.value = 1
+        # pass_ready_o follows pass_leaf_i in the same cycle, so it is read after the inputs settle
+        await Timer(1, unit="ns")
         waited = 0
         while not int(dut.pass_ready_o.value):
             await FallingEdge(dut.clk_i)
+            await Timer(1, unit="ns")
             waited += 1
             assert waited < 20, "pass never accepted"
         await FallingEdge(dut.clk_i)
@@ -139,15 +149,19 @@ class Bench:
         self.compare_response(rsp, parent, bit, none, leaf)
         return rsp
 
-    async def plain(self, kind, leaf, hd, base, info=None):
-        # A CRC pass carries abs(lambda) on the flip lanes, here 1 for every path.
-        flip = [1 if kind == PASS_CRC else 0] * len(base)
+    async def plain(self, kind, leaf, hd, base, info=None, magnitude=None):
+        # A CRC pass carries abs(lambda) on the flip lanes, 1 for every path unless given.
+        if kind == PASS_CRC:
+            flip = list(magnitude) if magnitude is not None else [1] * len(base)
+            assert all(m > 0 for m, b in zip(flip, hd) if b), "lambda < 0 needs abs(lambda) > 0"
+        else:
+            flip = [0] * len(base)
         rsp = await self.run_pass(kind, leaf, hd, base, flip, info)
         size = self.list_size
         try:
             if kind == PASS_CRC:
-                llr = np.where(np.array(hd) == 1, -1, 1)
-                self.model.plain(np.array(base), leaf, info.index, llr)
+                llr = np.where(np.array(hd) == 1, -np.array(flip), np.array(flip))
+                bits = self.model.plain(np.array(base), leaf, info.index, llr)
             else:
                 self.model.plain(np.array(base), leaf)
             none = False
@@ -155,7 +169,10 @@ class Bench:
             none = True
         active = self.model.active if not none else [False] * size
         parent = [l if active[l] else -1 for l in range(size)]
-        bit = [hd[l] if kind == PASS_CRC else 0 for l in range(size)]
+        if kind == PASS_CRC and not none:
+            bit = [int(b) for b in bits]
+        else:
+            bit = [hd[l] if kind == PASS_CRC else 0 for l in range(size)]
         self.compare_response(rsp, parent, bit, none, leaf)
         return rsp
 
@@ -302,8 +319,9 @@ def pass_sequence(plan, rng):
     return sequence
 
 
-async def run_random_task(bench, rng, plan, list_size, rnti, rnti_valid, threshold, style):
-    await bench.start(plan, list_size, rnti, rnti_valid, threshold)
+async def run_random_task(bench, rng, plan, list_size, rnti, rnti_valid, style, limit=None,
+                          scale=0, gate_factor=0, mismatch=0.1):
+    await bench.start(plan, list_size, rnti, rnti_valid, limit, scale, gate_factor)
     size = list_size
     for kind, leaf, info in pass_sequence(plan, rng):
         if bench.terminated:
@@ -322,9 +340,11 @@ async def run_random_task(bench, rng, plan, list_size, rnti, rnti_valid, thresho
             await bench.fork(leaf, hd, base, flip, info)
         elif kind == PASS_CRC:
             hd = bench.expected_crc_bits(info.index, rng)
-            hd = [b if rng.random() < 0.9 else 1 - b for b in hd]
+            hd = [b if rng.random() >= mismatch else 1 - b for b in hd]
             base = [rng.choice([0, 0, rng.randrange(100)]) for _ in range(size)]
-            await bench.plain(PASS_CRC, leaf, hd, base, info)
+            magnitude = [rng.choice([1, rng.randrange(1, 128)]) if b else rng.randrange(128)
+                         for b in hd]
+            await bench.plain(PASS_CRC, leaf, hd, base, info, magnitude)
         else:
             hd = [0] * size
             if style == "huge":
@@ -348,7 +368,7 @@ async def selector_ties(dut):
     plan = planner.dci_plan(40, 432)
     payload = [bit for bit in plan.info if not bit.is_crc]
     size = bench.paths
-    await bench.start(plan, size, [0x1234], 1, OFFSET_MAX)
+    await bench.start(plan, size, [0x1234], 1)
     forks = 0
     while sum(bench.model.active) < size:
         rsp = await bench.fork(payload[forks].leaf, [0] * size, [0] * size, [0] * size,
@@ -383,7 +403,7 @@ async def index_assignment(dut):
     size = bench.paths
     plan = planner.dci_plan(40, 432)
     payload = [bit for bit in plan.info if not bit.is_crc]
-    await bench.start(plan, size, [0x1], 1, OFFSET_MAX)
+    await bench.start(plan, size, [0x1], 1)
     step = 0
     while sum(bench.model.active) < size:
         await bench.fork(payload[step].leaf, [0] * size, [0] * size, [0] * size, payload[step])
@@ -409,7 +429,7 @@ async def index_assignment(dut):
 async def split_then_write(bench, list_size):
     plan = planner.dci_plan(40, 432)
     payload = [bit for bit in plan.info if not bit.is_crc]
-    await bench.start(plan, list_size, [0x1], 1, OFFSET_MAX)
+    await bench.start(plan, list_size, [0x1], 1)
     step = 0
     while sum(bench.model.active) < list_size:
         await bench.fork(payload[step].leaf, [0] * list_size, [0] * list_size,
@@ -444,7 +464,7 @@ async def all_killed_at_first_crc(dut):
     rng = random.Random(SEED)
     plan = planner.dci_plan(40, 432)
     size = bench.paths
-    await bench.start(plan, size, [0xBEEF], 1, OFFSET_MAX)
+    await bench.start(plan, size, [0xBEEF], 1)
     for kind, leaf, info in pass_sequence(plan, rng):
         if kind == PASS_INFO:
             await bench.fork(leaf, [rng.randrange(2) for _ in range(size)], [0] * size,
@@ -471,7 +491,7 @@ async def four_rnti_masks(dut):
     rnti = [0x4A5B, 0x4A5A, 0xFFFF, 0x4A5B]
     for trial in range(4):
         size = bench.paths
-        await bench.start(plan, size, rnti, 0xF, OFFSET_MAX)
+        await bench.start(plan, size, rnti, 0xF)
         target = rng.randrange(4)
         for kind, leaf, info in pass_sequence(plan, rng):
             if kind == PASS_INFO:
@@ -496,19 +516,62 @@ async def four_rnti_masks(dut):
         assert result["rnti_index"] == [0, 1, 2, 0][target]
 
 
+def limit_draw(rng, plan):
+    """A limit, S and GATE_FACTOR of a task: S at most 63 N, as rate recovery forms it."""
+    limit = rng.choice([None, Limit(rng.randrange(256), rng.randrange(256)),
+                        Limit(rng.randrange(8), rng.randrange(64))])
+    scale = rng.choice([0, rng.randrange(REC_MAX * plan.n + 1), REC_MAX * plan.n])
+    gate_factor = rng.choice([0, 0, rng.randrange(256), 255])
+    return limit, scale, gate_factor
+
+
 @cocotb.test()
-async def threshold_kill(dut):
-    """Forks over the threshold are not eligible and plain passes kill over it."""
+async def limit_kill(dut):
+    """Forks above the scaled limit are not eligible and plain passes kill above it."""
     bench = Bench(dut)
     await bench.reset()
     rng = random.Random(SEED + 11)
     plan = planner.dci_plan(32, 432)
+    top = REC_MAX * plan.n
+    first_crc = min(bit.leaf for bit in plan.info if bit.is_crc)
+    result = await run_random_task(bench, rng, plan, bench.paths, [0x77], 1, "plain",
+                                   Limit(0, 0), top)
+    assert result["et_index"] < first_crc, "a zero limit left a path with a penalty"
     terminated = 0
-    for threshold in (0, 40, 300, 1000, 4000):
-        result = await run_random_task(bench, rng, plan, bench.paths, [0x77], 1, threshold,
-                                       "plain")
+    for scale, base, slope in ((0, 0, 0), (top // 8, 1, 10), (top // 4, 3, 30),
+                               (top // 2, 13, 61), (top, 0, 255), (top, 255, 255),
+                               (top // 3, 20, 0)):
+        result = await run_random_task(bench, rng, plan, bench.paths, [0x77], 1, "plain",
+                                       Limit(base, slope), scale)
         terminated += result["et_index"] < plan.n
     assert terminated > 0
+    # LIMIT_ENABLE clear ignores the factors, and L = 1 ignores the limit
+    result = await run_random_task(bench, rng, plan, bench.paths, [0x77], 1, "plain", None, 0)
+    result = await run_random_task(bench, rng, plan, 1, [0x77], 1, "plain", Limit(0, 0), top)
+
+
+@cocotb.test()
+async def crc_gate(dut):
+    """CRC mismatches below the scaled gate take the other bit at their cost, others kill."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(SEED + 29)
+    flips = 0
+    for trial in range(6):
+        plan = planner.dci_plan(rng.choice([12, 40, 64]), rng.choice([432, 864]))
+        top = REC_MAX * plan.n
+        scale = rng.choice([top, top // 2, rng.randrange(top + 1)])
+        gate_factor = rng.choice([255, 128, 40, rng.randrange(256)])
+        list_size = rng.choice([s for s in (2, 4, 8) if s <= bench.paths])
+        await run_random_task(bench, rng, plan, list_size, [0x4B1D, 0x0001], 3, "plain",
+                              None, scale, gate_factor, mismatch=0.3)
+        flips += int(bench.model.crc_flips.sum())
+    assert flips > 0, "no CRC bit went through the gate"
+    # a single path keeps the hard rule whatever the gate
+    plan = planner.dci_plan(40, 432)
+    await run_random_task(bench, rng, plan, 1, [0x4B1D], 1, "plain", None, REC_MAX * plan.n,
+                          255, mismatch=0.3)
+    assert int(bench.model.crc_flips.sum()) == 0
 
 
 @cocotb.test()
@@ -519,7 +582,7 @@ async def offset_saturation(dut):
     rng = random.Random(SEED + 13)
     plan = planner.plain_plan(512, list(range(500, 512)))
     size = bench.paths
-    await bench.start(plan, size, [], 0, OFFSET_MAX)
+    await bench.start(plan, size, [], 0)
     for leaf in range(300):
         await bench.plain(PASS_FROZEN, leaf, [0] * size,
                           [rng.choice([PENALTY_MAX, 65535, 200000 & PENALTY_MAX])
@@ -541,7 +604,7 @@ async def cancel_and_restart(dut):
     rng = random.Random(SEED + 17)
     plan = planner.dci_plan(40, 432)
     size = bench.paths
-    await bench.start(plan, size, [0x1], 1, OFFSET_MAX)
+    await bench.start(plan, size, [0x1], 1)
     payload = [bit for bit in plan.info if not bit.is_crc]
     await bench.fork(payload[0].leaf, [0] * size, [0] * size, [3] * size, payload[0])
     dut.pass_kind_i.value = PASS_INFO
@@ -554,7 +617,7 @@ async def cancel_and_restart(dut):
         assert not int(dut.rsp_valid_o.value)
         assert not int(dut.pass_ready_o.value)
         await FallingEdge(dut.clk_i)
-    await run_random_task(bench, rng, plan, size, [0x1], 1, OFFSET_MAX, "plain")
+    await run_random_task(bench, rng, plan, size, [0x1], 1, "plain")
 
 
 # RANDOM PASS SEQUENCES
@@ -576,11 +639,12 @@ async def random_passes(dut):
             plan = planner.dci_plan(a, e)
             count = rng.randrange(1, 5)
             rnti = [rng.randrange(1 << 16) for _ in range(count)]
-            threshold = rng.choice([OFFSET_MAX, OFFSET_MAX, rng.randrange(200, 5000)])
+            limit, scale, gate_factor = limit_draw(rng, plan)
             style = rng.choice(["plain", "plain", "ties", "huge"])
             result = await run_random_task(
                 bench, rng, plan, list_size, rnti,
-                rng.randrange(1, 16) if count == 4 else (1 << count) - 1, threshold, style)
+                rng.randrange(1, 16) if count == 4 else (1 << count) - 1, style, limit, scale,
+                gate_factor)
             outcomes["detected"] += result["detected"]
             outcomes["terminated"] += result["et_index"] < plan.n
     dut._log.info("random tasks: %s", outcomes)

@@ -15,9 +15,11 @@ module tb_gsk_path_mgr #(
     input  logic                                       start_i,
     input  logic [                gsk_pkg::NLog2W-1:0] n_log2_i,
     input  logic [                 gsk_pkg::ListW-1:0] list_log2_i,
-    input  logic [            gsk_pkg::ThresholdW-1:0] threshold_i,
-    input  logic [                 gsk_pkg::RampW-1:0] threshold_ramp_i,
-    input  logic [              gsk_pkg::CrcGateW-1:0] crc_gate_i,
+    input  logic [                gsk_pkg::ScaleW-1:0] scale_i,
+    input  logic                                       limit_enable_i,
+    input  logic [               gsk_pkg::FactorW-1:0] base_factor_i,
+    input  logic [               gsk_pkg::FactorW-1:0] slope_factor_i,
+    input  logic [               gsk_pkg::FactorW-1:0] gate_factor_i,
     input  logic [               gsk_pkg::NumRnti-1:0] rnti_valid_i,
     input  logic [gsk_pkg::NumRnti*gsk_pkg::RntiW-1:0] rnti_i,
     input  logic [             gsk_pkg::DciCrcLen-1:0] crc_init_i,
@@ -68,17 +70,19 @@ module tb_gsk_path_mgr #(
   logic                      [NumPaths-1:0][PathW-1:0] rsp_parent;
 
   always_comb begin
-    task_cfg                = '0;
-    task_cfg.n_log2         = n_log2_i;
-    task_cfg.list_log2      = list_log2_i;
-    task_cfg.threshold      = threshold_i;
-    task_cfg.threshold_ramp = threshold_ramp_i;
-    task_cfg.crc_gate       = crc_gate_i;
-    task_cfg.rnti_valid     = rnti_valid_i;
-    task_cfg.rnti           = rnti_i;
-    pass_info.is_crc        = pass_is_crc_i;
-    pass_info.index         = pass_index_i;
-    pass_info.row           = pass_row_i;
+    task_cfg              = '0;
+    task_cfg.n_log2       = n_log2_i;
+    task_cfg.list_log2    = list_log2_i;
+    task_cfg.scale        = scale_i;
+    task_cfg.limit_enable = limit_enable_i;
+    task_cfg.base_factor  = base_factor_i;
+    task_cfg.slope_factor = slope_factor_i;
+    task_cfg.gate_factor  = gate_factor_i;
+    task_cfg.rnti_valid   = rnti_valid_i;
+    task_cfg.rnti         = rnti_i;
+    pass_info.is_crc      = pass_is_crc_i;
+    pass_info.index       = pass_index_i;
+    pass_info.row         = pass_row_i;
   end
 
   gsk_path_ctrl #(

@@ -49,11 +49,12 @@ module gsk_sched_tb
     output gsk_plan_req_t plan_req_o,
     input  logic          plan_done_i,
 
-    output logic        rr_req_valid_o,
-    input  logic        rr_req_ready_i,
-    output gsk_rr_req_t rr_req_o,
-    input  logic        rr_done_valid_i,
-    input  logic        rr_llr_error_i,
+    output logic                     rr_req_valid_o,
+    input  logic                     rr_req_ready_i,
+    output gsk_rr_req_t              rr_req_o,
+    input  logic                     rr_done_valid_i,
+    input  logic                     rr_llr_error_i,
+    input  logic        [ScaleW-1:0] rr_scale_i,
 
     input  logic [   NumRings-1:0] flush_i,
     input  logic [NumJobSlots-1:0] watchdog_i,
@@ -95,6 +96,7 @@ module gsk_sched_tb
   assign job[1] = job1_i;
   assign job_ready_o = {job_ready[1], job_ready[0]};
   assign rr_rsp.llr_error = rr_llr_error_i;
+  assign rr_rsp.scale = rr_scale_i;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_region
     assign region_cfg[r] = region_cfg_i[r];

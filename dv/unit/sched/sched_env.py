@@ -1,6 +1,7 @@
 """Behavioural cores, planner, rate recovery, ingest and tracker around the scheduler."""
 
 import os
+import random
 from dataclasses import dataclass, field
 
 from cocotb.triggers import FallingEdge, ReadOnly
@@ -53,23 +54,23 @@ class Job:
     list_log2: int = 3
     rnti: tuple = (0x1234, 0, 0, 0)
     rnti_valid: int = 1
-    threshold: int = 0xFFFFFF
     tag: int = 0
-    threshold_ramp: int = 0
-    crc_gate: int = 0
-    high_level: int = 0  # 0, or the lowest aggregation level of the second profile
-    threshold_high: int = 0
-    threshold_ramp_high: int = 0
+    limit_enable: bool = False
+    base_factor: int = 0
+    slope_factor: int = 0
+    gate_factor: int = 0
 
-    def profile(self, aggregation):
-        """Termination fields of a task of this job at an aggregation level, from the model."""
+    def profile(self):
+        """Word 3 fields that every task of this job carries, read through the model's job."""
         job = blind.DecodeJob(region=None, candidates=[], sizes=list(self.sizes),
-                              rnti=list(self.rnti), threshold=self.threshold,
-                              crc_gate=self.crc_gate, threshold_ramp=self.threshold_ramp,
-                              threshold_high=self.threshold_high, high_level=self.high_level,
-                              threshold_ramp_high=self.threshold_ramp_high)
-        threshold, ramp = job.profile(aggregation)
-        return dict(threshold=threshold, threshold_ramp=ramp, crc_gate=self.crc_gate)
+                              rnti=list(self.rnti), limit_enable=self.limit_enable,
+                              base_factor=self.base_factor, slope_factor=self.slope_factor,
+                              gate_factor=self.gate_factor)
+        limit = job.limit
+        return dict(limit_enable=int(limit is not None),
+                    base_factor=limit.base_factor if limit else self.base_factor,
+                    slope_factor=limit.slope_factor if limit else self.slope_factor,
+                    gate_factor=job.gate_factor)
 
     def packed(self, types):
         if getattr(self, "_word", None) is None:
@@ -85,12 +86,9 @@ class Job:
             + [{"start_cce": 0, "al_log2": 0}] * (64 - len(self.cands)),
             num_sizes=len(self.sizes), sizes=list(self.sizes) + [0] * (4 - len(self.sizes)),
             n_max_log2_ten=int(self.n_max_log2 == 10), rnti_valid=self.rnti_valid,
-            rnti=list(self.rnti), list_log2=self.list_log2, threshold=self.threshold,
-            threshold_ramp=self.threshold_ramp, crc_gate=self.crc_gate,
-            high_profile=int(self.high_level != 0),
-            high_al_log2=max(self.high_level.bit_length() - 1, 0),
-            threshold_high=self.threshold_high, threshold_ramp_high=self.threshold_ramp_high,
-            result_addr=0)
+            rnti=list(self.rnti), list_log2=self.list_log2,
+            limit_enable=int(self.limit_enable), base_factor=self.base_factor,
+            slope_factor=self.slope_factor, gate_factor=self.gate_factor, result_addr=0)
 
 
 @dataclass
@@ -212,7 +210,8 @@ class LoaderModel:
             region = self.env.region_of_base(req["region"]["base_slot"])
             content = dict(region=region, occasion=self.env.occasion[region],
                            start=req["start_cce"], aggregation=1 << req["al_log2"],
-                           n_log2=req["n_log2"], mode=req["mode"], e=req["e"])
+                           n_log2=req["n_log2"], mode=req["mode"], e=req["e"],
+                           scale=self.env.scale_rng.randint(0, 63 << req["n_log2"]))
             self.env.check(req["e"] == LLR_PER_CCE << req["al_log2"], "rate recovery E")
         else:
             content = dict(n_log2=req["n_log2"], k=req["k"], a=req["a"], e=req["e"],
@@ -233,6 +232,7 @@ class LoaderModel:
                            f"{self.kind} slot {slot} of core {core} written under a task")
             content["loaded"] = True
             self.done_pulse = True
+            self.finished = content
             self.busy = None
 
 
@@ -243,6 +243,8 @@ class Env:
         self.types = package(("GSK_BUILD_SMALL",) if self.build.name == "small" else ())
         self.num_cores = self.build.num_cores
         self.n_max_log2 = 9
+        # S of each recovery, and a different value on the port outside the done pulse
+        self.scale_rng = random.Random(20261221)
         self.cycle = 0
         self.errors = []
         self.cores = [CoreModel(self, c) for c in range(self.num_cores)]
@@ -321,12 +323,13 @@ class Env:
             if (job.region == chan["region"] and job.occasion == chan["occasion"]
                     and any(c.start == chan["start"] and c.aggregation == chan["aggregation"]
                             for c in job.cands)):
-                fields = job.profile(chan["aggregation"])
+                fields = job.profile()
                 fields.update(list_log2=job.list_log2, rnti_valid=job.rnti_valid,
-                              rnti=list(job.rnti))
+                              rnti=list(job.rnti), scale=chan["scale"])
                 wanted.append(fields)
-        seen = {name: task[name] for name in ("threshold", "threshold_ramp", "crc_gate",
-                                              "list_log2", "rnti_valid", "rnti")}
+        seen = {name: task[name] for name in ("limit_enable", "base_factor", "slope_factor",
+                                              "gate_factor", "list_log2", "rnti_valid", "rnti",
+                                              "scale")}
         self.check(seen in wanted, f"task {task['tag']:#x} at AL{chan['aggregation']} of region "
                    f"{chan['region']} occasion {chan['occasion']} carries {seen}, "
                    f"expected one of {wanted}")
@@ -372,6 +375,10 @@ class Env:
         dut.rr_req_ready_i.value = int(self.rr.ready())
         dut.rr_done_valid_i.value = int(self.rr.done_pulse)
         dut.rr_llr_error_i.value = int(self.rr.done_pulse and self.llr_error_now())
+        if self.rr.done_pulse:
+            dut.rr_scale_i.value = self.rr.finished["scale"]
+        else:
+            dut.rr_scale_i.value = self.scale_rng.getrandbits(16)
         dut.flush_i.value = self.flush
         dut.watchdog_i.value = self.watchdog
         dut.held_valid_i.value = int(self.held is not None)

@@ -464,46 +464,51 @@ async def forced_release_withdraws(dut):
 
 
 @cocotb.test()
-async def threshold_profiles(dut):
-    """Four jobs at once with HIGH_LEVEL 8, 1, 0 and 2: each task carries its level's profile."""
+async def limit_fields(dut):
+    """Four jobs at once with their own word 3: each task carries its job's fields and the S of
+    its channel slot, and tasks that share a recovery share S."""
     env = await setup(dut)
-    shared = dict(threshold=490, threshold_ramp=12, crc_gate=8, threshold_high=560,
-                  threshold_ramp_high=34)
     small = env.cce_count[2] < 16
     specs = [
-        (1, 0, 8, [Cand(0, 1), Cand(2, 2), Cand(4, 4), Cand(8, 8), Cand(16, 16)]),
-        (0, 1, 1, [Cand(0, 1), Cand(2, 2), Cand(4, 4), Cand(8, 8)]),
-        (1, 2, 0, [Cand(0, 1), Cand(2, 2), Cand(4, 4)] + ([] if small else [Cand(8, 8)])),
-        (0, 3, 2, [Cand(0, 1), Cand(2, 2), Cand(4, 4)]),
+        (1, 0, dict(limit_enable=True, base_factor=13, slope_factor=61, gate_factor=0),
+         [Cand(0, 1), Cand(2, 2), Cand(4, 4), Cand(8, 8), Cand(16, 16)]),
+        (0, 1, dict(limit_enable=False, base_factor=255, slope_factor=1, gate_factor=255),
+         [Cand(0, 1), Cand(2, 2), Cand(4, 4), Cand(8, 8)]),
+        (1, 2, dict(limit_enable=True, base_factor=0, slope_factor=255, gate_factor=17),
+         [Cand(0, 1), Cand(2, 2), Cand(4, 4)] + ([] if small else [Cand(8, 8)])),
+        (0, 3, dict(limit_enable=True, base_factor=200, slope_factor=0, gate_factor=128),
+         [Cand(0, 1), Cand(2, 2), Cand(4, 4)]),
     ]
     jobs = []
-    for seq, (ring, region, level, cands) in enumerate(specs):
-        fields = dict(shared, threshold=shared["threshold"] + region,
-                      threshold_high=shared["threshold_high"] + 16 * region)
-        job = Job(ring=ring, seq=seq // 2, cands=cands, sizes=[20, 40], region=region,
-                  high_level=level, **fields)
+    for seq, (ring, region, fields, cands) in enumerate(specs):
+        job = Job(ring=ring, seq=seq // 2, cands=cands, sizes=[20, 24, 40], region=region,
+                  **fields)
         env.set_valid(region, 0, env.cce_count[region])
         env.add_job(job)
         jobs.append(job)
     await env.run(20000, until=all_done(env, jobs))
     finish(env)
 
-    # every task was checked on acceptance; here each level meets the profile it should
+    # every task was checked on acceptance against its slot; here against its job and level
     taken = {}
     for run in env.accepted:
         region, _, _, aggregation, _ = run.key
-        job = jobs[region]
-        taken.setdefault((region, aggregation), set()).add(
-            (run.task["threshold"], run.task["threshold_ramp"], run.task["crc_gate"]))
-        want = job.profile(aggregation)
-        assert run.task["threshold"] == want["threshold"], (run.key, run.task, want)
-        assert run.task["threshold_ramp"] == want["threshold_ramp"], (run.key, run.task, want)
+        want = jobs[region].profile()
+        seen = {name: run.task[name] for name in want}
+        assert seen == want, (run.key, seen, want)
+        assert run.task["scale"] == run.chan["scale"], (run.key, run.task["scale"], run.chan)
+        assert run.task["scale"] <= 63 << run.task["n_log2"], (run.key, run.task["scale"])
+        taken.setdefault((region, aggregation), set()).add(run.task["scale"])
     wanted = {(job.region, cand.aggregation) for job in jobs for cand in job.cands}
     assert set(taken) == wanted, f"levels run {sorted(taken)}, posted {sorted(wanted)}"
-    high = sorted(k for k, v in taken.items() if any(t[0] >= 560 for t in v))
-    expect_high = sorted((job.region, cand.aggregation) for job in jobs for cand in job.cands
-                         if job.high_level and cand.aggregation >= job.high_level)
-    assert high == expect_high, f"second profile at {high}, expected at {expect_high}"
+
+    # A = 20 and 24 give one code at every level, so they share a recovery unless the slot
+    # was loaded again, and each load draws its own S.
+    shared = [run for run in env.accepted if run.key[4] in (20, 24)]
+    loads = {}
+    for run in shared:
+        loads.setdefault(id(run.chan), set()).add(run.task["scale"])
+    assert all(len(scales) == 1 for scales in loads.values()), loads
     for seq, job in enumerate(jobs):
         done = env.done_of(job.ring, job.seq)
         assert len(done) == 1 and done[0][3] == JOB_OK, (seq, env.job_dones)
@@ -520,10 +525,9 @@ async def random_traffic(dut):
     jobs = []
     # Termination fields come from a generator of their own, so the traffic stays as it was.
     draw = random.Random(20261220)
-    profiles = [dict(threshold=draw.getrandbits(24), threshold_ramp=draw.getrandbits(16),
-                     crc_gate=draw.randrange(128), high_level=draw.choice([0, 1, 2, 4, 8, 16]),
-                     threshold_high=draw.getrandbits(24),
-                     threshold_ramp_high=draw.getrandbits(16)) for _ in range(10)]
+    profiles = [dict(limit_enable=bool(draw.getrandbits(1)), base_factor=draw.getrandbits(8),
+                     slope_factor=draw.getrandbits(8), gate_factor=draw.getrandbits(8))
+                for _ in range(10)]
     for ring, region in ((0, 1), (1, 0)):
         count = env.cce_count[region]
         for seq in range(5):

@@ -14,7 +14,7 @@ from gsk_tb import runner  # noqa: E402
 TESTS = ["expansion_order", "least_loaded", "shared_rate_recovery", "withdraw_after_detect",
          "cancel_while_switching", "urgent_first", "release_two_jobs", "occasion_hold",
          "parity_retry", "ring_flush", "watchdog", "llr_error", "forced_release_withdraws",
-         "release_with_records_held", "cce_checks_rotate", "threshold_profiles",
+         "release_with_records_held", "cce_checks_rotate", "limit_fields",
          "random_traffic"]
 
 # The cancel race needs a second core.
