@@ -24,10 +24,9 @@ def current_build():
 class CoreTask(uvm_sequence_item):
     """One decode task with its slot contents and the model's expected result."""
 
-    def __init__(self, name, plan, llrs, list_size, rnti=(0,), rnti_valid=None,
-                 threshold=model.THRESHOLD_OFF, tag=0, plan_slot=None, chan_slot=None,
-                 load_plan=True, load_chan=True, expect_cancel=False, crc_gate=0,
-                 threshold_ramp=0):
+    def __init__(self, name, plan, llrs, list_size, rnti=(0,), rnti_valid=None, limit=None,
+                 tag=0, plan_slot=None, chan_slot=None, load_plan=True, load_chan=True,
+                 expect_cancel=False, gate_factor=0, scale=None):
         super().__init__(name)
         self.kind = "task"
         self.plan = plan
@@ -35,9 +34,10 @@ class CoreTask(uvm_sequence_item):
         self.list_size = list_size
         self.rnti = list(rnti) + [0] * (4 - len(rnti))
         self.rnti_valid = (1 << len(rnti)) - 1 if rnti_valid is None else rnti_valid
-        self.threshold = threshold
-        self.crc_gate = crc_gate
-        self.threshold_ramp = threshold_ramp
+        # S as rate recovery forms it, unless a test drives its own
+        self.limit = limit
+        self.gate_factor = gate_factor
+        self.scale = model.llr_scale(plan, self.llrs) if scale is None else int(scale)
         self.tag = tag
         self.plan_slot = plan_slot
         self.chan_slot = chan_slot
@@ -45,7 +45,7 @@ class CoreTask(uvm_sequence_item):
         self.load_chan = load_chan
         self.expect_cancel = expect_cancel
         self.expected = model.expected(plan, self.llrs, list_size, rnti, self.rnti_valid,
-                                       threshold, crc_gate, threshold_ramp)
+                                       limit, self.scale, gate_factor)
         self.accept_cycle = None
         self.result = None
         self.result_cycle = None
@@ -54,8 +54,10 @@ class CoreTask(uvm_sequence_item):
         return dict(tag=self.tag, chan_slot=self.chan_slot, plan_slot=self.plan_slot,
                     n_log2=self.plan.n_log2, k=self.plan.k, a=self.plan.a,
                     list_log2=self.list_size.bit_length() - 1, rnti_valid=self.rnti_valid,
-                    rnti=self.rnti, threshold=self.threshold, crc_gate=self.crc_gate,
-                    threshold_ramp=self.threshold_ramp)
+                    rnti=self.rnti, scale=self.scale, limit_enable=int(self.limit is not None),
+                    base_factor=self.limit.base_factor if self.limit else 0,
+                    slope_factor=self.limit.slope_factor if self.limit else 0,
+                    gate_factor=self.gate_factor)
 
     @property
     def latency(self):
@@ -64,8 +66,8 @@ class CoreTask(uvm_sequence_item):
     def __str__(self):
         return (f"{self.get_name()} tag={self.tag} N={self.plan.n} K={self.plan.k} "
                 f"A={self.plan.a} L={self.list_size} rnti_valid={self.rnti_valid:#x} "
-                f"threshold={self.threshold:#x} crc_gate={self.crc_gate} "
-                f"threshold_ramp={self.threshold_ramp}")
+                f"S={self.scale} limit={tuple(self.limit) if self.limit else None} "
+                f"gate_factor={self.gate_factor}")
 
 
 class CoreCancel(uvm_sequence_item):

@@ -8,9 +8,8 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from gsk_model import blind, coding, coreset, decoder, planner, stimulus  # noqa: E402
 
-THRESHOLD_OFF = decoder.THRESHOLD_OFF
-GATE_MAX = decoder.GATE_MAX
-RAMP_MAX = decoder.RAMP_MAX
+FACTOR_MAX = decoder.FACTOR_MAX
+Limit = decoder.Limit
 METRIC_NONE = decoder.METRIC_NONE
 REC_MAX = coding.REC_MAX
 CHAN_MAX = coding.CHAN_MAX
@@ -55,10 +54,16 @@ def channel_rows(llrs, row_llrs):
     return rows
 
 
-def expected(plan, llrs, list_size, rnti=(), rnti_valid=None, threshold=THRESHOLD_OFF,
-             crc_gate=0, threshold_ramp=0):
-    return decoder.decode(plan, llrs, list_size, rnti, rnti_valid, threshold,
-                          crc_gate=crc_gate, threshold_ramp=threshold_ramp)
+def llr_scale(plan, llrs):
+    """LLR scale S that rate recovery forms for these recovered LLRs."""
+    return coding.llr_scale(llrs, plan.code)
+
+
+def expected(plan, llrs, list_size, rnti=(), rnti_valid=None, limit=None, scale=None,
+             gate_factor=0):
+    """Model result. limit: Limit or None (LIMIT_ENABLE clear). scale: S, from llrs when None."""
+    return decoder.decode(plan, llrs, list_size, rnti, rnti_valid, limit, scale,
+                          gate_factor=gate_factor)
 
 
 class _CrcTrace(decoder.ListDecoder):
@@ -112,19 +117,20 @@ def noise_llrs(count, es_n0_db, rng):
 
 
 def bler_setting(level=4):
-    """Recommended descriptor values of the BLER run for an aggregation level, and the Es/N0
-    of that level's noise-only run."""
+    """Recommended word 3 of the BLER run (one setting for every level), and the Es/N0 of
+    the level's crossing."""
     folder = str(REPO / "dv" / "bler")
     if folder not in sys.path:
         sys.path.insert(0, folder)
     try:
         import run_bler
-        setting = run_bler.RECOMMENDED[level]
-        es_n0 = run_bler.NOISE_POINTS[level]
+        setting = run_bler.RECOMMENDED
+        es_n0 = run_bler.CROSSING[level]
     except (ImportError, AttributeError, KeyError) as error:
         raise LookupError(f"the BLER run gives no setting for AL{level}: {error}") from error
-    return dict(threshold=int(setting.threshold), crc_gate=int(setting.crc_gate),
-                threshold_ramp=int(setting.threshold_ramp), es_n0_db=float(es_n0))
+    gate_factor = int(getattr(run_bler, "RECOMMENDED_GATE", 0))
+    return dict(limit=Limit(int(setting.base_factor), int(setting.slope_factor)),
+                gate_factor=gate_factor, es_n0_db=float(es_n0))
 
 
 def dci_codeword(payload, rnti, e, n_max_log2=9):

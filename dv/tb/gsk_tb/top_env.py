@@ -1,5 +1,5 @@
 import random
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
@@ -102,13 +102,11 @@ class DecodeSpec:
     rnti: list
     rnti_valid: int = None
     list_size: int = 8
-    threshold: int = model.THRESHOLD_OFF
     n_max_log2: int = 9
-    crc_gate: int = 0
-    threshold_ramp: int = 0
-    threshold_high: int = 0
-    high_level: int = 0
-    threshold_ramp_high: int = 0
+    limit_enable: bool = False
+    base_factor: int = 0
+    slope_factor: int = 0
+    gate_factor: int = 0
     tag: int = 0
     last_of_occasion: bool = True
     opcode: int = 0x01
@@ -128,24 +126,17 @@ class DecodeSpec:
     def model_job(self):
         valid = self.rnti_valid if self.rnti_valid is not None else (1 << len(self.rnti)) - 1
         return model.blind.DecodeJob(self.region.region, list(self.candidates), list(self.sizes),
-                                     list(self.rnti), valid, self.list_size, self.threshold,
-                                     self.n_max_log2, crc_gate=self.crc_gate,
-                                     threshold_ramp=self.threshold_ramp,
-                                     threshold_high=self.threshold_high,
-                                     high_level=self.high_level,
-                                     threshold_ramp_high=self.threshold_ramp_high)
+                                     list(self.rnti), valid, self.list_size,
+                                     n_max_log2=self.n_max_log2,
+                                     limit_enable=bool(self.limit_enable),
+                                     base_factor=self.base_factor,
+                                     slope_factor=self.slope_factor,
+                                     gate_factor=self.gate_factor)
 
     def predict(self, cce_llrs, errors=None):
         """Model records; errors maps a candidate index to {size index: status} of failed tasks."""
         self.records = model.blind.run_job(self.model_job(), cce_llrs, errors)
         return self.records
-
-    def predict_other(self, candidate, cce_llrs):
-        """The candidate's record had it taken the other threshold profile."""
-        job = self.model_job()
-        high = job.high_level != 0 and candidate.aggregation >= job.high_level
-        return model.blind.decode_candidate(replace(job, high_level=0 if high else 1), candidate,
-                                            cce_llrs)
 
     def reject(self, build):
         """The model's rejection of the job on this build, as expected status and INFO."""
@@ -165,9 +156,8 @@ def decode_descriptor(regmap, spec):
                  N_MAX=spec.n_max_log2, LIST_SIZE=spec.list_size,
                  RNTI_VALID=(spec.rnti_valid if spec.rnti_valid is not None
                              else (1 << len(spec.rnti)) - 1),
-                 THRESHOLD=spec.threshold, CRC_GATE=spec.crc_gate,
-                 THRESHOLD_RAMP=spec.threshold_ramp, THRESHOLD_HIGH=spec.threshold_high,
-                 HIGH_LEVEL=spec.high_level, THRESHOLD_RAMP_HIGH=spec.threshold_ramp_high)
+                 BASE_FACTOR=spec.base_factor, SLOPE_FACTOR=spec.slope_factor,
+                 LIMIT_ENABLE=int(spec.limit_enable), GATE_FACTOR=spec.gate_factor)
     value.update({k: v for k, v in spec.overrides.items() if k in value})
     words[0] = regmap.encode("DESC", OPCODE=value["OPCODE"],
                              LAST_OF_OCCASION=value["LAST_OF_OCCASION"], JOB_TAG=value["JOB_TAG"])
@@ -175,9 +165,9 @@ def decode_descriptor(regmap, spec):
                              CAND_COUNT=value["CAND_COUNT"], SIZE_COUNT=value["SIZE_COUNT"])
     words[2] = regmap.encode("DEC", N_MAX=value["N_MAX"], LIST_SIZE=value["LIST_SIZE"],
                              RNTI_VALID=value["RNTI_VALID"])
-    words[3] = regmap.encode("DEC", THRESHOLD=value["THRESHOLD"])
-    words[regmap.value("DEC_W7") // 4] = regmap.encode("DEC", CRC_GATE=value["CRC_GATE"],
-                                                      THRESHOLD_RAMP=value["THRESHOLD_RAMP"])
+    words[regmap.value("DEC_W3") // 4] = regmap.encode(
+        "DEC", BASE_FACTOR=value["BASE_FACTOR"], SLOPE_FACTOR=value["SLOPE_FACTOR"],
+        LIMIT_ENABLE=value["LIMIT_ENABLE"], GATE_FACTOR=value["GATE_FACTOR"])
     sizes = list(spec.overrides.get("SIZES", spec.sizes)) + [0] * 4
     size_bits = regmap.value("DEC_SIZE_BITS")
     for i in range(4):
@@ -192,10 +182,6 @@ def decode_descriptor(regmap, spec):
     words[regmap.value("DEC_W9_TABLE_ADDR_HI") // 4] = table >> 32
     words[regmap.value("DEC_W10_RESULT_ADDR_LO") // 4] = result & 0xFFFFFFFF
     words[regmap.value("DEC_W11_RESULT_ADDR_HI") // 4] = result >> 32
-    words[regmap.value("DEC_W12") // 4] = regmap.encode("DEC",
-                                                       THRESHOLD_HIGH=value["THRESHOLD_HIGH"])
-    words[regmap.value("DEC_W13") // 4] = regmap.encode(
-        "DEC", HIGH_LEVEL=value["HIGH_LEVEL"], THRESHOLD_RAMP_HIGH=value["THRESHOLD_RAMP_HIGH"])
     return b"".join(w.to_bytes(4, "little") for w in words)
 
 
@@ -546,11 +532,9 @@ def check_job(bench, spec, record, failures):
     else:
         label = (f"ring {spec.ring} seq {spec.seq} tag {spec.tag:#x} region "
                  f"{spec.region.index} occasion {spec.occasion} cands {len(spec.candidates)} "
-                 f"sizes {spec.sizes} L {spec.list_size} rule ({spec.threshold}, "
-                 f"{spec.crc_gate}, {spec.threshold_ramp})")
-        if spec.high_level or spec.threshold_high or spec.threshold_ramp_high:
-            label += (f" HIGH_LEVEL {spec.high_level} high ({spec.threshold_high}, "
-                      f"{spec.threshold_ramp_high})")
+                 f"sizes {spec.sizes} L {spec.list_size} limit "
+                 f"({int(spec.limit_enable)}, {spec.base_factor}, {spec.slope_factor}) "
+                 f"gate {spec.gate_factor}")
         label += f" overrides {spec.overrides} table {spec.table_overrides}"
     tag = spec.tag if getattr(spec, "expect_tag", None) is None else spec.expect_tag
     expected = dict(seq=spec.seq, tag=tag, status=spec.expect_status)

@@ -58,8 +58,8 @@ def cover_bins(item):
     bins = {f"n{plan.n}", f"list{item.list_size}", f"mode_{mode}", f"outcome_{outcome}",
             f"rntis{bin(item.rnti_valid).count('1')}"}
     bins |= {f"node_{node.kind}" for node in plan.nodes}
-    if item.threshold != model.THRESHOLD_OFF:
-        bins.add("threshold_on")
+    if item.limit is not None:
+        bins.add("limit_on")
     first_crc = next((bit.leaf for bit in plan.info if bit.is_crc), None)
     if not item.expect_cancel and item.expected.et_index == first_crc:
         bins.add("killed_at_first_crc")
@@ -109,7 +109,7 @@ class CoreTest(uvm_test):
         return CoreTask(name, plan, llrs, list_size, tag=self.next_tag(), **kwargs)
 
     def dci_task(self, name, a, e, list_size, rng, es_n0_db=20.0, rnti=(RNTI,), n_max_log2=9,
-                 threshold=model.THRESHOLD_OFF, noise_only=False, sent_rnti=None, **kwargs):
+                 limit=None, noise_only=False, sent_rnti=None, **kwargs):
         plan = model.dci_plan(a, e, n_max_log2)
         if noise_only:
             channel = model.noise_llrs(e, es_n0_db, rng)
@@ -120,7 +120,7 @@ class CoreTest(uvm_test):
             channel = model.qpsk_llrs(bits, es_n0_db, rng)
         recovered = model.recover(channel, plan)
         return self.task(f"{name} a={a} e={e} es_n0={es_n0_db}", plan, recovered, list_size,
-                         rnti=rnti, threshold=threshold, **kwargs)
+                         rnti=rnti, limit=limit, **kwargs)
 
     def list_sizes(self):
         return [size for size in (1, 2, 4, 8) if size <= self.build.num_paths]
