@@ -752,12 +752,14 @@ interleaving.
 Limit in the path manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When a task starts, the path manager multiplies S by BASE_FACTOR and by
-SLOPE_FACTOR (16 x 8 bits each) in a two-stage pipeline and shifts the second
-product right by log2 N, which gives start and step. A pass offered before
-both are valid is held with ``pass_ready`` low. The first pass of a task
-follows the f steps that descend from the root, so the hold costs no cycle on
-the node lists of the cycle budget. The path manager then keeps the
+When a task starts, the path manager registers S and the factors. In the
+next cycle it multiplies S by BASE_FACTOR, SLOPE_FACTOR and GATE_FACTOR (16 x 8
+bits each, registered), and in the cycle after it shifts the products, which
+gives start, step and the CRC gate. Every pass offered before these are valid
+is held with ``pass_ready`` low, whatever LIMIT_ENABLE and L, so the hold
+lasts three cycles from the start. The first pass of a task follows the f
+steps that descend from the root, so the hold costs no cycle on the node
+lists of the cycle budget. The path manager then keeps the
 limit of the last accepted pass as a running 25-bit value that begins at
 start, the limit of the leaf before leaf 0. A pass of the node list covers
 2^k leaves (a node, or one leaf inside a rate-1 or SPC node), so its limit
@@ -771,7 +773,7 @@ path of the pass.
 A pass that does not advance by a power of two is held with ``pass_ready``
 low until a three-stage pipeline has multiplied out start + step (j + 1).
 Only the path-manager testbench issues such passes. With LIMIT_ENABLE clear
-or L = 1 no pass is held and no path is killed by the limit.
+or L = 1 no pass waits for this pipeline and no path is killed by the limit.
 
 Path storage
 ------------

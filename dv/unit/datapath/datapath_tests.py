@@ -58,11 +58,13 @@ async def load(dut, plan, llrs, slot):
     dut.chan_wr_valid_i.value = 0
 
 
-async def submit(dut, plan, tag, slot, list_size, rnti=(RNTI,), threshold=model.THRESHOLD_OFF):
+async def submit(dut, plan, tag, slot, list_size, rnti=(RNTI,), limit=None, scale=0):
     rntis = list(rnti) + [0] * (4 - len(rnti))
     fields = dict(tag=tag, chan_slot=slot, plan_slot=slot, n_log2=plan.n_log2, k=plan.k, a=plan.a,
                   list_log2=list_size.bit_length() - 1, rnti_valid=(1 << len(rnti)) - 1,
-                  rnti=rntis, threshold=threshold)
+                  rnti=rntis, scale=scale, limit_enable=int(limit is not None),
+                  base_factor=limit.base_factor if limit else 0,
+                  slope_factor=limit.slope_factor if limit else 0)
     dut.task_i.value = PKG["gsk_task_t"].pack(fields)
     dut.task_valid_i.value = 1
     while True:
@@ -144,18 +146,19 @@ async def test_target_code(dut):
         if errors:
             failures.append(f"{name}: {errors}")
 
-    # a metric threshold that kills paths on the way
+    # a scaled limit that kills paths on the way
     plan, llrs = dci_case(rng, 40, 432, -6.0)
-    for threshold in (40, 150):
+    scale = model.llr_scale(plan, llrs)
+    for index, limit in enumerate((model.Limit(1, 8), model.Limit(4, 30))):
         await load(dut, plan, llrs, 1)
-        await submit(dut, plan, 20 + threshold % 7, 1, BUILD.num_paths, threshold=threshold)
+        await submit(dut, plan, 20 + index, 1, BUILD.num_paths, limit=limit, scale=scale)
         (result,) = await collect(dut, 1)
-        want = model.expected(plan, llrs, BUILD.num_paths, rnti=(RNTI,), threshold=threshold)
+        want = model.expected(plan, llrs, BUILD.num_paths, rnti=(RNTI,), limit=limit)
         errors = compare(result, want, BUILD.num_paths)
-        figures[f"threshold_{threshold}"] = dict(cycles=int(result["cycles"]),
-                                                 et_index=int(want.et_index))
+        name = f"limit_{limit.base_factor}_{limit.slope_factor}"
+        figures[name] = dict(cycles=int(result["cycles"]), et_index=int(want.et_index))
         if errors:
-            failures.append(f"threshold {threshold}: {errors}")
+            failures.append(f"{name}: {errors}")
     write_figures(figures)
     assert not failures, failures
     assert figures["0_clean_8.0dB"]["cycles"] <= CYCLE_TARGET[BUILD.name], figures
