@@ -5,6 +5,7 @@ import time
 import zlib
 from multiprocessing import Pool
 from pathlib import Path
+from typing import NamedTuple
 
 import numpy as np
 
@@ -23,8 +24,29 @@ TARGET_BLER = 1e-2
 LEVELS = (1, 2, 4, 8, 16)
 CACHE = REPO / "build" / "bler"
 
-# Recommended BASE_FACTOR and SLOPE_FACTOR, one setting for every level, N and payload size
-RECOMMENDED = Limit(13, 61)
+
+class Setting(NamedTuple):
+    """BASE_FACTOR, SLOPE_FACTOR and GATE_FACTOR of the descriptor, with LIMIT_ENABLE set."""
+
+    base_factor: int
+    slope_factor: int
+    gate_factor: int
+
+    @property
+    def limit(self):
+        return Limit(self.base_factor, self.slope_factor)
+
+
+def decode_with(plan, llrs, list_size, rnti, setting):
+    """Decode at a setting, or with neither limit nor gate when it is None."""
+    if setting is None:
+        return decoder.decode(plan, llrs, list_size, rnti)
+    return decoder.decode(plan, llrs, list_size, rnti, limit=setting.limit,
+                          gate_factor=setting.gate_factor)
+
+
+# Recommended factors, one setting for every level, N and payload size
+RECOMMENDED = Setting(11, 56, 32)
 
 # Es/N0 near the floating-point crossing of BLER 1e-2 at A = 40, used to place the grids
 CROSSING = {1: 3.25, 2: -1.0, 4: -4.25, 8: -7.25, 16: -10.25}
@@ -61,8 +83,11 @@ class TailSurvey(decoder.ListDecoder):
 
     No path forks or clones after the last payload leaf, so from there on every path meets
     its CRC bits and the limit on its own. A path reaching the end with the limit met is
-    weighed by the chance that random bits match its tail: 2^-t for t tail bits, times the
-    number of RNTIs left in its mask when the tail starts (a union bound).
+    weighed by the chance that random bits pass its tail, times the number of RNTIs left in
+    its mask when the tail starts (a union bound). A tail bit passes with probability 1/2,
+    or 1 when abs(lambda) is below the gate, since a mismatch there is taken through the
+    gate. The path keeps its hard decision and pays no gate cost in the tail, which can only
+    raise the estimate.
     """
 
     def __init__(self, *args, **kwargs):
@@ -70,12 +95,17 @@ class TailSurvey(decoder.ListDecoder):
         last = max(bit.leaf for bit in self.plan.info if not bit.is_crc)
         self.tail = {bit.index for bit in self.plan.info if bit.is_crc and bit.leaf > last}
         self.tail_mask = None
+        self.coins = np.zeros(self.size, dtype=np.int64)  # tail bits above the gate
+        self.tail_flips = 0
 
     def _crc_check(self, j, llr):
         if j not in self.tail:
             return super()._crc_check(j, llr)
         if self.tail_mask is None:
             self.tail_mask = self.mask.copy()
+        gated = np.abs(llr) < self.gate
+        self.coins += ~gated
+        self.tail_flips += int((self.active & gated).sum())
         return decoder.hard(llr)
 
     def weight(self):
@@ -83,11 +113,12 @@ class TailSurvey(decoder.ListDecoder):
             return 0.0
         masks = self.mask if self.tail_mask is None else self.tail_mask
         rntis = np.array([bin(int(m)).count("1") for m in masks])
-        return float((rntis * self.active).sum()) * 2.0 ** -len(self.tail)
+        return float((rntis * self.active * 2.0 ** -self.coins.astype(float)).sum())
 
 
-def survey(plan, llrs, list_size, rnti, limit):
-    dec = TailSurvey(plan, list_size, rnti, None, coding.llr_scale(llrs, plan.code), limit)
+def survey(plan, llrs, list_size, rnti, setting):
+    dec = TailSurvey(plan, list_size, rnti, None, coding.llr_scale(llrs, plan.code),
+                     setting.limit, gate_factor=setting.gate_factor)
     dec.run(llrs)
     return dec.weight()
 
@@ -109,7 +140,7 @@ def signal_job(job):
     llrs = recovered_of(plan, channel)
     errors = []
     for setting in settings:
-        result = decoder.decode(plan, llrs, LIST_SIZE, [RNTI], limit=setting)
+        result = decode_with(plan, llrs, LIST_SIZE, [RNTI], setting)
         errors.append(not (result.detected and np.array_equal(result.payload, payload)))
     if not with_float:
         return errors, None
@@ -128,7 +159,7 @@ def noise_job(job):
     out = []
     for setting in settings:
         for rnti in ([RNTI], [RNTI] + EXTRA_RNTIS):
-            result = decoder.decode(plan, llrs, list_size, rnti, limit=setting)
+            result = decode_with(plan, llrs, list_size, rnti, setting)
             out.append((budget.cycle_fraction(plan, build, result.et_index), result.detected,
                         survey(plan, llrs, list_size, rnti, setting)))
     return out
@@ -141,7 +172,7 @@ def clean_job(job):
     payload = rng.integers(0, 2, a)
     bits = coding.dci_encode(payload, RNTI, plan.code.e, 10)
     llrs = coding.rate_recover(stimulus.ingest(np.where(bits == 0, 31, -31)), plan.code)
-    result = decoder.decode(plan, llrs, LIST_SIZE, [RNTI], limit=setting)
+    result = decode_with(plan, llrs, LIST_SIZE, [RNTI], setting)
     return plan.n, result.detected and np.array_equal(result.payload, payload)
 
 
@@ -291,7 +322,8 @@ def main():
     settings = [RECOMMENDED]
     start = time.time()
     print(f"recommended BASE_FACTOR {RECOMMENDED.base_factor}, SLOPE_FACTOR "
-          f"{RECOMMENDED.slope_factor}, LLR scale {SCALE}", flush=True)
+          f"{RECOMMENDED.slope_factor}, GATE_FACTOR {RECOMMENDED.gate_factor}, LLR scale "
+          f"{SCALE}", flush=True)
 
     def log(text):
         print(text, flush=True)

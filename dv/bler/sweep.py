@@ -4,22 +4,17 @@ from multiprocessing import Pool
 import numpy as np
 
 import run_bler
-from run_bler import CROSSING, FLOOR_STEPS, LEVELS, Limit
-
-# BASE_FACTOR and SLOPE_FACTOR pairs along the edge where correct paths start to be lost
-FRONTIER = [Limit(39, 31), Limit(30, 41), Limit(20, 51), Limit(13, 61), Limit(8, 67),
-            Limit(5, 72)]
-
+from run_bler import CROSSING, FLOOR_STEPS, LEVELS, Setting
 
 def parse(text):
-    return Limit(*map(int, text.split(",")))
+    return Setting(*map(int, text.split(",")))
 
 
 def kill_job(job):
-    """Per setting: the frame decodes right without the limit and is lost with it."""
+    """Per setting: the frame decodes right with neither limit nor gate and is lost."""
     level, a, n_max_log2, es_n0, frame, settings = job
-    errors, _ = run_bler.signal_job((level, a, n_max_log2, es_n0, frame, [None] + settings,
-                                     False))
+    errors, _ = run_bler.signal_job((level, a, n_max_log2, es_n0, frame,
+                                     [None] + settings, False))
     return [not errors[0] and error for error in errors[1:]]
 
 
@@ -48,15 +43,16 @@ def run_kills(pool, settings, frames, levels, log):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--parts", default="kills,noise")
+    parser.add_argument("--gap-frames", type=int, default=400)
     parser.add_argument("--frames", type=int, default=100, help="signal frames a point")
     parser.add_argument("--noise-frames", type=int, default=50)
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--levels", default=",".join(map(str, LEVELS)))
     parser.add_argument("--list-sizes", default="8,4")
     parser.add_argument("--setting", action="append", type=parse,
-                        help="BASE_FACTOR,SLOPE_FACTOR, for example '13,61'")
+                        help="BASE_FACTOR,SLOPE_FACTOR,GATE_FACTOR, for example '13,61,0'")
     args = parser.parse_args()
-    settings = args.setting or FRONTIER
+    settings = args.setting or [run_bler.RECOMMENDED]
     levels = [int(level) for level in args.levels.split(",") if level]
     list_sizes = [int(size) for size in args.list_sizes.split(",") if size]
     print("settings: " + ", ".join(f"{k} {tuple(s)}" for k, s in enumerate(settings)),
@@ -66,6 +62,8 @@ def main():
         print(text, flush=True)
 
     with Pool(args.workers) as pool:
+        if "gap" in args.parts:
+            run_bler.run_gap(pool, settings, args.gap_frames, log)
         if "kills" in args.parts:
             run_kills(pool, settings, args.frames, levels, log)
         if "noise" in args.parts:
