@@ -13,7 +13,9 @@ from gsk_model.coreset import Region
 from gsk_model.decoder import Limit, ListDecoder
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
-from run_bler import RECOMMENDED  # noqa: E402
+from run_bler import RECOMMENDED as RECOMMENDED_SETTING  # noqa: E402
+
+RECOMMENDED = RECOMMENDED_SETTING.limit
 
 A = 40
 RNTIS = [0x4B1D, 0x0001, 0x1234, 0xFFFE]
@@ -25,7 +27,8 @@ def _plan(level, a=A, n_max_log2=9):
 
 
 def _decode(plan, llrs, limit=RECOMMENDED, rnti=RNTIS, list_size=8):
-    return decoder.decode(plan, llrs, list_size, rnti, limit=limit)
+    gate_factor = RECOMMENDED_SETTING.gate_factor if limit is RECOMMENDED else 0
+    return decoder.decode(plan, llrs, list_size, rnti, limit=limit, gate_factor=gate_factor)
 
 
 def _parity(payload, rnti):
@@ -157,7 +160,8 @@ def test_n1024_first_pass_limit(level):
     first = plan.nodes[0]
     assert plan.n == 1024 and first.kind == planner.RATE0 and first.last_leaf == 255
     dec = ListDecoder(plan, 8, RNTIS, scale=4000, limit=RECOMMENDED)
-    assert dec.limit(first.last_leaf) == 4000 * 13 + (4000 * 61 >> 10) * 256 > 0
+    base, slope = RECOMMENDED
+    assert dec.limit(first.last_leaf) == 4000 * base + (4000 * slope >> 10) * 256 > 0
 
 
 def _clean_n1024(level):
@@ -222,15 +226,11 @@ def test_noise_cycles_low_levels(level, build):
     assert _noise_fraction(level, CROSSING[level], build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL16 noise-only candidates at the AL16 crossing budget "
-                   "0.78 (large) and 0.80 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al16(build):
     assert _noise_fraction(16, CROSSING[16], build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates at the AL8 crossing budget 0.77 "
-                   "(large) and 0.80 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al8(build):
     assert _noise_fraction(8, CROSSING[8], build, count=200) <= 0.60
@@ -238,14 +238,16 @@ def test_noise_cycles_al8(build):
 
 @pytest.mark.parametrize("level", [1, 2])
 def test_other_levels_keep_correct_paths(level):
-    # Frames near the level's crossing give the same outcome with and without the limit
+    # Frames near the level's crossing give the same outcome with and without the limit, both
+    # at the recommended gate
     plan = _plan(level)
     rng = np.random.default_rng([5400, level])
     detections = 0
     for _ in range(30):
         payload, llrs = _signal_llrs(plan, CROSSING[level], rng)
         limited = _decode(plan, llrs, RECOMMENDED, RNTIS[:1])
-        unlimited = _decode(plan, llrs, None, RNTIS[:1])
+        unlimited = decoder.decode(plan, llrs, 8, RNTIS[:1],
+                                   gate_factor=RECOMMENDED_SETTING.gate_factor)
         assert limited.detected == unlimited.detected
         if limited.detected:
             detections += 1

@@ -11,7 +11,9 @@ from gsk_model.coreset import Region
 from gsk_model.decoder import METRIC_MAX, METRIC_NONE, Limit, ListDecoder
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
-from run_bler import RECOMMENDED  # noqa: E402
+from run_bler import RECOMMENDED as RECOMMENDED_SETTING  # noqa: E402
+
+RECOMMENDED = RECOMMENDED_SETTING.limit
 
 A = 40
 E = 864  # AL8, repetition, so py3gpp encodes the whole chain
@@ -52,7 +54,7 @@ def _sent(rng, es_n0, rnti, strength=None):
 
 
 def _values():
-    return dict(limit=RECOMMENDED)
+    return dict(limit=RECOMMENDED, gate_factor=RECOMMENDED_SETTING.gate_factor)
 
 
 def _all_active(plan, paths, **kwargs):
@@ -233,8 +235,6 @@ def test_noise_cycles_al4_in_mixed_job(build):
     assert _noise_cycle_fraction(4, -4.25, build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL8 noise-only candidates near the AL8 crossing (-7.0 dB) "
-                   "budget 0.78 (large) and 0.80 (small) of a full decode at the recommended limit")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al8(build):
     assert _noise_cycle_fraction(8, -7.0, build) <= 0.60
@@ -344,10 +344,9 @@ def test_rep_crc_bit_wrong_list_result_checks():
     (500, 283, True), (500, 284, False),  # 72,619
     (0, 51, True), (0, 52, False),  # 13,119
 ])
-def test_recommended_limit(leaf, absolute, alive):
+def test_limit_at_13_61(leaf, absolute, alive):
     plan = _plan()
-    assert tuple(RECOMMENDED) == (13, 61)
-    dec = _all_active(plan, 2, scale=1000, **_values())
+    dec = _all_active(plan, 2, scale=1000, limit=Limit(13, 61))
     dec.offset = 30
     dec.metric[:] = [absolute - 30, 0]
     dec.plain(np.zeros(2, dtype=np.int64), leaf)
