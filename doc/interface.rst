@@ -959,6 +959,10 @@ Decode descriptor
      - [16]
      - LIMIT_ENABLE
      - 0 or 1, 1 applies the limit
+   * - 3
+     - [31:24]
+     - GATE_FACTOR
+     - any, CRC gate in 1/16 of S / N
    * - 4
      - [7:0], [15:8], [23:16], [31:24]
      - A0, A1, A2, A3
@@ -980,10 +984,10 @@ Decode descriptor
      - RESULT_ADDR
      - 64-byte aligned, below 2^40
 
-Word 3 sets the early-termination limit of every task of the job, at every
-aggregation level, code length and payload size. Bits [31:17] of word 3 and
-words 7, 12 and 13 are reserved and ignored, and no value of the limit fields
-is rejected.
+Word 3 sets the early-termination limit and the CRC gate of every task of the
+job, at every aggregation level, code length and payload size. Bits [23:17]
+of word 3 and words 7, 12 and 13 are reserved and ignored, and no value of
+the limit or gate fields is rejected.
 
 Rate recovery forms the LLR scale S of a task while it copies the recovered
 LLRs d_0 .. d_(N-1) into the channel slot. S is the sum of abs(d_i) over the
@@ -1003,16 +1007,37 @@ node of 2^k leaves, so the limit rises by step << k from one pass to the next.
 Since min-sum metrics scale with the LLRs, the limit follows the demapper's
 scaling, and one setting serves every candidate of a job.
 
-CRC bits follow one rule. A path whose decision at a CRC bit disagrees with
-the expected bit of every RNTI still in its mask is killed, whatever abs(lambda)
-is, and no descriptor field changes that.
+The decoder also computes once per task the CRC gate
 
-At LIST_SIZE 1 the limit is off whatever word 3 holds, so only CRC mismatches
-stop the path. An L = 1 decode therefore equals SC decoding with the CRC
-checked at the end (the first failing CRC bit in decoding order is the
-``et_index``), for every value the interface accepts.
+- gate = 0 when LIST_SIZE is 1,
+- gate = min(127, (S x GATE_FACTOR) >> (log2 N + 4)) otherwise,
 
-.. list-table:: Recommended limit (one setting for the whole job)
+so GATE_FACTOR counts sixteenths of the mean recovered-LLR magnitude S / N.
+The product is 24 bits. LIMIT_ENABLE does not affect the gate.
+
+At CRC bit p_j a path with decision LLR lambda takes d = hd(lambda). For
+j < 8 it expects s_j. For j >= 8 every RNTI of its mask has its own expected
+bit. The path then goes on as follows:
+
+- **j < 8, d equals s_j.** Nothing changes.
+- **j < 8, d differs.** If abs(lambda) < gate the path takes s_j and adds
+  abs(lambda) to its metric (saturating at 16 bits). Otherwise it is killed.
+- **j >= 8, some RNTI of the mask expects d.** The mask keeps exactly those
+  RNTIs, and the metric is unchanged.
+- **j >= 8, no RNTI of the mask expects d.** Every RNTI left expects 1 - d.
+  If abs(lambda) < gate the path takes 1 - d with its mask unchanged and adds
+  abs(lambda). Otherwise it is killed.
+
+The bit the path takes goes into the partial sums and, at a REP node, into
+the node's codeword. The limit test of the pass follows the gate cost. With
+GATE_FACTOR 0 every mismatch kills.
+
+At LIST_SIZE 1 the limit is off and the gate is 0 whatever word 3 holds, so
+only CRC mismatches stop the path. An L = 1 decode therefore equals SC
+decoding with the CRC checked at the end (the first failing CRC bit in
+decoding order is the ``et_index``), for every value the interface accepts.
+
+.. list-table:: Recommended word 3 (one setting for the whole job)
    :header-rows: 1
 
    * - field
@@ -1020,19 +1045,20 @@ checked at the end (the first failing CRC bit in decoding order is the
    * - LIMIT_ENABLE
      - 1
    * - BASE_FACTOR
-     - 13
+     - 11
    * - SLOPE_FACTOR
-     - 61
+     - 56
+   * - GATE_FACTOR
+     - 32
 
-At these values the limit ends near 0.29 S. The model's sweep kept every
-correct path with them, from each level's crossing to 3 dB above it, for
-every aggregation level, payload sizes from 12 to 140 bits and N from 128 to
-1,024. Noise-only candidates are stopped well after 60 % of the decode at
-these values (the microarchitecture specification has the figures), so the
-noise-only cycle target is not met. The hard CRC rule also leaves the
-fixed-point BLER more than 0.3 dB from the floating-point CA-SCL, and the
-false-detection estimate above the floating-point decoder's (same section).
-LIMIT_ENABLE = 0 gives decoding with CRC kills only.
+At these values the limit ends near 0.26 S and the gate is twice the mean
+recovered-LLR magnitude. They meet the BLER gap target at AL4 and AL8 and
+miss the noise-only cycle target in several cells, and the false-detection
+estimate stays above the floating-point decoder's (the microarchitecture
+specification has the figures). No setting we tried meets both the BLER and
+the noise-only target, and these values are the ones that hold the BLER with
+the lowest noise-only cycles.
+LIMIT_ENABLE = 0 and GATE_FACTOR = 0 give decoding with hard CRC kills only.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 
