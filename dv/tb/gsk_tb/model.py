@@ -128,9 +128,8 @@ def bler_setting(level=4):
         es_n0 = run_bler.CROSSING[level]
     except (ImportError, AttributeError, KeyError) as error:
         raise LookupError(f"the BLER run gives no setting for AL{level}: {error}") from error
-    gate_factor = int(getattr(run_bler, "RECOMMENDED_GATE", 0))
     return dict(limit=Limit(int(setting.base_factor), int(setting.slope_factor)),
-                gate_factor=gate_factor, es_n0_db=float(es_n0))
+                gate_factor=int(setting.gate_factor), es_n0_db=float(es_n0))
 
 
 def dci_codeword(payload, rnti, e, n_max_log2=9):
