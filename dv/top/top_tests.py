@@ -34,9 +34,9 @@ LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 def recommended():
     """LIMIT_ENABLE, BASE_FACTOR, SLOPE_FACTOR and GATE_FACTOR of the recommended setting, one
     for every level, code length and payload size."""
-    return dict(limit_enable=True, base_factor=int(run_bler.RECOMMENDED.base_factor),
-                slope_factor=int(run_bler.RECOMMENDED.slope_factor),
-                gate_factor=int(getattr(run_bler, "RECOMMENDED_GATE", 0)))
+    setting = run_bler.RECOMMENDED
+    return dict(limit_enable=True, base_factor=int(setting.base_factor),
+                slope_factor=int(setting.slope_factor), gate_factor=int(setting.gate_factor))
 
 
 class TopTest(uvm_test):

@@ -37,8 +37,9 @@ NOISE_ES_N0 = {1: 3.25, 2: -1.0, 4: -4.25, 8: -7.0, 16: -10.25}
 
 def recommended():
     """Limit and CRC gate of the recommended setting, as task keywords."""
-    return dict(limit=Limit(*run_bler.RECOMMENDED[:2]),
-                gate_factor=int(getattr(run_bler, "RECOMMENDED_GATE", 0)))
+    setting = run_bler.RECOMMENDED
+    return dict(limit=Limit(int(setting.base_factor), int(setting.slope_factor)),
+                gate_factor=int(setting.gate_factor))
 
 
 CRC_ONLY = dict(limit=None, gate_factor=0)
