@@ -40,21 +40,18 @@ TESTS = [
 # Noise-only rows that miss 0.60 at the recommended setting, with the measured fraction at
 # one and four RNTIs. Keyed by (build, test).
 NOISE_MISS = {
-    ("large", "test_noise_fraction"): "AL4 A=40, budget 0.82 in the model",
-    ("small", "test_noise_fraction"): "AL4 A=40, budget 0.83 in the model",
-    ("large", "test_noise_fraction_al8"): "AL8 A=40, budget 0.82 in the model",
-    ("small", "test_noise_fraction_al8"): "AL8 A=40, budget 0.77 in the model",
-    ("large", "test_noise_fraction_al1"): "AL1 A=40, budget 0.75 in the model",
-    ("small", "test_noise_fraction_al1"): "AL1 A=40, budget 0.70 in the model",
-    ("large", "test_noise_fraction_al2"): "AL2 A=40, budget 0.81 in the model",
-    ("small", "test_noise_fraction_al2"): "AL2 A=40, budget 0.75 in the model",
-    ("large", "test_noise_fraction_al16"): "AL16 A=40, budget 0.79 in the model",
-    ("small", "test_noise_fraction_al16"): "AL16 A=40, budget 0.77 in the model",
-    ("large", "test_noise_fraction_a100"): "AL4 A=100, budget 0.91 in the model",
-    ("small", "test_noise_fraction_a100"): "AL4 A=100, budget 0.88 in the model",
+    ("large", "test_noise_fraction"): "AL4 A=40, 0.706 and 0.674",
+    ("small", "test_noise_fraction"): "AL4 A=40, 0.672 and 0.665",
+    ("large", "test_noise_fraction_al1"): "AL1 A=40, 0.756 and 0.745",
+    ("small", "test_noise_fraction_al1"): "AL1 A=40, 0.755 and 0.726",
+    ("large", "test_noise_fraction_al2"): "AL2 A=40, 0.740 and 0.745",
+    ("small", "test_noise_fraction_al2"): "AL2 A=40, 0.673 and 0.718",
+    ("large", "test_noise_fraction_a100"): "AL4 A=100, 0.897 and 0.916",
+    ("small", "test_noise_fraction_a100"): "AL4 A=100, 0.864 and 0.877",
 }
 KNOWN_FAILING = {key: ("noise-only candidates at the recommended setting stop later than 0.60 "
-                       f"of a full decode ({figure})") for key, figure in NOISE_MISS.items()}
+                       f"of a full decode ({figure} with one and four RNTIs)")
+                 for key, figure in NOISE_MISS.items()}
 
 
 def sources():
