@@ -219,9 +219,15 @@ since CRC bits alone cannot reach 60 %.
 Results so far
 ~~~~~~~~~~~~~~
 
-Every core-level test passes on both builds, with all results bit-exact to
-the model (``python3 -m pytest -n 2 dv/unit/core``, 36 passed, run with the
-early-termination rule in place). The measured figures are:
+We ran the tests of the scaled limit and the gate on both builds at the
+recommended setting (11, 56) with GATE_FACTOR 32 (``python3 -m pytest -n 3
+dv/unit/core/test_core.py -k "first_crc_kill or crc_gate_boundary or
+single_path_rule or limit_ends or latency_target or noise_fraction"``, 24
+runs in 3 min 53 s). Every result of every task was bit-exact to the model.
+``test_first_crc_kill``, ``test_first_crc_kill_limited``,
+``test_crc_gate_boundary``, ``test_single_path_rule``, ``test_limit_ends``
+and ``test_latency_target`` passed. The other core-level tests were not run
+on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -235,20 +241,53 @@ early-termination rule in place). The measured figures are:
    * - plus rate-recovery budget, against the target
      - 770 of 900
      - 881 of 1,500
-   * - noise-only fraction at the recommended AL4 values, one RNTI
-     - 0.549
-     - 0.566
-   * - noise-only fraction at the recommended AL4 values, four RNTIs
-     - 0.462
-     - 0.506
-   * - noise-only fraction, CRC only, one and four RNTIs
-     - 0.805, 0.814
-     - 0.755, 0.782
 
-The noise-only fractions rest on 24 candidates a row, and the small build at
-one RNTI is within 0.04 of the 60 % target. The BLER run's budget model gives
-0.488 (large) and 0.539 (small) over 2,000 candidates. A run with
-``GSK_LONG=1`` (300 candidates a row) has not been made.
+.. list-table:: Noise-only fraction of a full decode, recommended setting (one, four RNTIs) and CRC only (one, four RNTIs)
+   :header-rows: 1
+
+   * - row
+     - large, recommended
+     - large, CRC only
+     - small, recommended
+     - small, CRC only
+   * - AL1, A = 40
+     - 0.756, 0.745
+     - 0.728, 0.733
+     - 0.755, 0.726
+     - 0.695, 0.671
+   * - AL2, A = 40
+     - 0.740, 0.745
+     - 0.762, 0.736
+     - 0.673, 0.718
+     - 0.699, 0.750
+   * - AL4, A = 40
+     - 0.706, 0.674
+     - 0.805, 0.814
+     - 0.672, 0.665
+     - 0.755, 0.782
+   * - AL8, A = 40
+     - 0.335, 0.319
+     - 0.807, 0.811
+     - 0.403, 0.376
+     - 0.759, 0.793
+   * - AL16, A = 40
+     - 0.310, 0.317
+     - 0.797, 0.804
+     - 0.375, 0.380
+     - 0.781, 0.721
+   * - AL4, A = 100
+     - 0.897, 0.916
+     - 0.896, 0.897
+     - 0.864, 0.877
+     - 0.839, 0.875
+
+AL8 and AL16 meet the 60 % target on both builds. AL1, AL2, AL4 and the
+A = 100 row miss it and are expected failures. At AL1 and in the A = 100 row
+the recommended setting costs more cycles than the CRC bits alone. The gate
+takes a mismatching CRC bit with a small abs(lambda) where the CRC-only
+decode is killed, which we expect to be the cause, but the gate and the
+limit were not measured apart. Each row rests on 24 candidates, and a run with ``GSK_LONG=1`` (300
+candidates a row) has not been made.
 
 Encoder unit testbench
 ----------------------
