@@ -97,23 +97,28 @@ counts come from Verilator simulation of the RTL.
 
 | figure | large | small | requirement | target |
 |---|---|---|---|---|
-| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
+| target code (N=512, K=64, AL4) at the recommended setting, last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
 | same code, decoder core alone, task to result | 680 cycles | 781 cycles | | `make test` (`test_latency_target`) |
-| AL4 noise-only mean cycles over a full decode, former rule at the former AL4 values, one / four RNTIs | 0.549 / 0.462 | 0.566 / 0.506 | at most 0.60 | `make test` (`test_noise_fraction`) |
-| same, CRC bits only, one / four RNTIs | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
-| AL8 noise-only mean cycles, former rule at the former AL8 values, one / four RNTIs | 0.597 / 0.638 | 0.603 / 0.624 | at most 0.60 | `make test` (`test_noise_fraction_al8`, expected failure) |
-| same, CRC bits only, one / four RNTIs | 0.807 / 0.811 | 0.759 / 0.793 | reported | `make test` (`test_noise_fraction_al8`) |
-| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels, former rule at the per-level values | 0.908 | 0.969 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
+| noise-only mean cycles over a full decode at the recommended setting, A=40, one / four RNTIs, AL1 | 0.756 / 0.745 | 0.755 / 0.726 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) |
+| same, AL2 | 0.740 / 0.745 | 0.673 / 0.718 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) |
+| same, AL4 | 0.706 / 0.674 | 0.672 / 0.665 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) |
+| same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) |
+| same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) |
+| same, AL4 with A=100 | 0.897 / 0.916 | 0.864 / 0.877 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
+| AL4 noise-only, CRC bits only, one / four RNTIs (other rows in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
+| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels, recommended setting | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / 0.52 dB | | at most 0.3 dB | `make bler` (`--parts gap`) |
 | noise-only budgeted cycles in the model at the recommended limit, cells (level, payload size, N, LLR scale) above 0.60, 30 candidates a cell | 118 of 138 (worst 0.937) | 92 of 114 (worst 0.857) | at most 0.60 | `dv/bler/sweep.py` |
 | false-detection estimate in the model, four RNTIs, mean over the same cells | 4.3e-5 | 1.1e-5 | floating-point CA-SCL at L=8, 1.9e-6 | `dv/bler/sweep.py` |
 
-The RTL rows above were measured with the former early-termination rule
-(an absolute threshold with a ramp, a CRC gate and two per-level profiles),
-which the RTL still implements. The model now follows the scaled limit, so
-those rows will be measured again when the RTL follows it. The noise-fraction
-tests decoded 24 noise-only candidates a row, AL4 at -4.25 dB and AL8 at
--7.0 dB, and the small build ran them at L=4.
+The RTL rows above were measured on the scaled limit at the recommended
+setting (11, 56) with GATE_FACTOR 32, by `python3 -m pytest -n 3
+dv/unit/core/test_core.py -k "latency_target or noise_fraction"` and
+`python3 -m pytest -n 3 dv/top/test_top.py -k "test_top_latency or
+test_top_busy_fraction"` (both builds, within the runs listed in the test
+plan). The noise-fraction tests decoded
+24 noise-only candidates a row near each level's crossing, and the small
+build ran them at L=4.
 
 The model rows come from `python3 dv/bler/sweep.py --frames 60
 --noise-frames 30 --setting 20,51 --setting 13,61 --setting 8,67` (17
@@ -197,10 +202,11 @@ for. At the CPU time above, two cores need at least 49 minutes.
   worst cells at 0.93 (A=140, N=1,024). Only A=12 meets it at AL4 to AL16.
   Near a level's crossing the metric of a correct path reaches that of the
   best noise-only path, so a limit that keeps correct paths stops noise late
-  (model tests `test_noise_cycles_*`, expected failures). The core-level
-  rows at AL1, AL2, AL4, AL8 and AL16 with A=40 and at AL4 with A=100
-  (`test_noise_fraction*`) are expected failures on both builds for the
-  same reason.
+  (model tests `test_noise_cycles_*`, expected failures). In the RTL at
+  (11, 56) with GATE_FACTOR 32, AL1, AL2 and AL4 with A=40 and AL4 with
+  A=100 miss it on both builds (0.67 to 0.92 of a full decode,
+  `test_noise_fraction`, `_al1`, `_al2` and `_a100` are expected failures),
+  while AL8 and AL16 meet it (0.31 to 0.40).
 - The false-detection estimate misses the floating-point CA-SCL's. With the
   hard CRC rule and no fork after the last payload bit, up to L paths reach
   the end checked by the tail bits only (21 for K=64, 17 for A=140). The
