@@ -637,8 +637,7 @@ test_top_latency or test_top_busy_fraction or test_top_rntis"``, 13 runs in
 5 min, ``test_top_limit_n1024_clean`` on the large build only). The latency
 was 828, 745 and 745 cycles (large) and 929, 858 and 858 (small), and the
 busy fraction 0.989 on the large build. In the LLR scale test the model gave
-the same detection and payload at both scales for all four candidates, with
-the winning metrics 387 and 402 at full scale and 161 and 168 halved. The
+the same detection and payload at both scales for all four candidates. The
 other top-level tests were not run on this tree.
 
 Fault and recovery tests
