@@ -67,9 +67,9 @@ task, or a task without a result within 200,000 cycles is a failure.
 
 Cover points are counted per completed task: code length, list size,
 rate-matching mode, node kinds in the plan, number of listed RNTIs, limit
-on, gate on (GATE_FACTOR not 0), outcome (detected, early termination, undetected at the end, cancelled)
-and "every path killed at the first CRC bit". A test fails when it misses a
-cover point that it lists.
+on, gate on (GATE_FACTOR not 0), outcome (detected, early termination,
+undetected at the end, cancelled) and "every path killed at the first CRC
+bit". A test fails when it misses a cover point that it lists.
 
 .. list-table:: Core-level tests
    :header-rows: 1
