@@ -90,11 +90,7 @@ REJECTION_TESTS = [
     "test_top_table_error_index",
 ]
 
-K_E_INDEX = ("BAD_K_E names candidate 0 in INFO[15:8] when only a later candidate has K "
-             "above its E")
-REJECTION_KNOWN_FAILING = {
-    "test_top_table_error_index": K_E_INDEX,
-}
+REJECTION_KNOWN_FAILING = {}
 
 
 def rejection_cases():

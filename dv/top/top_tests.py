@@ -25,21 +25,17 @@ BUSY_TARGET = 0.85
 LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 
 
-def recommended(level):
-    """Recommended THRESHOLD, CRC_GATE and THRESHOLD_RAMP for a job up to this level."""
+def recommended(level=4):
+    """Recommended word 3 (one setting for every level) as DecodeSpec fields."""
     setting = model.bler_setting(level)
-    setting.pop("es_n0_db")
-    return setting
+    limit = setting["limit"]
+    return dict(limit_enable=True, base_factor=limit.base_factor,
+                slope_factor=limit.slope_factor, gate_factor=setting["gate_factor"])
 
 
-def recommended_mixed(high_level=8):
-    """Recommended values of a job that mixes levels: AL4 values, AL8 values from high_level."""
-    low, high = recommended(4), recommended(8)
-    if low["crc_gate"] != high["crc_gate"]:
-        raise LookupError(f"AL4 and AL8 recommend CRC_GATE {low['crc_gate']} and "
-                          f"{high['crc_gate']}, and one job carries one gate")
-    return dict(low, high_level=high_level, threshold_high=high["threshold"],
-                threshold_ramp_high=high["threshold_ramp"])
+def recommended_mixed():
+    """Recommended word 3 of a job that mixes levels, the same as every other job's."""
+    return recommended()
 
 
 class TopTest(uvm_test):
