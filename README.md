@@ -108,10 +108,13 @@ counts come from Verilator simulation of the RTL.
 | noise-only budgeted cycles in the model at the recommended limit, cells (level, payload size, N, LLR scale) above 0.60, 30 candidates a cell | 118 of 138 (worst 0.937) | 92 of 114 (worst 0.857) | at most 0.60 | `dv/bler/sweep.py` |
 | false-detection estimate in the model, four RNTIs, mean over the same cells | 4.3e-5 | 1.1e-5 | floating-point CA-SCL at L=8, 1.9e-6 | `dv/bler/sweep.py` |
 
-The RTL rows above were measured with the former early-termination rule
-(an absolute threshold with a ramp, a CRC gate and two per-level profiles),
-which the RTL still implements. The model now follows the scaled limit, so
-those rows will be measured again when the RTL follows it. The noise-fraction
+The noise-fraction and busy-fraction rows above were measured with the
+former early-termination rule (an absolute threshold with a ramp, a CRC gate
+and two per-level profiles). The RTL now follows the scaled limit and gate,
+and those rows have not been measured on it yet. The latency rows were
+measured again on it with the limit off, and the core rows (680 and 781) and
+the small top-level row (929) came out unchanged. The large top-level latency
+was not run again. The noise-fraction
 tests decoded 24 noise-only candidates a row, AL4 at -4.25 dB and AL8 at
 -7.0 dB, and the small build ran them at L=4.
 
@@ -185,12 +188,13 @@ for. At the CPU time above, two cores need at least 49 minutes.
 
 ## Known issues
 
-- The RTL, the core-level and top-level tests, the host tests and the test
-  plan still follow the former rule (THRESHOLD, CRC_GATE, THRESHOLD_RAMP and
-  the HIGH_LEVEL profile), while the model, the specifications and
-  `gsk_regs.h` follow the scaled limit. The testbench's model adapter imports
-  names the model no longer has, so the cocotb tests do not run until the RTL
-  and the testbench follow the new descriptor words.
+- The RTL follows the scaled limit and the scaled CRC gate (word 3). The
+  core-level rule tests (`test_first_crc_kill_gated`, `test_crc_gate_boundary`,
+  `test_single_path_gate`, `test_threshold_profile_ends`, `test_noise_fraction`
+  and `test_noise_fraction_al8`), the top-level profile and termination tests
+  (`dv/top/top_profile_tests.py`) and their rows in the test plan still use
+  the former descriptor fields, so they stop in the test body until they are
+  written for word 3.
 - The noise-only cycle target is missed at the recommended limit (13, 61).
   In the model sweep 118 of 138 cells (large build) and 92 of 114 (small)
   stay above 0.60 of a full decode, with AL4 at about 0.82 for A=40 and the
@@ -224,11 +228,6 @@ for. At the CPU time above, two cores need at least 49 minutes.
   meets it with +24.4 ps, and so does the small `gsk_top` above. A
   region register write and a scrub-interval write now take effect one cycle
   later.
-- A BAD_K_E record names candidate 0 in INFO[15:8] even when only a later
-  candidate has K above its E (AL4, AL2 and AL1 candidates with payload
-  sizes 40 and 100 give INFO 0x0004 for 0x0204), against the specification's lowest
-  failing candidate (`test_top_table_error_index`, an expected failure on
-  both builds).
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
 - Posting each region in occasion order within each ring is not enough. When
