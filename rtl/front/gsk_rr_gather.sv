@@ -239,7 +239,9 @@ module gsk_rr_gather #(
             state_q <= (mode_i == RmShorten && !error_q) ? StFill : StDone;
             row_q   <= shorten_row;
           end
-          if (error_q && pending_q == '0 && !buf_rsp_valid_i) state_q <= StDone;
+          // A request still held after the error must finish its handshake and its read,
+          // and the run list must see the abort, before the gather stops.
+          if (error_q && !held_q && pending_q == '0 && !buf_rsp_valid_i) state_q <= StDone;
         end
         StFill: begin
           out_valid_q <= 1'b1;
@@ -280,6 +282,14 @@ module gsk_rr_gather #(
   assign done_o = state_q == StDone && !out_valid_q;
 
 `ifndef SYNTHESIS
+  error_exit_aborts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StGather && error_q && !start_i ##1 state_q != StGather |->
+      $past(
+      abort_o
+  ) && $past(
+      pending_q
+  ) == '0);
   slot_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       buf_req_valid_o |-> int'(run_slot_i) < cfg_cce_slots(

@@ -177,6 +177,9 @@ async def run_case(dut, case, build, rng):
         problems.append(f"llr_error {error}")
     if not set(memory.reads) <= set(wanted_reads):
         problems.append("read outside the candidate")
+    elif set(memory.reads) != set(wanted_reads):
+        problems.append(f"{len(set(wanted_reads) - set(memory.reads))} words of the candidate "
+                        "not read")
     expected = expected_slot(llrs, n, e, mode)
     expected_scale = coding.llr_scale(expected, SimpleNamespace(n=n, e=e, mode=mode))
     if scale != expected_scale:
@@ -245,11 +248,20 @@ def make_cases(build, rng):
         if n <= n_max:
             add("scale", region_for(al), al, n, mode, extreme=True)
             add("scale", region_for(al), al, n, mode)
+    # An uncorrectable first word, then a clean task on another region, under random stalls
+    aborted = coreset.Region(cce_count=48, duration=3, base_slot=9)
+    clean = coreset.Region(cce_count=9, duration=1, interleaved=True, bundle_size=2,
+                           interleaver_size=3, shift_index=67, base_slot=3)
+    for _ in range(8):
+        cases.append(dict(group="abort", region=aborted, start_cce=40, al=4, n=512,
+                          mode=coding.PUNCTURE, core=1, slot=0, bad=0.0))
+        cases.append(dict(group="abort", region=clean, start_cce=4, al=4, n=512,
+                          mode=coding.PUNCTURE, core=1, slot=1, bad=None))
     return cases
 
 
 GROUPS = ["target", "duration1", "duration2", "duration3", "repetition", "largest", "errors",
-          "scale"]
+          "scale", "abort"]
 
 
 async def run_group(dut, group):
@@ -322,6 +334,11 @@ async def rr_errors(dut):
 @cocotb.test()
 async def rr_scale(dut):
     await run_group(dut, "scale")
+
+
+@cocotb.test()
+async def rr_abort(dut):
+    await run_group(dut, "abort")
 
 
 def sources():
