@@ -1,5 +1,4 @@
 import os
-import sys
 import zlib
 
 import cocotb
@@ -10,17 +9,12 @@ from pyuvm import uvm_test
 
 from gsk_tb import model
 from gsk_tb.clock import power_on_reset, start_clock
-from gsk_tb.pkg import REPO
 from gsk_tb.pkg import build as get_build
 from gsk_tb.runner import write_figures
 from gsk_tb.top_env import (CheckJobsSequence, DecodeSpec, EncodeSpec, PostJobsSequence,
                             ProgramRegionsSequence, StreamOccasionSequence, TopBench,
                             check_job, decode_descriptor, encode_descriptor, find_cores,
                             masked_record, occasion_llrs)
-
-sys.path.insert(0, str(REPO / "dv" / "bler"))
-
-import run_bler  # noqa: E402
 
 Candidate = model.blind.Candidate
 Region = model.coreset.Region
@@ -34,9 +28,9 @@ LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 def recommended():
     """LIMIT_ENABLE, BASE_FACTOR, SLOPE_FACTOR and GATE_FACTOR of the recommended setting, one
     for every level, code length and payload size."""
-    setting = run_bler.RECOMMENDED
-    return dict(limit_enable=True, base_factor=int(setting.base_factor),
-                slope_factor=int(setting.slope_factor), gate_factor=int(setting.gate_factor))
+    setting = model.bler_setting()
+    return dict(limit_enable=True, base_factor=setting["limit"].base_factor,
+                slope_factor=setting["limit"].slope_factor, gate_factor=setting["gate_factor"])
 
 
 class TopTest(uvm_test):

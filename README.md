@@ -116,9 +116,8 @@ setting (11, 56) with GATE_FACTOR 32, by `python3 -m pytest -n 3
 dv/unit/core/test_core.py -k "latency_target or noise_fraction"` and
 `python3 -m pytest -n 3 dv/top/test_top.py -k "test_top_latency or
 test_top_busy_fraction"` (both builds, within the runs listed in the test
-plan). The noise-fraction tests decoded
-24 noise-only candidates a row near each level's crossing, and the small
-build ran them at L=4.
+plan). The noise-fraction tests decoded 24 noise-only candidates a row near
+each level's crossing, and the small build ran them at L=4.
 
 The model rows come from `python3 dv/bler/sweep.py --frames 60
 --noise-frames 30 --setting 20,51 --setting 13,61 --setting 8,67` (17
@@ -190,12 +189,6 @@ for. At the CPU time above, two cores need at least 49 minutes.
 
 ## Known issues
 
-- The RTL, the core-level and top-level tests, the host tests and the test
-  plan still follow the former rule (THRESHOLD, CRC_GATE, THRESHOLD_RAMP and
-  the HIGH_LEVEL profile), while the model, the specifications and
-  `gsk_regs.h` follow the scaled limit. The testbench's model adapter imports
-  names the model no longer has, so the cocotb tests do not run until the RTL
-  and the testbench follow the new descriptor words.
 - The noise-only cycle target is missed at the recommended limit (13, 61).
   In the model sweep 118 of 138 cells (large build) and 92 of 114 (small)
   stay above 0.60 of a full decode, with AL4 at about 0.82 for A=40 and the
@@ -233,11 +226,6 @@ for. At the CPU time above, two cores need at least 49 minutes.
   meets it with +24.4 ps, and so does the small `gsk_top` above. A
   region register write and a scrub-interval write now take effect one cycle
   later.
-- A BAD_K_E record names candidate 0 in INFO[15:8] even when only a later
-  candidate has K above its E (AL4, AL2 and AL1 candidates with payload
-  sizes 40 and 100 give INFO 0x0004 for 0x0204), against the specification's lowest
-  failing candidate (`test_top_table_error_index`, an expected failure on
-  both builds).
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
 - Posting each region in occasion order within each ring is not enough. When
