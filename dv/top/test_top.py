@@ -69,7 +69,7 @@ def limit_cases():
             yield pytest.param(build, testcase, id=f"{build}-{testcase}")
 
 
-@pytest.mark.parametrize("build,testcase", limit_cases())
+@pytest.mark.parametrize("build,testcase", list(limit_cases()))
 def test_top_limit(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_limit_tests.py", testcase)
