@@ -1000,9 +1000,21 @@ Decode descriptor
      - RNTI_VALID
      - not 0
    * - 3
-     - [23:0]
-     - THRESHOLD
-     - any, metric threshold
+     - [7:0]
+     - BASE_FACTOR
+     - any, limit at the start in 1/256 of S
+   * - 3
+     - [15:8]
+     - SLOPE_FACTOR
+     - any, rise of the limit over the N leaves in 1/256 of S
+   * - 3
+     - [16]
+     - LIMIT_ENABLE
+     - 0 or 1, 1 applies the limit
+   * - 3
+     - [31:24]
+     - GATE_FACTOR
+     - any, CRC gate in 1/16 of S / N
    * - 4
      - [7:0], [15:8], [23:16], [31:24]
      - A0, A1, A2, A3
@@ -1015,14 +1027,6 @@ Decode descriptor
      - [15:0], [31:16]
      - RNTI2, RNTI3
      - any
-   * - 7
-     - [7:0]
-     - CRC_GATE
-     - 0 to 127, gate on abs(lambda) at a mismatching CRC bit
-   * - 7
-     - [31:16]
-     - THRESHOLD_RAMP
-     - any, unsigned, sixteenths of a metric unit per leaf
    * - 8, 9
      - [31:0], [31:0]
      - TABLE_ADDR
@@ -1031,73 +1035,82 @@ Decode descriptor
      - [31:0], [31:0]
      - RESULT_ADDR
      - 64-byte aligned, below 2^40
-   * - 12
-     - [23:0]
-     - THRESHOLD_HIGH
-     - any, THRESHOLD of the candidates at or above HIGH_LEVEL
-   * - 13
-     - [7:0]
-     - HIGH_LEVEL
-     - 0, 1, 2, 4, 8 or 16
-   * - 13
-     - [31:16]
-     - THRESHOLD_RAMP_HIGH
-     - any, THRESHOLD_RAMP of the candidates at or above HIGH_LEVEL
 
-THRESHOLD, CRC_GATE and THRESHOLD_RAMP set the early-termination rule of every
-task of the job, as the microarchitecture specification defines it (CRC rule,
-fork pass and other passes). CRC_GATE = 0 and THRESHOLD_RAMP = 0 give the hard
-CRC rule with one flat threshold. Bits [15:8] of word 7 are reserved and
-ignored.
+Word 3 sets the early-termination limit and the CRC gate of every task of the
+job, at every aggregation level, code length and payload size. Bits [23:17]
+of word 3 and words 7, 12 and 13 are reserved and ignored, and no value of
+the limit or gate fields is rejected.
 
-A job can give a second threshold profile to its higher aggregation levels.
-When HIGH_LEVEL is not 0, every task of a candidate whose AGG_LEVEL is at or
-above HIGH_LEVEL runs with THRESHOLD_HIGH and THRESHOLD_RAMP_HIGH in place of
-THRESHOLD and THRESHOLD_RAMP. CRC_GATE is shared by both profiles. With
-HIGH_LEVEL = 0 words 12 and 13 are ignored, and with HIGH_LEVEL = 1 every
-candidate takes the second profile. A HIGH_LEVEL other than 0, 1, 2, 4, 8 or 16
-is rejected with BAD_TERMINATION.
+Rate recovery forms the LLR scale S of a task while it copies the recovered
+LLRs d_0 .. d_(N-1) into the channel slot. S is the sum of abs(d_i) over the
+N positions, with the shortening fills (the positions that hold +63 because
+they follow E in code order) counted as 0. Punctured positions hold 0 and add
+nothing. S is at most 63 N, so it fits 16 bits, and tasks that share one
+recovery share one S. With LIMIT_ENABLE set and LIST_SIZE above 1, the
+decoder computes once per task, in 1/256 metric units,
 
-A CRC_GATE above 127 is rejected with BAD_TERMINATION, because abs(lambda) is
-at most 127 and such a gate would never kill at a CRC bit. Any gate above 0
-lets a noise path through a mismatching CRC bit, so each CRC bit stops it with
-a probability below 1/2. A gate other than the recommended one therefore needs
-its own false-detection run. At LIST_SIZE 1 the decoder takes CRC_GATE as 0,
-so that an L = 1 decode with THRESHOLD_RAMP 0 equals SC decoding with the CRC
-checked at the end and THRESHOLD applied to the final metric. With a ramp, an
-L = 1 path can be killed early whose final metric would meet THRESHOLD.
+- start = S x BASE_FACTOR (24 bits),
+- step = (S x SLOPE_FACTOR) >> log2 N, truncated (14 bits),
 
-.. list-table:: Recommended descriptor values (LLR scale of 4 per unit of exact LLR)
+and the limit of a pass whose last leaf is j is start + step x (j + 1), which
+fits 25 bits. A path survives the pass when 256 A <= start + step x (j + 1),
+with A its absolute metric (24 bits, saturated). A pass covers one leaf or a
+node of 2^k leaves, so the limit rises by step << k from one pass to the next.
+Since min-sum metrics scale with the LLRs, the limit follows the demapper's
+scaling, and one setting serves every candidate of a job.
+
+The decoder also computes once per task the CRC gate
+
+- gate = 0 when LIST_SIZE is 1,
+- gate = min(127, (S x GATE_FACTOR) >> (log2 N + 4)) otherwise,
+
+so GATE_FACTOR counts sixteenths of the mean recovered-LLR magnitude S / N.
+The product is 24 bits. LIMIT_ENABLE does not affect the gate.
+
+At CRC bit p_j a path with decision LLR lambda takes d = hd(lambda). For
+j < 8 it expects s_j. For j >= 8 every RNTI of its mask has its own expected
+bit. The path then goes on as follows:
+
+- **j < 8, d equals s_j.** Nothing changes.
+- **j < 8, d differs.** If abs(lambda) < gate the path takes s_j and adds
+  abs(lambda) to its metric (saturating at 16 bits). Otherwise it is killed.
+- **j >= 8, some RNTI of the mask expects d.** The mask keeps exactly those
+  RNTIs, and the metric is unchanged.
+- **j >= 8, no RNTI of the mask expects d.** Every RNTI left expects 1 - d.
+  If abs(lambda) < gate the path takes 1 - d with its mask unchanged and adds
+  abs(lambda). Otherwise it is killed.
+
+The bit the path takes goes into the partial sums and, at a REP node, into
+the node's codeword. The limit test of the pass follows the gate cost. With
+GATE_FACTOR 0 every mismatch kills.
+
+At LIST_SIZE 1 the limit is off and the gate is 0 whatever word 3 holds, so
+only CRC mismatches stop the path. An L = 1 decode therefore equals SC
+decoding with the CRC checked at the end (the first failing CRC bit in
+decoding order is the ``et_index``), for every value the interface accepts.
+
+.. list-table:: Recommended word 3 (one setting for the whole job)
    :header-rows: 1
 
-   * - candidates of the job
-     - THRESHOLD, THRESHOLD_RAMP
-     - CRC_GATE
-     - HIGH_LEVEL
-     - THRESHOLD_HIGH, THRESHOLD_RAMP_HIGH
-   * - aggregation level 4 only
-     - 490, 12
-     - 8
-     - 0
-     - ignored
-   * - aggregation level 8 only
-     - 565, 12
-     - 8
-     - 0
-     - ignored
-   * - levels 4 and 8 mixed
-     - 490, 12
-     - 8
-     - 8
-     - 565, 12
+   * - field
+     - value
+   * - LIMIT_ENABLE
+     - 1
+   * - BASE_FACTOR
+     - 11
+   * - SLOPE_FACTOR
+     - 56
+   * - GATE_FACTOR
+     - 32
 
-These values were chosen for N = 512 and K = 64, and ``make bler`` measures
-them (the figures are in the microarchitecture specification). The AL8
-values miss the noise-only cycle target, and past the AL8 crossing they kill
-just under 1 % of correct AL8 paths. The values scale with the LLR scale of
-the demapper, and they hold for N_MAX 9 only (a job with N_MAX 10 needs its
-own, see the design review of the per-level profile). Other aggregation levels and code lengths were
-not evaluated.
+At these values the limit ends near 0.26 S and the gate is twice the mean
+recovered-LLR magnitude. They meet the BLER gap target at AL4 and AL8 and
+miss the noise-only cycle target in several cells, and the false-detection
+estimate stays above the floating-point decoder's (the microarchitecture
+specification has the figures). No setting we tried meets both the BLER and
+the noise-only target, and these values are the ones that hold the BLER with
+the lowest noise-only cycles.
+LIMIT_ENABLE = 0 and GATE_FACTOR = 0 give decoding with hard CRC kills only.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 
@@ -1295,8 +1308,7 @@ Job record
 
 Words 4 to 15 are written as 0. For a validation error INFO holds the word
 index of the failing descriptor field in [7:0] and, for a candidate-table
-error, the candidate index in [15:8]. A BAD_TERMINATION record names word 7
-when CRC_GATE fails and word 13 otherwise. For an encode job that ends with OK or
+error, the candidate index in [15:8]. For an encode job that ends with OK or
 PAYLOAD_READ_ERROR, INFO[15:0] holds CYCLES and INFO[31:16] is 0. CYCLES
 counts the clock cycles from the encoder taking the job to the first cycle
 of its completion towards the job tracker, and saturates at 65,535. An
@@ -1383,7 +1395,8 @@ job.
 Status and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A validation error (0x10 to 0x22) means that no task of the job ran.
+A validation error (0x10 to 0x21) means that no task of the job ran. Code 0x22
+is not used.
 
 .. list-table::
    :header-rows: 1
@@ -1488,10 +1501,6 @@ A validation error (0x10 to 0x22) means that no task of the job ran.
      - BAD_K_E
      - job
      - K + n_PC above E for some payload size and candidate
-   * - 0x22
-     - BAD_TERMINATION
-     - job
-     - CRC_GATE above 127, or HIGH_LEVEL not 0, 1, 2, 4, 8 or 16
    * - 0x28
      - DESC_READ_ERROR
      - job
@@ -1529,7 +1538,7 @@ A validation error (0x10 to 0x22) means that no task of the job ran.
      - job
      - the job names an occasion older than its region's counter
 
-When several checks of the descriptor fail (0x10 to 0x1D and 0x22), the
+When several checks of the descriptor fail (0x10 to 0x1D), the
 lowest of their codes is reported. The candidate table is read only when the
 descriptor itself passes, so its codes (0x1E to 0x21) are reported only then,
 and INFO then names the lowest candidate index that fails the reported check. An error response on the table
