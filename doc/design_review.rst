@@ -660,3 +660,76 @@ review of its own.
        recovery, and two jobs over one candidate keep their own limits.
      - ``test_nested_candidates_take_their_own_scale``,
        ``test_jobs_sharing_a_candidate_keep_their_limits``
+
+Review of the scaled limit and the scaled CRC gate
+--------------------------------------------------
+
+The limit that scales with S (decode descriptor word 3) and the CRC gate that
+scales with S (GATE_FACTOR in word 3 [31:24], as the model has it) were
+reviewed in the model against the requirements and the specifications. We
+worked AL1 to AL16 with their own N and E, payload sizes from 40 to 140 bits,
+N_MAX 9 and 10, stream LLR scales from 0.25 (most LLRs 0) to 64 (every LLR at
+the rail), L = 1, 2, 4 and 8, and the ends of every word 3 field. Two faults
+could be shown, both in the gate. Noise-only candidates use four RNTIs, L = 8
+and AL4 with A = 40 at -4.25 dB unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 32
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - N1
+     - Every GATE_FACTOR is accepted, and the gate can let a noise path
+       through every CRC bit. With GATE_FACTOR 255 (gate about 61) and
+       LIMIT_ENABLE 0, 3 of 40 and 10 of 150 noise-only candidates are
+       reported detected, against 0 under the hard rule. With the limit at
+       (13, 61) none of 1,500 was counted, but the estimate of N2 counting
+       the gate rises from 1.2e-5 (hard rule) to 1.9e-5, 3.2e-5, 8.5e-5 and
+       8.7e-4 at GATE_FACTOR 32, 64, 128 and 255, against 1.9e-6 for the
+       floating-point CA-SCL. This reopens E2.
+     - serious
+     - Open. Each flip gives up one CRC bit, so the number of flips a path
+       may take must be bounded (for example, kill at the second flip) or
+       GATE_FACTOR rejected above a value whose estimate stays at the
+       floating-point CA-SCL's, and the gate must be off while LIMIT_ENABLE
+       is clear.
+     - ``test_gate_without_limit_noise_not_detected`` (expected failure),
+       ``test_hard_rule_same_noise_not_detected``
+   * - N2
+     - The false-detection estimate weighs every tail bit 1/2 and ignores
+       the gate. A tail bit whose abs(lambda) is below the gate passes
+       whatever the expected bit, so it should weigh 1. Over 40 noise-only
+       candidates at GATE_FACTOR 255 without the limit the estimate is
+       1.5e-5 while 3 are counted (0.075). The survey of ``make bler`` also
+       decodes without the gate.
+     - serious
+     - Weigh a tail bit below the gate as 1, run the survey with the task's
+       gate, and report the estimate per GATE_FACTOR.
+     - ``test_estimate_counts_gate_flips`` (expected failure)
+   * - N3
+     - Cases that held. Shortening fills are exactly the positions left out
+       of S at AL1 and AL2. At S = 63 N and factors of 255 start, step and
+       limit fit 24, 14 and 25 bits for N = 32, 512 and 1,024, the gate is
+       127, and a saturated absolute metric is killed against the largest
+       limit. L = 1 at N = 1,024 decides the same for every word 3 value.
+       No correct frame was lost to the limit at stream scales 0.25, 0.5, 4
+       and 64 (AL4, AL8, AL16 and AL1, 40 to 60 frames a point, 0.75 to
+       4.25 dB above each crossing). The gate lost no correct frame and added no
+       wrong payload in 150 AL4 frames at -4.5 dB.
+     - none
+     - The rule held.
+     - ``test_scale_masks_exactly_the_shortening_fills``,
+       ``test_limit_and_gate_widths_at_largest_scale``,
+       ``test_saturated_metric_against_largest_limit``,
+       ``test_list1_ignores_word3_at_n1024``,
+       ``test_limit_keeps_correct_frames_at_scale_extremes``
+
+Not covered by this review: the BLER gap with the gate at 2,000 frames a
+point, direct false-detection counts with the limit on (the rates are too
+low to count in the time), the noise-only cycle figures (E1 stays open), the
+interface text for GATE_FACTOR, which word 3 still lists as reserved, and
+the gate's interaction with normalization beyond the existing tests.

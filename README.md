@@ -201,6 +201,11 @@ for. At the CPU time above, two cores need at least 49 minutes.
   estimate at the recommended limit is 4.3e-5 with four RNTIs at L=8 (mean
   over the sweep's cells, 1.8e-4 in the worst cell) against 1.9e-6 for the
   floating-point CA-SCL. None was counted in the sweep.
+- The CRC gate lets noise-only candidates through when GATE_FACTOR is high
+  and the limit is off (3 of 40 at GATE_FACTOR 255, AL4, four RNTIs), and
+  the false-detection estimate does not count gate flips
+  (`test_gate_without_limit_noise_not_detected`,
+  `test_estimate_counts_gate_flips`, expected failures).
 - Two paths lose the codeword of `test_list2_rep_crc_bit_small_lambda`
   (expected failure), whose REP decision at p_2 leans the wrong way with a
   small abs(lambda). The hard CRC rule kills that path, where the former gate
