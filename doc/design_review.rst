@@ -768,12 +768,13 @@ and AL4 with A = 40 at -4.25 dB unless a row says otherwise.
        8.7e-4 at GATE_FACTOR 32, 64, 128 and 255, against 1.9e-6 for the
        floating-point CA-SCL. This reopens E2.
      - serious
-     - Open. Each flip gives up one CRC bit, so the number of flips a path
-       may take must be bounded (for example, kill at the second flip) or
-       GATE_FACTOR rejected above a value whose estimate stays at the
-       floating-point CA-SCL's, and the gate must be off while LIMIT_ENABLE
-       is clear.
-     - ``test_gate_without_limit_noise_not_detected`` (expected failure),
+     - Partly fixed. The gate is now 0 while LIMIT_ENABLE is clear, in the
+       model and in the path controller, so the detections without the limit
+       are gone. With the limit on, the estimate still rises with
+       GATE_FACTOR. Bounding the flips a path may take, or rejecting
+       GATE_FACTOR above a value whose estimate stays at the floating-point
+       CA-SCL's, is open.
+     - ``test_gate_without_limit_noise_not_detected``,
        ``test_hard_rule_same_noise_not_detected``
    * - N2
      - The false-detection estimate weighs every tail bit 1/2 and ignores
@@ -783,8 +784,12 @@ and AL4 with A = 40 at -4.25 dB unless a row says otherwise.
        1.5e-5 while 3 are counted (0.075). The survey of ``make bler`` also
        decodes without the gate.
      - serious
-     - Weigh a tail bit below the gate as 1, run the survey with the task's
-       gate, and report the estimate per GATE_FACTOR.
+     - Partly fixed. The survey now weighs a tail bit below the gate as 1
+       and decodes with the task's gate. It still keeps the hard decision at
+       such a bit, so a path that the gate takes through its tail decides
+       differently afterwards and is missed. With a limit that never kills
+       and GATE_FACTOR 255 the estimate is 8.1e-4 while 3 of 40 are
+       counted. Open.
      - ``test_estimate_counts_gate_flips`` (expected failure)
    * - N3
      - Cases that held. Shortening fills are exactly the positions left out

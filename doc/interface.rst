@@ -1061,11 +1061,13 @@ scaling, and one setting serves every candidate of a job.
 
 The decoder also computes once per task the CRC gate
 
-- gate = 0 when LIST_SIZE is 1,
+- gate = 0 when LIST_SIZE is 1 or LIMIT_ENABLE is 0,
 - gate = min(127, (S x GATE_FACTOR) >> (log2 N + 4)) otherwise,
 
 so GATE_FACTOR counts sixteenths of the mean recovered-LLR magnitude S / N.
-The product is 24 bits. LIMIT_ENABLE does not affect the gate.
+The product is 24 bits. The gate runs only beside the limit, because a noise
+path can pass every CRC bit through the gate, and the limit is what stops
+such a path.
 
 At CRC bit p_j a path with decision LLR lambda takes d = hd(lambda). For
 j < 8 it expects s_j. For j >= 8 every RNTI of its mask has its own expected
@@ -1110,7 +1112,8 @@ estimate stays above the floating-point decoder's (the microarchitecture
 specification has the figures). No setting we tried meets both the BLER and
 the noise-only target, and these values are the ones that hold the BLER with
 the lowest noise-only cycles.
-LIMIT_ENABLE = 0 and GATE_FACTOR = 0 give decoding with hard CRC kills only.
+LIMIT_ENABLE = 0 gives decoding with hard CRC kills only, whatever
+GATE_FACTOR holds.
 
 The candidate table holds CAND_COUNT entries of 4 bytes.
 

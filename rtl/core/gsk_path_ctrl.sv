@@ -107,7 +107,6 @@ module gsk_path_ctrl #(
   logic [ FactorW-1:0] slope_factor_q;
   logic [ FactorW-1:0] gate_factor_q;
   logic                limit_on_q;
-  logic                gate_on_q;
   logic [         2:0] setup_q;
   logic                setup_done_q;
   logic [ProductW-1:0] base_product_q;
@@ -150,7 +149,7 @@ module gsk_path_ctrl #(
     if (setup_q[1]) begin
       start_q <= base_product_q;
       step_q <= StepW'(slope_product_q >> n_log2_q);
-      gate_q  <= !gate_on_q ? '0 :
+      gate_q  <= !limit_on_q ? '0 :
                  (gate_wide > ProductW'(CrcGateMax)) ? CrcGateW'(CrcGateMax) : CrcGateW'(gate_wide);
     end
   end
@@ -530,7 +529,6 @@ module gsk_path_ctrl #(
       running_q   <= 1'b0;
       list_size_q <= '0;
       limit_on_q  <= 1'b0;
-      gate_on_q   <= 1'b0;
       n_log2_q    <= '0;
       rnti_q      <= '0;
       offset_q    <= '0;
@@ -548,8 +546,8 @@ module gsk_path_ctrl #(
       running_q   <= 1'b1;
       list_size_q <= list_size;
       // A single path runs without the limit and the gate, so that L = 1 decodes as SC does.
+      // The gate lets a noise path through its CRC bits, so it runs only beside the limit.
       limit_on_q  <= start_task_i.limit_enable && start_task_i.list_log2 != '0;
-      gate_on_q   <= start_task_i.list_log2 != '0;
       n_log2_q    <= start_task_i.n_log2;
       rnti_q      <= start_task_i.rnti;
       offset_q    <= '0;
@@ -727,7 +725,7 @@ module gsk_path_ctrl #(
       longint'(start_q) == longint'(scale_q) * longint'(base_factor_q) &&
       longint'(step_q) == (longint'(scale_q) * longint'(slope_factor_q)) >> n_log2_q);
   gate_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && gate_on_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && limit_on_q |->
       longint'(gate_q) == gate_formula);
   no_pass_in_setup_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |-> setup_done_q);

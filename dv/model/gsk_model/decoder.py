@@ -76,9 +76,12 @@ class Limit(NamedTuple):
         return (scale * self.slope_factor) >> n_log2
 
 
-def crc_gate(scale, gate_factor, n_log2, list_size):
-    """CRC gate of a task: a mismatching CRC bit below it is taken at its cost, not killed."""
-    if list_size == 1:
+def crc_gate(scale, gate_factor, n_log2, list_size, limit_on=True):
+    """CRC gate of a task: a mismatching CRC bit below it is taken at its cost, not killed.
+
+    The gate needs the limit beside it, so it is 0 with the limit off, as it is at L = 1.
+    """
+    if list_size == 1 or not limit_on:
         return 0
     return min(INT_MAX, (scale * gate_factor) >> (n_log2 + GATE_SHIFT))
 
@@ -112,7 +115,8 @@ class ListDecoder:
         if self.limit_rule is not None:
             self.limit_start = self.limit_rule.start(self.scale)
             self.limit_step = self.limit_rule.step(self.scale, plan.n_log2)
-        self.gate = crc_gate(self.scale, int(gate_factor), plan.n_log2, list_size)
+        self.gate = crc_gate(self.scale, int(gate_factor), plan.n_log2, list_size,
+                              limit is not None)
         self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
         if rnti_valid is None:
             rnti_valid = (1 << len(rnti)) - 1

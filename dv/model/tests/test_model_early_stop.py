@@ -36,6 +36,14 @@ def _all_active(plan, paths=4, **kwargs):
     return dec
 
 
+def _gated(plan, paths, **kwargs):
+    # The gate runs only beside the limit, so the decoder is built with one. The limit is then
+    # taken off, so that the pass checks the CRC rule alone.
+    dec = _all_active(plan, paths, limit=Limit(0, 0), **kwargs)
+    dec.limit_rule = None
+    return dec
+
+
 def _frame(rng, noise_only, es_n0, rnti, level=4, a=A):
     plan = planner.dci_plan(a, 108 * level)
     if noise_only:
@@ -99,20 +107,22 @@ def test_masked_bit_one_rnti_left():
 # SCALED CRC GATE
 def test_gate_arithmetic():
     plan = _plan()
-    assert ListDecoder(plan, 8, scale=4096, gate_factor=20).gate == 10  # 81,920 >> 13
-    assert ListDecoder(plan, 8, scale=4095, gate_factor=20).gate == 9
-    assert ListDecoder(plan, 8, scale=4096, gate_factor=0).gate == 0
-    assert ListDecoder(plan, 8, scale=0xFFFF, gate_factor=0xFF).gate == 127
-    assert ListDecoder(plan, 2, scale=0xFFFF, gate_factor=1).gate == 7
+    limit = Limit(0, 0)
+    assert ListDecoder(plan, 8, scale=4096, limit=limit, gate_factor=20).gate == 10  # 81,920 >> 13
+    assert ListDecoder(plan, 8, scale=4095, limit=limit, gate_factor=20).gate == 9
+    assert ListDecoder(plan, 8, scale=4096, limit=limit, gate_factor=0).gate == 0
+    assert ListDecoder(plan, 8, scale=0xFFFF, limit=limit, gate_factor=0xFF).gate == 127
+    assert ListDecoder(plan, 2, scale=0xFFFF, limit=limit, gate_factor=1).gate == 7
     for factor in (0, 1, 128, 0xFF):
-        assert ListDecoder(plan, 1, scale=0xFFFF, gate_factor=factor).gate == 0
+        assert ListDecoder(plan, 1, scale=0xFFFF, limit=limit, gate_factor=factor).gate == 0
+        assert ListDecoder(plan, 8, scale=0xFFFF, gate_factor=factor).gate == 0  # limit off
     with pytest.raises(ValueError):
         ListDecoder(plan, 8, scale=100, gate_factor=256)
 
 
 def test_gate_below_and_at_gate():
     plan = _plan()
-    dec = _all_active(plan, paths=4, rnti=[0x1234], scale=4096, gate_factor=20)
+    dec = _gated(plan, 4, rnti=[0x1234], scale=4096, gate_factor=20)
     dec.crc[:] = 1 << 23  # p_0 expects 1
     dec.metric[:] = [4, 6, 0, METRIC_MAX - 2]
     llr = np.array([9, 10, -3, 0])
@@ -123,7 +133,7 @@ def test_gate_below_and_at_gate():
     assert list(bits[[0, 2, 3]]) == [1, 1, 1]
     assert list(dec.metric[[0, 2, 3]]) == [13, 0, METRIC_MAX - 2]
     assert dec.crc_kills[0] == 1 and dec.crc_flips[0] == 2
-    dec = _all_active(plan, paths=2, rnti=[0x1234], scale=4096, gate_factor=20)
+    dec = _gated(plan, 2, rnti=[0x1234], scale=4096, gate_factor=20)
     dec.crc[:] = 1 << 23
     dec.metric[:] = [METRIC_MAX - 2, 0]
     dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, 0), 0, np.array([9, -1]))
@@ -133,7 +143,7 @@ def test_gate_below_and_at_gate():
 def test_gate_on_masked_bit():
     plan = _plan()
     rnti = [0x8000, 0x0000]  # p_8 expects 1 and 0 with a zero CRC state
-    dec = _all_active(plan, paths=4, rnti=rnti, scale=4096, gate_factor=20)
+    dec = _gated(plan, 4, rnti=rnti, scale=4096, gate_factor=20)
     dec.crc[:] = 0
     dec.mask[:] = [0b01, 0b10, 0b11, 0b01]
     llr = np.array([3, -3, 3, 12])
@@ -150,7 +160,7 @@ def test_gate_bit_enters_rep_codeword():
     plan = _plan()
     rep = next(node for node in plan.nodes if node.rep_crc)
     j = plan.leaf_index[rep.last_leaf]
-    dec = _all_active(plan, paths=2, rnti=[0x1234], scale=0xFFFF, gate_factor=0xFF)
+    dec = _gated(plan, 2, rnti=[0x1234], scale=0xFFFF, gate_factor=0xFF)
     wanted = (dec.crc[0] >> (23 - j)) & 1
     sign = 1 if wanted else -1
     alpha = np.array([[sign * 4, sign * 3], [-sign * 5, -sign * 3]])

@@ -16,6 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "bler"))
 from run_bler import RECOMMENDED as RECOMMENDED_SETTING  # noqa: E402
 
 RECOMMENDED = RECOMMENDED_SETTING.limit
+OPEN_LIMIT = Limit(0xFF, 0xFF)  # ends near 2 S, above any metric of a decode
 
 A = 40
 RNTIS = [0x4B1D, 0x0001, 0x1234, 0xFFFE]
@@ -238,15 +239,15 @@ def test_noise_cycles_al8(build):
 
 @pytest.mark.parametrize("level", [1, 2])
 def test_other_levels_keep_correct_paths(level):
-    # Frames near the level's crossing give the same outcome with and without the limit, both
-    # at the recommended gate
+    # Frames near the level's crossing give the same outcome at the recommended limit and at
+    # a limit that never kills, both with the recommended gate
     plan = _plan(level)
     rng = np.random.default_rng([5400, level])
     detections = 0
     for _ in range(30):
         payload, llrs = _signal_llrs(plan, CROSSING[level], rng)
         limited = _decode(plan, llrs, RECOMMENDED, RNTIS[:1])
-        unlimited = decoder.decode(plan, llrs, 8, RNTIS[:1],
+        unlimited = decoder.decode(plan, llrs, 8, RNTIS[:1], limit=OPEN_LIMIT,
                                    gate_factor=RECOMMENDED_SETTING.gate_factor)
         assert limited.detected == unlimited.detected
         if limited.detected:

@@ -13,6 +13,7 @@ from run_bler import RECOMMENDED, TailSurvey  # noqa: E402
 RNTIS = [0x4B1D, 0x0001, 0x1234, 0xFFFE]
 NOISE_ES_N0 = -4.25
 NOISE_COUNT = 40
+OPEN_LIMIT = Limit(0xFF, 0xFF)  # ends near 2 S, above any metric of a decode
 
 
 def _noise(seed, a=40, e=432, n_max_log2=9):
@@ -34,8 +35,6 @@ def _sent(seed, level, a, es_n0, scale, n_max_log2=9):
 
 
 # GATE AND FALSE DETECTION
-@pytest.mark.xfail(strict=True, reason="N1: GATE_FACTOR 255 with LIMIT_ENABLE 0 lets a noise-only "
-                   "candidate through its CRC bits")
 def test_gate_without_limit_noise_not_detected():
     plan, llrs = _noise(7000)
     result = decoder.decode(plan, llrs, 8, RNTIS, limit=None, gate_factor=255)
@@ -45,19 +44,22 @@ def test_gate_without_limit_noise_not_detected():
 def test_hard_rule_same_noise_not_detected():
     plan, llrs = _noise(7000)
     assert not decoder.decode(plan, llrs, 8, RNTIS, limit=None, gate_factor=0).detected
-    assert not decoder.decode(plan, llrs, 8, RNTIS, limit=RECOMMENDED, gate_factor=255).detected
+    assert not decoder.decode(plan, llrs, 8, RNTIS, limit=RECOMMENDED.limit, gate_factor=255).detected
 
 
-@pytest.mark.xfail(strict=True, reason="N2: the false-detection estimate weighs every tail bit 1/2 "
-                   "and misses the paths that the gate takes through their CRC bits")
+@pytest.mark.xfail(strict=True, reason="N2: the survey keeps the hard decision at a gated tail "
+                   "bit, so the paths that the gate takes through their tail decide differently "
+                   "and are missed (8.1e-4 against 3 of 40 counted at GATE_FACTOR 255)")
 def test_estimate_counts_gate_flips():
+    # A limit that never kills keeps the gate on and lets the gate's detections through
     weights = []
     detections = 0
     for seed in range(7000, 7000 + NOISE_COUNT):
         plan, llrs = _noise(seed)
         scale = coding.llr_scale(llrs, plan.code)
-        detections += decoder.decode(plan, llrs, 8, RNTIS, gate_factor=255).detected
-        survey = TailSurvey(plan, 8, RNTIS, None, scale, None, gate_factor=255)
+        detections += decoder.decode(plan, llrs, 8, RNTIS, limit=OPEN_LIMIT,
+                                     gate_factor=255).detected
+        survey = TailSurvey(plan, 8, RNTIS, None, scale, OPEN_LIMIT, gate_factor=255)
         survey.run(llrs)
         weights.append(survey.weight())
 
@@ -86,6 +88,7 @@ def test_limit_and_gate_widths_at_largest_scale(n_log2):
     assert start + step * (1 << n_log2) < 1 << 25
     assert crc_gate(scale, 255, n_log2, 8) == INT_MAX
     assert crc_gate(scale, 255, n_log2, 1) == 0
+    assert crc_gate(scale, 255, n_log2, 8, limit_on=False) == 0
 
 
 def test_saturated_metric_against_largest_limit():
@@ -120,6 +123,7 @@ def test_limit_keeps_correct_frames_at_scale_extremes(scale):
         if not (free.detected and np.array_equal(free.payload, payload)):
             continue
         kept += 1
-        limited = decoder.decode(plan, llrs, 8, RNTIS[:1], limit=RECOMMENDED)
+        limited = decoder.decode(plan, llrs, 8, RNTIS[:1], limit=RECOMMENDED.limit,
+                                 gate_factor=RECOMMENDED.gate_factor)
         assert limited.detected and np.array_equal(limited.payload, payload)
     assert kept >= 2
