@@ -10,7 +10,7 @@ JOBS    ?= $(shell nproc)
 define_large :=
 define_small := GSK_BUILD_SMALL
 
-.PHONY: all lint test elab formal mutants mutant-proofs mutant-runs bler synth clean
+.PHONY: all lint test coverage elab formal mutants mutant-proofs mutant-runs bler synth clean
 
 all: lint test elab
 
@@ -24,8 +24,19 @@ lint-%:
 	  $(if $(define_$*),-D $(define_$*))
 
 # TESTS
+# Every testbench is built with coverage counters, and each run leaves its data file, so
+# make coverage only merges and reports what the last make test left.
+COVERAGE_DIR := $(abspath $(BUILD))/coverage
+
 test:
-	$(PYTEST) -n $(JOBS) --durations=20 dv
+	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)
+	GSK_COVERAGE_DATA=$(COVERAGE_DIR)/data $(PYTEST) -n $(JOBS) --durations=20 \
+	  --junitxml=$(COVERAGE_DIR)/tests.xml dv
+
+# COVERAGE
+coverage:
+	python3 dv/coverage/report.py --data $(COVERAGE_DIR)/data --out $(COVERAGE_DIR)
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS))

@@ -17,8 +17,19 @@ TB_DIR = REPO / "dv" / "tb"
 # wrappers are also a library folder, so a wrapper missing from a file list still resolves.
 # Warnings are make lint's job (Verilator -Wall on every build), so they are printed here
 # but do not stop a test build.
-BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
-              "-y", str(REPO / "rtl" / "common"), "-Wno-fatal"]
+RANDOM_STATE_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+BUILD_ARGS = RANDOM_STATE_ARGS + ["-y", str(REPO / "rtl" / "common"), "-Wno-fatal"]
+
+# Every test build counts lines, branches and cover properties, so make coverage only
+# merges what make test left (GSK_COVERAGE=0 builds without them). Toggle coverage is not
+# a target and is left out.
+COVERAGE = os.environ.get("GSK_COVERAGE", "1") != "0"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+COVERAGE_DATA = Path(os.environ.get("GSK_COVERAGE_DATA", REPO / "build" / "coverage" / "data"))
+COVER_DIR = REPO / "dv" / "coverage"
+
+# Cover bind modules and the RTL module that each binds to
+COVER_BINDS = {"gsk_core_cover.sv": "gsk_core.sv", "gsk_front_cover.sv": "gsk_rate_recovery.sv"}
 
 
 # C++ build of the Verilated model. The largest always blocks unroll into functions of
@@ -134,12 +145,45 @@ def top_sources():
     return read_file_list(file_list)
 
 
+def cover_sources(sources):
+    """Cover bind modules whose target module is among the sources."""
+    if not COVERAGE:
+        return []
+    names = {Path(p).name for p in sources}
+    return [COVER_DIR / bind for bind, target in COVER_BINDS.items() if target in names]
+
+
+def stock_build_args(*extra):
+    """Options of a bench that builds with the stock cocotb runner."""
+    return RANDOM_STATE_ARGS + COVERAGE_ARGS + list(extra)
+
+
+def sim_plusargs(bench, build_name, testcase, seed=1, reset_values=2):
+    """Random initial state from the seed, and the coverage data file of the run.
+
+    A marker that names the pytest item is written before the run and the simulator writes
+    the data file at its end, so make coverage can tell a run that left no data.
+    """
+    plusargs = [f"+verilator+rand+reset+{reset_values}", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        folder = COVERAGE_DATA / build_name
+        folder.mkdir(parents=True, exist_ok=True)
+        data = folder / f"{bench}-{testcase}.dat"
+        if data.exists():
+            data.unlink()
+        item = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
+        (folder / f"{bench}-{testcase}.run").write_text(item + "\n")
+        plusargs.append(f"+verilator+coverage+file+{data}")
+    return plusargs
+
+
 def _stamp(sources, defines, toplevel):
     digest = hashlib.sha256()
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
-    digest.update(repr((sorted(defines.items()), toplevel, BUILD_ARGS, MAKE_ARGS)).encode())
+    digest.update(repr((sorted(defines.items()), toplevel, BUILD_ARGS, COVERAGE_ARGS,
+                        MAKE_ARGS)).encode())
     return digest.hexdigest()
 
 
@@ -150,6 +194,7 @@ def build(bench, build_name, toplevel, sources, defines=None):
         defines["GSK_BUILD_SMALL"] = 1
     build_dir = BUILD_ROOT / f"{bench}-{build_name}" / "sim"
     build_dir.mkdir(parents=True, exist_ok=True)
+    sources = list(sources) + cover_sources(sources)
     missing = [str(p) for p in sources if not Path(p).exists()]
     if missing:
         raise FileNotFoundError(f"missing sources: {missing}")
@@ -163,7 +208,8 @@ def build(bench, build_name, toplevel, sources, defines=None):
             tagged = [VerilatorControlFile(str(p)) if str(p).endswith(".vlt") else str(p)
                       for p in sources]
             runner.build(sources=tagged, hdl_toplevel=toplevel,
-                         build_dir=build_dir, defines=defines, build_args=BUILD_ARGS,
+                         build_dir=build_dir, defines=defines,
+                         build_args=BUILD_ARGS + COVERAGE_ARGS,
                          timescale=("1ns", "1ps"), always=True)
             stamp_file.write_text(stamp)
     return runner, build_dir
@@ -190,8 +236,8 @@ def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=N
         runner.test(hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
                     test_module=Path(test_module).stem,
                     testcase=testcase, build_dir=build_dir, test_dir=test_dir, extra_env=env,
-                    seed=seed, plusargs=[f"+verilator+rand+reset+{reset_values}",
-                              f"+verilator+seed+{seed}"])
+                    seed=seed,
+                    plusargs=sim_plusargs(bench, build_name, testcase, seed, reset_values))
     finally:
         if figures.exists():
             print(f"{bench} {build_name} {testcase}: {figures.read_text()}")
