@@ -1,3 +1,4 @@
+import sys
 from pathlib import Path
 
 import pytest
@@ -5,6 +6,10 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
+sys.path.insert(0, str(REPO / "dv" / "tb"))
+
+from gsk_tb import runner as tb  # noqa: E402
+
 BUILD = REPO / "build" / "dma_ingest" / "common"
 SOURCES = [REPO / line for line in (REPO / "rtl" / "common" / "common.f").read_text().split()]
 
@@ -17,7 +22,7 @@ def test_fifo(depth):
         sources=SOURCES + [HERE / "tb_gsk_fifo.sv"],
         hdl_toplevel="tb_gsk_fifo",
         parameters={"Depth": depth},
-        build_args=["--assert", "--timing"],
+        build_args=tb.stock_build_args("--timing"),
         build_dir=build_dir,
         always=True,
         timescale=("1ns", "1ps"),
@@ -29,6 +34,7 @@ def test_fifo(depth):
         build_dir=build_dir,
         test_dir=build_dir,
         extra_env={"FIFO_DEPTH": str(depth)},
+        plusargs=tb.sim_plusargs("common", "large", f"fifo_d{depth}"),
     )
     check(results)
 
@@ -41,7 +47,7 @@ def test_rr_arb(count):
         sources=SOURCES,
         hdl_toplevel="gsk_rr_arb",
         parameters={"NumReq": count},
-        build_args=["--assert", "--timing"],
+        build_args=tb.stock_build_args("--timing"),
         build_dir=build_dir,
         always=True,
         timescale=("1ns", "1ps"),
@@ -53,6 +59,7 @@ def test_rr_arb(count):
         build_dir=build_dir,
         test_dir=build_dir,
         extra_env={"ARB_REQS": str(count)},
+        plusargs=tb.sim_plusargs("common", "large", f"rr_arb_n{count}"),
     )
     check(results)
 

@@ -1,3 +1,4 @@
+import sys
 from pathlib import Path
 
 import pytest
@@ -5,6 +6,10 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
+sys.path.insert(0, str(REPO / "dv" / "tb"))
+
+from gsk_tb import runner as tb  # noqa: E402
+
 BUILD = REPO / "build" / "host"
 
 
@@ -40,10 +45,10 @@ def build(small):
     build_dir = BUILD / ("small" if small else "large")
     runner = get_runner("verilator")
     runner.build(
-        sources=SOURCES,
+        sources=SOURCES + tb.cover_sources(SOURCES),
         hdl_toplevel="tb_gsk_host",
         parameters={"Small": int(small)},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=tb.stock_build_args(),
         build_dir=build_dir,
         always=False,
         timescale=("1ns", "1ps"),
@@ -61,7 +66,7 @@ def run(small, test):
         test_dir=HERE,
         results_xml=str(build_dir / f"{test}.xml"),
         extra_env={"GSK_SMALL": "1" if small else "0"},
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        plusargs=tb.sim_plusargs("host", "small" if small else "large", test, seed=7),
     )
     check(results)
 

@@ -1,4 +1,5 @@
 import os
+import sys
 from pathlib import Path
 
 import pytest
@@ -6,6 +7,10 @@ from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
+sys.path.insert(0, str(REPO / "dv" / "tb"))
+
+from gsk_tb import runner as tb  # noqa: E402
+
 BUILD = Path(os.environ.get("GSK_INGEST_BUILD", REPO / "build" / "dma_ingest" / "ingest"))
 
 TESTS = ["well_formed_cces", "malformed_cces", "occasion_tags", "release_and_hold_off",
@@ -25,12 +30,13 @@ def runner_for(build_name):
     if build_name not in _built:
         runner = get_runner("verilator")
         defines = {"GSK_BUILD_SMALL": 1} if build_name == "small" else {}
+        sources = ([REPO / "rtl" / "pkg" / "gsk_pkg.sv"] + file_list("rtl/common/common.f")
+                   + file_list("rtl/ingest/ingest.f") + [HERE / "tb_gsk_cand_buf.sv"])
         runner.build(
-            sources=[REPO / "rtl" / "pkg" / "gsk_pkg.sv"] + file_list("rtl/common/common.f")
-            + file_list("rtl/ingest/ingest.f") + [HERE / "tb_gsk_cand_buf.sv"],
+            sources=sources + tb.cover_sources(sources),
             hdl_toplevel="tb_gsk_cand_buf",
             defines=defines,
-            build_args=["--assert", "--timing"],
+            build_args=tb.stock_build_args("--timing"),
             build_dir=BUILD / build_name,
             timescale=("1ns", "1ps"),
         )
@@ -50,6 +56,7 @@ def test_ingest(build_name, name):
         test_dir=HERE,
         extra_env={"GSK_BUILD": build_name},
         results_xml=str(BUILD / build_name / f"results_{name}.xml"),
+        plusargs=tb.sim_plusargs("ingest", build_name, name),
     )
     tests, failures = get_results(results)
     assert tests == 1 and failures == 0
@@ -62,6 +69,7 @@ def test_secded():
         sources=file_list("rtl/ingest/ingest.f")[:2] + [HERE / "tb_gsk_secded.sv"],
         hdl_toplevel="tb_gsk_secded",
         build_dir=build_dir,
+        build_args=tb.stock_build_args(),
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
@@ -70,6 +78,7 @@ def test_secded():
         build_dir=build_dir,
         test_dir=HERE,
         results_xml=str(build_dir / "results.xml"),
+        plusargs=tb.sim_plusargs("secded", "large", "secded"),
     )
     tests, failures = get_results(results)
     assert tests == 1 and failures == 0

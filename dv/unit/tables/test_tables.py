@@ -1,4 +1,5 @@
 import os
+import sys
 from pathlib import Path
 
 import cocotb
@@ -10,6 +11,9 @@ from py3gpp.helper import frozen_pos_table, polar_precode_interleave
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
 ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+
+from gsk_tb import runner as tb  # noqa: E402
 
 
 def py3gpp_tables():
@@ -65,7 +69,8 @@ def test_tables():
         sources=[ROOT / "rtl/pkg/gsk_tables_pkg.sv", Path(__file__).parent / "tb_gsk_tables.sv"],
         hdl_toplevel="tb_gsk_tables",
         build_dir=build,
-        build_args=["--assert"],
+        build_args=tb.stock_build_args(),
     )
     runner.test(hdl_toplevel="tb_gsk_tables", test_module="test_tables",
-                test_dir=build, build_dir=build)
+                test_dir=build, build_dir=build,
+                plusargs=tb.sim_plusargs("tables", "large", "tables_match_py3gpp"))
