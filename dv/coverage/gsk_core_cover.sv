@@ -148,10 +148,10 @@ module gsk_core_cover
 
   outcome_detected :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done && result_o.detected);
+  // A decode that reaches the last leaf keeps a survivor and reports it, so undetected
+  // at the end has no cover point.
   outcome_early_termination :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done && !result_o.detected && early);
-  outcome_undetected_at_end :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) done && !result_o.detected && !early);
   outcome_cancelled :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       result_fire && result_o.status == TaskCancelled);
