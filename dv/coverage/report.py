@@ -49,8 +49,8 @@ def read_exclusions(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = [field.strip() for field in line.split(" | ")]
-        if len(fields) != 4 or not all(fields) or fields[0] not in ("block", "line"):
-            sys.exit(f"{path}:{number}: expected `block|line | files | pattern | reason`")
+        if len(fields) != 4 or not all(fields) or fields[0] not in ("block", "function", "line"):
+            sys.exit(f"{path}:{number}: expected `block|function|line | files | pattern | reason`")
         rules.append(dict(kind=fields[0], files=fields[1], pattern=re.compile(fields[2]),
                           reason=fields[3], used=0))
     return rules
@@ -73,6 +73,14 @@ def excluded_lines(rtl_file, rules):
             if rule["kind"] == "line":
                 if rule["pattern"].search(source):
                     out.setdefault(number, rule)
+                continue
+            if rule["kind"] == "function":
+                if depth == 0 and rule["pattern"].search(source):
+                    depth = 1
+                if depth:
+                    out.setdefault(number, rule)
+                    if re.match(r"\s*endfunction\b", source):
+                        depth = 0
                 continue
             # A block runs from its opening line to the `endif that closes it
             if depth == 0:
@@ -108,7 +116,9 @@ def clean(merged, cleaned, rules):
         if not fields["f"].startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
         skip = excluded_lines(fields["f"], rules)
-        rule = next((skip[n] for n in sorted(point_lines(fields)) if n in skip), None)
+        # A point is excluded when every line of its statements is
+        lines = point_lines(fields)
+        rule = skip[min(lines)] if lines <= skip.keys() else None
         if rule is None:
             kept.append((fields, count))
         else:
@@ -156,8 +166,16 @@ def main():
     parser.add_argument("--out", type=Path, default=REPO / "build" / "coverage")
     args = parser.parse_args()
     rules = read_exclusions(Path(__file__).parent / "exclusions.txt")
-    modules = [line.strip() for line in (REPO / "rtl" / "gsk.f").read_text().splitlines()
-               if line.strip().endswith(".sv") and not line.strip().endswith("_pkg.sv")]
+    # Modules with procedural code, which must have line data in every build
+    modules = []
+    for name in (REPO / "rtl" / "gsk.f").read_text().split():
+        if name.endswith("_pkg.sv"):
+            continue
+        skip = excluded_lines(name, rules)
+        text = (REPO / name).read_text().splitlines()
+        if any(re.search(r"\b(always\w*|function)\b", line)
+               for number, line in enumerate(text, 1) if number not in skip):
+            modules.append(name)
     problems = []
     merged = {}
     xfailed = expected_failures(args.out / "tests.xml")
@@ -205,6 +223,22 @@ def main():
         missed = sorted(label for label, count in covers.items() if not count)
         if missed:
             problems.append(f"{name}: cover points never hit: {', '.join(missed)}")
+        units = defaultdict(lambda: [0, 0, 0, 0])
+        for table, offset in ((lines, 0), (branches, 2)):
+            for key, count in table.items():
+                unit = units[key[0].split("/")[1]]
+                unit[offset] += bool(count)
+                unit[offset + 1] += 1
+        print("  " + "  ".join(f"{unit} {hit_l * 100 / all_l:.1f}/{hit_b * 100 / max(1, all_b):.1f}"
+                               for unit, (hit_l, all_l, hit_b, all_b) in sorted(units.items())))
+        with open(args.out / f"{name}-uncovered.txt", "w") as out:
+            for (file, number), count in sorted(lines.items()):
+                if not count:
+                    source = (REPO / file).read_text().splitlines()[number - 1].strip()
+                    out.write(f"{file}:{number}: {source}\n")
+            for (file, number, column, arm), count in sorted(branches.items()):
+                if not count:
+                    out.write(f"{file}:{number}:{column}: {arm} arm never taken\n")
         (args.out / f"{name}-covers.txt").write_text(
             "".join(f"{label} {covers[label]}\n" for label in sorted(covers)))
         annotate = args.out / f"annotate-{name}"
