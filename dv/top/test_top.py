@@ -84,3 +84,17 @@ ENCODE_TESTS = [
 def test_top_encode(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_encode_tests.py", testcase)
+
+
+COVER_TESTS = [
+    "test_top_cover_fetch_abort",
+    "test_top_cover_fatal_clear",
+    "test_top_cover_encode_abort_sweep",
+]
+
+
+@pytest.mark.parametrize("testcase", COVER_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_cover(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_cover_tests.py", testcase)
