@@ -116,9 +116,12 @@ def clean(merged, cleaned, rules):
         if not fields["f"].startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
         skip = excluded_lines(fields["f"], rules)
-        # A point is excluded when every line of its statements is
+        # A point is excluded when every line of its statements is, and a line rule leaves
+        # the branch points that hold no statement (the arm that falls through an if)
         lines = point_lines(fields)
         rule = skip[min(lines)] if lines <= skip.keys() else None
+        if rule is not None and rule["kind"] == "line" and "S" not in fields:
+            rule = None
         if rule is None:
             kept.append((fields, count))
         else:
