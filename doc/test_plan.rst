@@ -69,7 +69,8 @@ Cover points are counted per completed task: code length, list size,
 rate-matching mode, node kinds in the plan, number of listed RNTIs, threshold
 on, outcome (detected, early termination, undetected at the end, cancelled)
 and "every path killed at the first CRC bit". A test fails when it misses a
-cover point that it lists.
+cover point that it lists. The same points are also SystemVerilog cover
+properties, counted over every test by ``make coverage`` (see Coverage below).
 
 .. list-table:: Core-level tests
    :header-rows: 1
@@ -541,6 +542,24 @@ test only.
      - ring set-up held from the release of ``rst_ni``, no transfer and no
        codeword beat in reset, then an encode job at once
      -
+   * - ``test_top_cover_fetch_abort``
+     - ring abort while a descriptor read is held 2,000 cycles a beat: the
+       descriptor is discarded (DESC_CONS, CPL_PROD and NEXT_SEQ stay 0, no
+       interrupt), ABORTED is set, and after ENABLE the same descriptor runs
+       and its records match the model
+     -
+   * - ``test_top_cover_fatal_clear``
+     - a failed job-record write stops the ring, a write of RING_STATUS with
+       every bit but FATAL leaves FATAL, ENABLE and ``irq_o[1]`` as they are,
+       and a write of FATAL = 1 clears FATAL and the interrupt
+     - DR8
+   * - ``test_top_cover_encode_abort_sweep``
+     - ring abort 0 to 62 cycles (every second cycle) and 90 to 350 cycles
+       after an encode doorbell, with ``tready`` free or held low: each job
+       reads OK with its full packet, or JOB_ABORTED with no packet or a
+       prefix closed by the abort beat, and a descriptor discarded by the
+       abort runs after ENABLE
+     - DR9
 
 Threshold profiles
 ~~~~~~~~~~~~~~~~~~
@@ -611,6 +630,138 @@ Cases outside these testbenches
   tests above.
 - The copy-on-write case of DR6 and the rate-recovery case of DR13 are unit
   cases of the path manager and of rate recovery, outside this plan.
+
+Coverage
+--------
+
+Every testbench is built with Verilator's line and branch counters
+(``--coverage-line``) and with its cover properties (``--coverage-user``), and
+each run writes its own data file under ``build/coverage/data``, in a folder
+for its build. The tests therefore run once. ``make coverage`` merges and
+reports what the last ``make test`` left and starts no simulation. Toggle
+coverage is not collected. ``GSK_COVERAGE=0`` builds without the counters.
+
+``make coverage`` runs ``dv/coverage/report.py``. It merges the data of each
+build with ``verilator_coverage``, keeps the points of ``rtl/``, removes the
+excluded ones, annotates the sources under ``build/coverage/annotate-<build>``
+and lists what is left uncovered in ``build/coverage/<build>-uncovered.txt``.
+A line is covered when a point on it was hit, and a branch is one arm of an
+``if``, a ``case`` or a conditional operator. Instances and parameter sets of
+one module are counted together. Benches that have no build of their own
+(DMA, common cells, tables, SECDED) count with the large build, whose package
+values they compile. The target fails when:
+
+- a build has no data, or a run left no data file (a run that the last
+  ``make test`` recorded as an expected failure is listed instead);
+- a module of ``rtl/gsk.f`` with procedural code has no line data in a build;
+- lines or branches of the large build, the small build or both together are
+  below 90 %;
+- a cover point was never hit in a build.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, each with its reason.
+They select code by construct (a block, a function or a source pattern) and
+never by line number, so they survive edits. They cover the assertion
+sections under ``ifndef SYNTHESIS``, functions that only compute localparams
+and widths, ``if`` and ``case`` arms whose only statement is a ``return``
+(Verilator never counts them), the default arms of four state machines in which every declared
+state has an arm, and the planner's node-list overflow flag.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the core-level tests are SystemVerilog cover properties
+in bind modules under ``dv/coverage``, compiled into every bench that holds
+the bound module (core, datapath, rate recovery and top level). They are
+counted at the port handshakes, so they hold at the top level as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``n32`` to ``n512``, ``n1024``
+     - a core takes a task of that code length (``n1024`` in the large build)
+   * - ``list1`` to ``list4``, ``list8``
+     - a core takes a task of that list size (``list8`` in the large build)
+   * - ``rntis1`` to ``rntis4``
+     - a core takes a task with that many RNTIs listed
+   * - ``threshold_on``
+     - a core takes a task whose THRESHOLD is not all ones
+   * - ``mode_plain``
+     - a core takes a task whose plan has no CRC (A equal to K)
+   * - ``mode_repeat``, ``mode_puncture``, ``mode_shorten``
+     - rate recovery takes a request in that mode
+   * - ``node_rate0``, ``node_rep``, ``node_rate1``, ``node_spc``,
+       ``node_info``, ``node_crc``
+     - a plan write carries a node of that kind
+   * - ``outcome_detected``
+     - a result reads done and detected
+   * - ``outcome_early_termination``
+     - a result reads done, not detected, with a termination index below N
+   * - ``outcome_cancelled``
+     - a result reads cancelled
+   * - ``killed_at_first_crc``
+     - a result reads done and not detected, with the termination index at
+       the first CRC leaf of the task's plan
+
+A decode that reaches its last leaf keeps a survivor and reports it, so
+"undetected at the end" has no cover point.
+
+Results
+~~~~~~~
+
+The figures below come from one ``make test`` (run with ``JOBS=3`` on a
+clean build folder) followed by ``make coverage``, on the tree of this
+section. Every cover point was hit in both builds. The full count of each
+point is printed by ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - lines
+     - branches
+     - cover points
+   * - large
+     - 4,234 of 4,248 (99.7 %)
+     - 1,819 of 1,860 (97.8 %)
+     - 29 of 29
+   * - small
+     - 4,235 of 4,248 (99.7 %)
+     - 1,821 of 1,860 (97.9 %)
+     - 27 of 27
+   * - both
+     - 4,238 of 4,248 (99.8 %)
+     - 1,824 of 1,860 (98.1 %)
+     - 29 of 29
+
+Every unit is above 90 % on its own in both builds. The lowest figure is the
+host interface's branches (93.7 % large, 93.5 % small), where 21 of the 36
+arms never taken in the whole design are register writes with a byte strobe
+low. The exclusions take out 667 points of assertion code, 195 of
+elaboration-only functions, 58 arms whose statement is a return, 18
+state-machine defaults and the 4 of the node-list overflow. None of the
+points that the last four rules exclude was hit.
+
+The lines left uncovered, with the reason:
+
+- ``gsk_dma_rd``, the split-burst abort. Only the DMA unit test
+  ``orphaned_reads`` reaches it, and every DMA unit test now stops before
+  reset (see the README's known issues).
+- ``gsk_enc_front``, an abort in the cycle an encode job is handed over and
+  an abort during input interleaving, which only loopback jobs with CRC24C
+  use. ``test_top_cover_encode_abort_sweep`` aborts uplink jobs only.
+- ``gsk_enc_stream``, an abort while the last beats are in flight (StWait).
+- ``gsk_host_regs``, the default read arm of a region block. The block has
+  four registers at its four offsets, so the arm cannot be entered.
+
+The instrumentation costs about 12 % of the CPU time of a testbench build
+(core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
+short test) and no run time that we could measure against the noise of a
+shared machine (``test_top_aggregation_levels`` 7.2 s and 7.3 s,
+``test_top_busy_fraction`` 13.3 s and 10.6 s). The run above took 21.9
+minutes with three workers and 2,915 s of CPU time, and ``make coverage``
+took 5 s.
 
 Mutants
 -------

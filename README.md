@@ -74,13 +74,14 @@ packages are pinned in `dv/requirements.txt`.
 
 ```
 python3 -m pip install -r dv/requirements.txt
-make lint test elab formal mutants
+make lint test coverage elab formal mutants
 ```
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | model, unit, core-level and top-level tests on both builds |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` from the data that the last `make test` left, per build and in total (`dv/coverage`) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row, or proves the copy equivalent (`make mutant-proofs` and `make mutant-runs` are its two halves) |
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
@@ -101,6 +102,9 @@ counts come from Verilator simulation of the RTL.
 | AL8 noise-only mean cycles at the AL8 values, one / four RNTIs | 0.597 / 0.638 | 0.603 / 0.624 | at most 0.60 | `make test` (`test_noise_fraction_al8`, expected failure) |
 | same, CRC bits only, one / four RNTIs | 0.807 / 0.811 | 0.759 / 0.793 | reported | `make test` (`test_noise_fraction_al8`) |
 | busy fraction of the cores, 64-candidate blind set, mixed aggregation levels at the per-level values | 0.908 | 0.969 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
+| RTL line coverage after exclusions | 99.7 % | 99.7 % | at least 90 % (99.8 % both builds) | `make coverage` |
+| RTL branch coverage after exclusions | 97.8 % | 97.9 % | at least 90 % (98.1 % both builds) | `make coverage` |
+| test-plan cover points hit | 29 of 29 | 27 of 27 | every point | `make coverage` |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8, first and last crossing | 0.12 / 0.14 dB | | at most 0.3 dB | `make bler` |
 | noise-only budgeted cycles in the model, 2,000 candidates, AL4 / AL8 | 0.488 / 0.647 | 0.539 / 0.683 | at most 0.60 | `make bler` |
 
@@ -176,6 +180,14 @@ commit. After 33 minutes it had finished lint, elab, `make formal` and the
 mutant proofs and 68 of the 132 simulation tests, and it was not waited
 for. At the CPU time above, two cores need at least 49 minutes.
 
+Every testbench is now built with coverage counters, and `make coverage`
+runs after the tests. The counters add about 12 % to the CPU time of a
+testbench build and no run time that could be measured. `make test` on a
+clean build folder took 21.9 minutes with three workers on the shared
+machine (2,915 s of CPU time), and `make coverage` took 5 s. The whole
+`.ci/run` has not been run again. With 12 % added to all of the CPU time
+above (6,550 s), two cores need at least 55 minutes.
+
 ## Known issues
 
 - AL8 misses the noise-only target. At the AL8 values (565, 8, 12) AL8
@@ -242,4 +254,15 @@ for. At the CPU time above, two cores need at least 49 minutes.
   top-level tests of both builds and the proof behind mutant row 20 (about
   9 minutes) set the length.The time of a whole run on two cores was
   not measured (more than 33 minutes for less than the test phase).
-- Coverage is not measured yet, and no layout has been run.
+- From a random initial state, every DMA unit test stops at the first clock
+  edge, before reset is applied, on `ready_matches_skid_a` of the AW skid
+  buffer (`gsk_skid`), and every path-manager unit test on `one_winner_a`
+  (`gsk_path_select`) or `list_size_a` (`gsk_sorter`). The 23 tests are
+  expected failures until the assertions allow for the state before the
+  first reset. Since they end at the first edge, no test reaches the DMA's
+  split-burst abort.
+- Coverage leaves three encoder abort arms uncovered (an abort in the cycle
+  a job is handed over, during input interleaving and while the last beats
+  are in flight), and the default read arm of the fully mapped region block.
+  The test plan lists them.
+- No layout has been run.
