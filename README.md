@@ -260,7 +260,8 @@ above (6,550 s), two cores need at least 55 minutes.
   (`gsk_path_select`) or `list_size_a` (`gsk_sorter`). The 23 tests are
   expected failures until the assertions allow for the state before the
   first reset. Since they end at the first edge, no test reaches the DMA's
-  split-burst abort.
+  split-burst abort, and mutant rows 19, 22, 24, 25 and 37, whose tests are
+  among them, read as survivors in `make mutants`.
 - Coverage leaves three encoder abort arms uncovered (an abort in the cycle
   a job is handed over, during input interleaving and while the last beats
   are in flight), and the default read arm of the fully mapped region block.
