@@ -656,7 +656,8 @@ values they compile. The target fails when:
 - a module of ``rtl/gsk.f`` with procedural code has no line data in a build;
 - lines or branches of the large build, the small build or both together are
   below 90 %;
-- a cover point was never hit in a build.
+- a cover point was never hit in a build, or a cover property of
+  ``dv/coverage`` is missing from the data of both builds.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, each with its reason.
 They select code by construct (a block, a function or a source pattern) and

@@ -179,6 +179,10 @@ def main():
         if any(re.search(r"\b(always\w*|function)\b", line)
                for number, line in enumerate(text, 1) if number not in skip):
             modules.append(name)
+    declared = set()
+    for bind in sorted(Path(__file__).parent.glob("*.sv")):
+        declared |= set(re.findall(r"^\s*(\w+)\s*:\s*\n\s*cover property", bind.read_text(),
+                                   re.M))
     problems = []
     merged = {}
     xfailed = expected_failures(args.out / "tests.xml")
@@ -224,6 +228,8 @@ def main():
         if absent:
             problems.append(f"{name}: no line data for {', '.join(absent)}")
         missed = sorted(label for label, count in covers.items() if not count)
+        if name == "total":
+            missed += sorted(declared - covers.keys())
         if missed:
             problems.append(f"{name}: cover points never hit: {', '.join(missed)}")
         units = defaultdict(lambda: [0, 0, 0, 0])
