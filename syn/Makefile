@@ -2,7 +2,8 @@ GSK_ROOT      ?= $(abspath ..)
 GSK_SYN_TOP   ?= gsk_top
 GSK_SYN_BUILD ?= large
 GSK_SYN_FLIST ?= rtl/gsk.f
-WORK          ?= $(GSK_ROOT)/build/syn/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+SYN_HOME      ?= $(GSK_ROOT)/build/syn
+WORK          ?= $(SYN_HOME)/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
 RESULTS       := $(WORK)/results/asap7/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)/base
 FLOW          := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/config.mk \
                  WORK_HOME=$(WORK) GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) \
@@ -12,15 +13,39 @@ PLATFORM_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS     := $(wildcard $(PLATFORM_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
                  $(wildcard $(PLATFORM_LIB)/fake*.lib)
 
-.PHONY: synth sta pnr
+# DECODER CORE
+# gsk_top keeps its cores as black boxes. The core is synthesized once in its own run and
+# both netlists are linked for timing, because the flat large build does not finish.
+CORE_WORK     := $(SYN_HOME)/gsk_core_$(GSK_SYN_BUILD)
+CORE_NETLIST  ?= $(CORE_WORK)/results/asap7/gsk_core_$(GSK_SYN_BUILD)/base/1_2_yosys.v
 
-synth:
-	TMPDIR=/tmp $(FLOW) $(RESULTS)/1_2_yosys.v
+ifeq ($(GSK_SYN_TOP),gsk_top)
+NETLISTS      := $(CORE_NETLIST) $(RESULTS)/1_2_yosys.v
+FLOW_VARS     := SYNTH_CANONICALIZE_TCL=$(GSK_ROOT)/syn/core_blackbox.tcl
+else
+NETLISTS      := $(RESULTS)/1_2_yosys.v
+FLOW_VARS     :=
+endif
+
+.PHONY: synth netlist core sta pnr
+
+synth: $(if $(filter gsk_top,$(GSK_SYN_TOP)),core) netlist
 	$(MAKE) sta
+
+core:
+	$(MAKE) netlist GSK_SYN_TOP=gsk_core WORK=$(CORE_WORK)
+
+# Run time and peak memory go to synth_time.txt, which a netlist already up to date keeps.
+netlist:
+	mkdir -p $(WORK)
+	$(FLOW) $(FLOW_VARS) -q $(RESULTS)/1_2_yosys.v || \
+	  TMPDIR=/tmp /usr/bin/time -v -o $(WORK)/synth_time.txt \
+	    $(FLOW) $(FLOW_VARS) $(RESULTS)/1_2_yosys.v
 
 sta:
 	GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) GSK_STA_LIBS="$(SLOW_LIBS)" \
-	GSK_STA_NETLIST=$(RESULTS)/1_2_yosys.v \
+	GSK_STA_NETLIST="$(NETLISTS)" \
+	  /usr/bin/time -v -o $(WORK)/sta_time.txt \
 	  sta -exit $(GSK_ROOT)/syn/sta.tcl | tee $(WORK)/sta_slow.rpt
 
 pnr:

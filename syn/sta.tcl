@@ -1,7 +1,9 @@
 foreach lib $::env(GSK_STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(GSK_STA_NETLIST)
+foreach netlist $::env(GSK_STA_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(GSK_SYN_TOP)
 read_sdc $::env(GSK_ROOT)/syn/gsk.sdc
 
@@ -13,5 +15,8 @@ report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -di
 report_checks -path_delay max -group_path_count 200 -format end -digits 1
 
 # SUMMARY
+set cells [get_cells -hierarchical -filter "is_hierarchical == false"]
+puts "cells [llength $cells]"
+puts "flops [llength [all_registers -cells]]"
 report_worst_slack -max -digits 1
 report_tns -digits 1

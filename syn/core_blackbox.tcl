@@ -1,0 +1,10 @@
+# Both core instances are the same module, which its own run synthesizes once, so the
+# gsk_top run keeps only their ports under the plain name gsk_core.
+set cores [tee -q -s result.string select -list-mod {gsk_core$*}]
+if { [llength $cores] == 0 } {
+  error "no decoder core instance found in $::env(DESIGN_NAME)"
+}
+blackbox {gsk_core$*}
+yosys rename [lindex $cores 0] gsk_core
+chtype -set gsk_core {t:gsk_core$*}
+hierarchy -top $::env(DESIGN_NAME)
