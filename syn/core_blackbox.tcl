@@ -8,3 +8,6 @@ blackbox {gsk_core$*}
 yosys rename [lindex $cores 0] gsk_core
 chtype -set gsk_core {t:gsk_core$*}
 hierarchy -top $::env(DESIGN_NAME)
+
+# The hierarchy pass of the flow needs a size for every black box it meets.
+setattr -mod -set gate_cost_equivalent 1 gsk_core
