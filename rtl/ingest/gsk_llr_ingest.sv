@@ -212,11 +212,13 @@ module gsk_llr_ingest #(
   assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
 
   // A new CCE waits on a valid slot or a newer occasion. A second commit waits for the first
-  // one to reach the array, so slot_valid_o never runs ahead of the data.
+  // one to reach the array, so slot_valid_o never runs ahead of the data. The wait ends on the
+  // registered pending flag, not on commit_done_i, which comes from the array arbiter late in
+  // the cycle and would otherwise reach the event outputs.
   always_comb begin
     hold = 1'b0;
     if (first && (tag_newer || (tag_current && in_range && claimed_q[slot_sum]))) hold = 1'b1;
-    if (commit && pending_q && !commit_done_i) hold = 1'b1;
+    if (commit && pending_q) hold = 1'b1;
     if (do_write && !wr_ready_slice) hold = 1'b1;
   end
 
