@@ -15,7 +15,7 @@ report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -di
 report_checks -path_delay max -group_path_count 200 -format end -digits 1
 
 # SUMMARY
-set cells [get_cells -hierarchical -filter "is_hierarchical == false"]
+set cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 puts "cells [llength $cells]"
 puts "flops [llength [all_registers -cells]]"
 report_worst_slack -max -digits 1
