@@ -10,4 +10,4 @@ chtype -set gsk_core {t:gsk_core$*}
 hierarchy -top $::env(DESIGN_NAME)
 
 # The hierarchy pass of the flow needs a size for every black box it meets.
-setattr -mod -set gate_cost_equivalent 1 gsk_core
+rtlil::set_attr -mod -uint gsk_core gate_cost_equivalent 1
