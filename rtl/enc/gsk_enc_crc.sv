@@ -36,27 +36,39 @@ module gsk_enc_crc #(
 
   localparam logic [RegW-1:0] OnesState = ones_state();
 
-  logic [RegW-1:0] poly;
+  // State after the first bits of a chunk
+  function automatic logic [RegW-1:0] advance(logic [RegW-1:0] start, logic [ChunkW-1:0] chunk,
+                                              logic [$clog2(ChunkW):0] bits, logic [RegW-1:0] poly);
+    logic [RegW-1:0] state;
+    logic [RegW-1:0] result;
+    state  = start;
+    result = start;
+    for (int unsigned i = 0; i < ChunkW; i++) begin
+      state = shift_in(state, chunk[i], poly);
+      if (bits == ($clog2(ChunkW) + 1)'(i + 1)) result = state;
+    end
+    return result;
+  endfunction
+
   logic [RegW-1:0] state_q;
+  logic [RegW-1:0] state_crc6;
+  logic [RegW-1:0] state_crc11;
+  logic [RegW-1:0] state_crc24c;
   logic [RegW-1:0] state_next;
+
+  // One update per generator, so each is a fixed XOR network and only the results are
+  // selected. A shared update with the generator as a signal chains its feedback through all
+  // 16 bits and misses the clock.
+  assign state_crc6   = advance(state_q, chunk_i, chunk_bits_i, PolyCrc6);
+  assign state_crc11  = advance(state_q, chunk_i, chunk_bits_i, PolyCrc11);
+  assign state_crc24c = advance(state_q, chunk_i, chunk_bits_i, PolyCrc24c);
 
   always_comb begin
     unique case (length_sel_i)
-      2'd0: poly = PolyCrc6;
-      2'd1: poly = PolyCrc11;
-      default: poly = PolyCrc24c;
+      2'd0: state_next = state_crc6;
+      2'd1: state_next = state_crc11;
+      default: state_next = state_crc24c;
     endcase
-  end
-
-  // State after the first chunk_bits_i bits of the chunk
-  always_comb begin
-    logic [RegW-1:0] state;
-    state = state_q;
-    state_next = state_q;
-    for (int unsigned i = 0; i < ChunkW; i++) begin
-      state = shift_in(state, chunk_i[i], poly);
-      if (chunk_bits_i == ($clog2(ChunkW) + 1)'(i + 1)) state_next = state;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
