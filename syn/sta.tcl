@@ -12,7 +12,7 @@ set_false_path -to [all_registers -async_pins]
 
 # SETUP
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1
-report_checks -path_delay max -group_path_count 200 -format end -digits 1
+report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 1
 
 # SUMMARY
 set cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
