@@ -28,6 +28,15 @@ package gsk_pkg;
       BufWords: 512
   };
 
+  // Layout and gate-level simulation of units that are too large whole.
+  localparam gsk_cfg_t GskCfgReduced = '{
+      NumPaths: 2,
+      NumCores: 1,
+      NumPe: 4,
+      NMaxLog2: 7,
+      BufWords: 128
+  };
+
   // Build selected for the top level and the flows.
 `ifdef GSK_BUILD_SMALL
   localparam gsk_cfg_t GskCfgBuild = GskCfgSmall;
