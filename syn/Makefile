@@ -12,7 +12,17 @@ PLATFORM_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS     := $(wildcard $(PLATFORM_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
                  $(wildcard $(PLATFORM_LIB)/fake*.lib)
 
-.PHONY: synth sta pnr
+.PHONY: synth sta pnr pnr-check
+
+# LAYOUT
+# Other work shares the machine, so a layout runs on four threads at most.
+PNR_WORK      ?= $(GSK_ROOT)/build/pnr/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+PNR_CORES     ?= 4
+PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/config.mk \
+                 WORK_HOME=$(PNR_WORK) GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) \
+                 GSK_SYN_BUILD=$(GSK_SYN_BUILD) GSK_SYN_FLIST="$(GSK_SYN_FLIST)" \
+                 NUM_CORES=$(PNR_CORES)
+PNR_NAME      := $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
 
 synth:
 	TMPDIR=/tmp $(FLOW) $(RESULTS)/1_2_yosys.v
@@ -24,4 +34,9 @@ sta:
 	  sta -exit $(GSK_ROOT)/syn/sta.tcl | tee $(WORK)/sta_slow.rpt
 
 pnr:
-	TMPDIR=/tmp $(FLOW)
+	mkdir -p $(PNR_WORK)
+	TMPDIR=/tmp $(PNR_FLOW) finish
+	$(MAKE) pnr-check
+
+pnr-check:
+	python3 $(GSK_ROOT)/syn/pnr_check.py $(PNR_WORK) $(PNR_NAME)

@@ -34,3 +34,11 @@ export MACRO_PLACE_HALO   = 2 2
 # FLOORPLAN
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
+
+# LAYOUT
+export POST_FINAL_REPORT_TCL = $(GSK_ROOT)/syn/pnr_report.tcl
+
+# Units past 40,000 cells are laid out at the reduced configuration.
+ifeq ($(GSK_SYN_BUILD),reduced)
+export VERILOG_TOP_PARAMS = Cfg gsk_pkg::GskCfgReduced
+endif

@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class Missing(Exception):
+    pass
+
+
+def metrics(path, keys):
+    if not path.exists():
+        raise Missing(f"{path} is missing")
+    data = json.loads(path.read_text())
+    absent = [key for key in keys if key not in data]
+    if absent:
+        raise Missing(f"{path.name} has no {', '.join(absent)}")
+    return {key: data[key] for key in keys}
+
+
+def signoff(path):
+    if not path.exists():
+        raise Missing(f"{path} is missing")
+    slack = {}
+    unrouted = None
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if fields[:1] == ["slack"] and len(fields) == 4:
+            slack[(fields[1], fields[2])] = float(fields[3])
+        elif fields[:1] == ["unrouted"] and len(fields) == 2:
+            unrouted = int(fields[1])
+    absent = [f"{corner} {check}" for corner in CORNERS for check in ("max", "min")
+              if (corner, check) not in slack]
+    if absent or unrouted is None:
+        raise Missing(f"{path.name} lacks {', '.join(absent) or 'the unrouted count'}")
+    return slack, unrouted
+
+
+def run_cost(log_dir):
+    """Wall time summed over the flow's steps and the largest peak memory of any step."""
+    seconds = 0.0
+    peak_kb = 0
+    steps = 0
+    pattern = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
+    for log in sorted(log_dir.glob("*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
+        for match in pattern.finditer(log.read_text(errors="replace")):
+            parts = [float(part) for part in match.group(1).split(":")]
+            seconds += sum(value * 60 ** index for index, value in enumerate(reversed(parts)))
+            peak_kb = max(peak_kb, int(match.group(2)))
+            steps += 1
+    if steps == 0:
+        raise Missing(f"no step times in {log_dir}")
+    return seconds, peak_kb
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: pnr_check.py WORK_HOME DESIGN_NICKNAME")
+        return 2
+    work, name = Path(sys.argv[1]), sys.argv[2]
+    logs = work / "logs" / "asap7" / name / "base"
+    reports = work / "reports" / "asap7" / name / "base"
+    failures = []
+    try:
+        final = metrics(logs / "6_report.json", [
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros",
+            "finish__design__instance__area",
+            "finish__design__core__area"])
+        route = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        slack, unrouted = signoff(reports / "6_gsk_signoff.rpt")
+        seconds, peak_kb = run_cost(logs)
+    except (Missing, ValueError) as error:
+        print(f"{name}: FAIL, {error}")
+        return 1
+
+    drc = int(route["detailedroute__route__drc_errors"])
+    rows = [
+        ("standard cells", final["finish__design__instance__count__stdcell"]),
+        ("macros", final["finish__design__instance__count__macros"]),
+        ("cell area (um2)", f"{final['finish__design__instance__area']:.1f}"),
+        ("core area (um2)", f"{final['finish__design__core__area']:.1f}"),
+        ("router DRC violations", drc),
+        ("unrouted nets", unrouted),
+    ]
+    rows += [(f"{corner} {'setup' if check == 'max' else 'hold'} slack (ps)",
+              f"{slack[(corner, check)]:.1f}")
+             for corner in CORNERS for check in ("max", "min")]
+    rows += [("run time (min)", f"{seconds / 60:.1f}"),
+             ("peak memory (GB)", f"{peak_kb / 2 ** 20:.2f}")]
+    for label, value in rows:
+        print(f"{name}: {label:24} {value}")
+
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets")
+    if drc:
+        failures.append(f"{drc} router DRC violations")
+    failures += [f"negative {corner} {check} slack" for (corner, check), value in slack.items()
+                 if value < 0]
+    print(f"{name}: {'FAIL, ' + ', '.join(failures) if failures else 'PASS'}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
