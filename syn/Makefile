@@ -23,6 +23,8 @@ PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/
                  GSK_SYN_BUILD=$(GSK_SYN_BUILD) GSK_SYN_FLIST="$(GSK_SYN_FLIST)" \
                  NUM_CORES=$(PNR_CORES)
 PNR_NAME      := $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+# Clock tree insertion delay of a unit between the corners, in ps, for the port delays
+PNR_IO_LATENCY ?= 120
 
 synth:
 	TMPDIR=/tmp $(FLOW) $(RESULTS)/1_2_yosys.v
@@ -35,7 +37,7 @@ sta:
 
 pnr:
 	mkdir -p $(PNR_WORK)
-	TMPDIR=/tmp $(PNR_FLOW) finish
+	TMPDIR=/tmp GSK_IO_LATENCY=$(PNR_IO_LATENCY) $(PNR_FLOW) finish
 	$(MAKE) pnr-check
 
 pnr-check:
