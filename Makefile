@@ -10,7 +10,7 @@ JOBS    ?= $(shell nproc)
 define_large :=
 define_small := GSK_BUILD_SMALL
 
-.PHONY: all lint test elab formal mutants mutant-proofs mutant-runs bler synth clean
+.PHONY: all lint test elab formal mutants mutant-proofs mutant-runs bler synth pnr gl gl-sim gl-x clean
 
 all: lint test elab
 
@@ -63,6 +63,45 @@ bler:
 
 synth:
 	$(MAKE) -C syn synth
+
+# LAYOUT
+# Units up to 40,000 cells are laid out whole at the large build and larger ones at the
+# reduced configuration. Runs go one at a time, smallest first, and a failing unit does
+# not stop the others.
+PNR_UNITS := gsk_dma gsk_err_ctrl gsk_cand_buf gsk_host gsk_sched gsk_planner \
+             gsk_rate_recovery gsk_enc gsk_core
+PNR_REDUCED := gsk_planner gsk_rate_recovery gsk_enc gsk_core
+
+pnr_build = $(if $(filter $(1),$(PNR_REDUCED)),reduced,large)
+
+pnr:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-$$unit || failed="$$failed $$unit"; done; \
+	  if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
+
+pnr-%:
+	$(MAKE) -C syn pnr GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
+	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*)
+
+pnr-check-%:
+	$(MAKE) -C syn pnr-check GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
+	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*)
+
+# GATE LEVEL
+# The netlist is gsk_top at the reduced configuration, synthesized by the flow.
+GL_WORK    := $(abspath $(BUILD))/gl
+GL_NETLIST := $(GL_WORK)/syn/results/asap7/gsk_top_reduced/base/1_2_yosys.v
+
+gl: gl-sim gl-x
+
+$(GL_NETLIST): $(shell cat $(FLIST)) syn/config.mk
+	$(MAKE) -C syn synth GSK_SYN_TOP=gsk_top GSK_SYN_BUILD=reduced WORK=$(GL_WORK)/syn
+
+gl-sim: $(GL_NETLIST)
+	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/test_gl.py -k "decode"
+
+gl-x: $(GL_NETLIST)
+	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/test_gl.py -k "from_x"
 
 clean:
 	rm -rf $(BUILD)
