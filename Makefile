@@ -98,10 +98,10 @@ $(GL_NETLIST): $(shell cat $(FLIST)) syn/config.mk
 	$(MAKE) -C syn synth GSK_SYN_TOP=gsk_top GSK_SYN_BUILD=reduced WORK=$(GL_WORK)/syn
 
 gl-sim: $(GL_NETLIST)
-	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/test_gl.py -k "decode"
+	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/gl_runs.py -k "decode"
 
 gl-x: $(GL_NETLIST)
-	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/test_gl.py -k "from_x"
+	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/gl_runs.py -k "from_x"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,86 @@
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import Icarus
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent
+sys.path[:0] = [str(DV / "tb"), str(DV / "top"), str(HERE)]
+
+from gsk_tb import runner  # noqa: E402
+from gsk_tb.pkg import REPO, package  # noqa: E402
+
+BUILD_ROOT = Path(os.environ.get("GSK_GL_BUILD", REPO / "build" / "gl"))
+CELLS = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
+MACROS = sorted(HERE.glob("fakeram*.sv"))
+SEED = 1
+
+
+def netlist():
+    path = os.environ.get("GSK_GL_NETLIST")
+    if not path or not Path(path).exists():
+        pytest.fail(f"no netlist at GSK_GL_NETLIST={path!r} (make gl builds it)")
+    return Path(path)
+
+
+def cell_models():
+    # dff.v holds Verilator stand-ins for cells that the SEQ file already defines.
+    models = sorted(CELLS.glob("*RVT*.v")) + [CELLS / "empty.v"]
+    missing = [str(path) for path in models if not path.exists()]
+    if missing or len(models) < 6:
+        pytest.fail(f"ASAP7 cell models missing under {CELLS}: {missing}")
+    return models
+
+
+def reduced_cfg_literal():
+    """The reduced configuration as a packed constant, because Verilator's -G takes no struct."""
+    cfg = package().configs["GskCfgReduced"]
+    fields = ["NumPaths", "NumCores", "NumPe", "NMaxLog2", "BufWords"]
+    value = 0
+    for name in fields:
+        value = (value << 32) | cfg[name]
+    return f"{32 * len(fields)}'h{value:0{8 * len(fields)}x}"
+
+
+def run_cocotb(sim, build_dir, sources, testcase, build_args, plusargs):
+    build_dir.mkdir(parents=True, exist_ok=True)
+    sim.build(sources=[str(path) for path in sources], hdl_toplevel="gsk_top",
+              build_dir=build_dir, build_args=build_args, timescale=("1ns", "1ps"))
+    test_dir = build_dir.parent / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = sim.test(hdl_toplevel="gsk_top", hdl_toplevel_lang="verilog",
+                       test_module="gl_tests", testcase=testcase, build_dir=build_dir,
+                       test_dir=test_dir, extra_env={"GSK_BUILD": "reduced"}, seed=SEED,
+                       plusargs=plusargs)
+    figures = test_dir / "figures.json"
+    if figures.exists():
+        print(f"{testcase}: {figures.read_text()}")
+    return results
+
+
+VERILATOR_ARGS = ["--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint",
+                  "-Wno-style"]
+VERILATOR_PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+
+
+def test_decode_netlist():
+    sources = cell_models() + MACROS + [netlist()]
+    run_cocotb(runner.TestbenchVerilator(), BUILD_ROOT / "verilator-netlist" / "sim", sources,
+               "test_gl_decode", VERILATOR_ARGS, VERILATOR_PLUSARGS)
+
+
+def test_decode_rtl():
+    """The same test on the RTL at the reduced configuration, to tell netlist faults apart."""
+    sources = runner.top_sources()
+    args = VERILATOR_ARGS + ["--assert", "-y", str(REPO / "rtl" / "common"),
+                             f"-GCfg={reduced_cfg_literal()}"]
+    run_cocotb(runner.TestbenchVerilator(), BUILD_ROOT / "verilator-rtl" / "sim", sources,
+               "test_gl_decode", args, VERILATOR_PLUSARGS)
+
+
+def test_from_x_netlist():
+    sources = cell_models() + MACROS + [netlist()]
+    run_cocotb(Icarus(), BUILD_ROOT / "icarus-netlist" / "sim", sources, "test_gl_from_x",
+               [], [])
