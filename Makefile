@@ -65,12 +65,16 @@ synth:
 	$(MAKE) -C syn synth
 
 # LAYOUT
-# Units up to 40,000 cells are laid out whole at the large build and larger ones at the
-# reduced configuration. Runs go one at a time, smallest first, and a failing unit does
-# not stop the others.
-PNR_UNITS := gsk_dma gsk_err_ctrl gsk_cand_buf gsk_host gsk_sched gsk_planner \
-             gsk_rate_recovery gsk_enc gsk_core
-PNR_REDUCED := gsk_planner gsk_rate_recovery gsk_enc gsk_core
+# Units up to 40,000 cells are laid out whole at the large build, and the planner and
+# rate recovery whole at the reduced configuration. The scheduler, the encoder and the
+# core stay past 40,000 cells even reduced, so their submodules are laid out one by one.
+# Runs go one at a time, smallest first, and a failing unit does not stop the others.
+PNR_UNITS := gsk_err_ctrl gsk_dma gsk_cand_buf gsk_rate_recovery gsk_planner gsk_host \
+             gsk_sched_dispatch gsk_sched_cands gsk_sched_jobs \
+             gsk_sequencer gsk_psum gsk_node_unit gsk_enc_rm gsk_path_ctrl \
+             gsk_enc_front gsk_step_engine
+PNR_REDUCED := gsk_rate_recovery gsk_planner gsk_sequencer gsk_psum gsk_node_unit \
+               gsk_enc_rm gsk_path_ctrl gsk_enc_front gsk_step_engine
 
 pnr_build = $(if $(filter $(1),$(PNR_REDUCED)),reduced,large)
 
