@@ -590,6 +590,34 @@ clean, above it nothing is flipped, and every request gives one done pulse.
 
 Every fault test passes on both builds.
 
+Gate-level checks
+-----------------
+
+``make gl`` runs outside CI on the netlist of ``gsk_top`` that the flow's
+synthesis makes at the reduced configuration (``GskCfgReduced``: L=2, one
+core, 4 elements per path, N_MAX 128, 128 buffer words). The small build's
+netlist is too large to simulate at gate level on our machines. The tests sit
+in ``dv/gl`` and reuse the top-level bench and the model. ``dv/gl`` also
+holds behavioural models of the two macros that the reduced build uses. A
+write or read with an unknown enable or address spoils the macro's contents,
+so that the run from X shows it.
+
+- ``test_gl_decode`` brings the block up, reads BUILD0 and BUILD1 against the
+  reduced configuration and decodes one clean AL1 candidate (A=12, N=128,
+  L=2). The job and candidate records must match the model. It runs on the
+  netlist in Verilator with the platform's ASAP7 cell models and, as a
+  reference, on the RTL at the same configuration.
+- ``test_gl_from_x`` runs the netlist in Icarus with every flop and memory
+  unknown. From the release of reset on, every valid, ready and interrupt
+  output must be known in every cycle, and the AXI control fields, response
+  codes and read data must be known while their valid is asserted. The check
+  covers bring-up, the BUILD reads, one posted decode job, its descriptor
+  fetch and the candidate-table read that follows, and 200 more cycles. The
+  test fails if the table is not read within 20,000 cycles.
+
+The reduced configuration accepts N up to 128, so only AL1 candidates can be
+decoded at gate level.
+
 Cases outside these testbenches
 -------------------------------
 

@@ -14,7 +14,7 @@ from gsk_tb.pkg import REPO, package  # noqa: E402
 
 BUILD_ROOT = Path(os.environ.get("GSK_GL_BUILD", REPO / "build" / "gl"))
 CELLS = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
-MACROS = sorted(HERE.glob("fakeram*.sv"))
+MACROS = sorted(HERE.glob("fake*.sv"))
 SEED = 1
 
 

@@ -92,11 +92,14 @@ class test_gl_from_x(GateLevelTest):
     backpressure = False
     fetch_limit = 20_000
 
-    async def body(self):
-        dut = cocotb.top
+    def build_phase(self):
+        super().build_phase()
         self.reads = []
         self.checked = 0
         cocotb.start_soon(self.watch())
+
+    async def body(self):
+        dut = cocotb.top
         await self.check_build()
         setup = (await self.regions({0: Region(16)}))[0]
         spec, _ = self.al1_job(setup, 0)
