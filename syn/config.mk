@@ -37,6 +37,8 @@ export PLACE_DENSITY      = 0.55
 
 # LAYOUT
 export POST_FINAL_REPORT_TCL = $(GSK_ROOT)/syn/pnr_report.tcl
+# Hold is repaired on estimated wires, so it keeps a margin for the routed ones.
+export HOLD_SLACK_MARGIN  = 25
 
 # Units past 40,000 cells are laid out at the reduced configuration.
 ifeq ($(GSK_SYN_BUILD),reduced)
