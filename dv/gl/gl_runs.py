@@ -15,6 +15,7 @@ from gsk_tb.pkg import REPO, package  # noqa: E402
 BUILD_ROOT = Path(os.environ.get("GSK_GL_BUILD", REPO / "build" / "gl"))
 CELLS = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
 MACROS = sorted(HERE.glob("fake*.sv"))
+FLOPS = sorted(HERE.glob("DFF*.sv"))
 SEED = 1
 
 
@@ -25,12 +26,15 @@ def netlist():
     return Path(path)
 
 
-def cell_models():
-    # dff.v holds Verilator stand-ins for cells that the SEQ file already defines.
+def cell_models(simulator):
+    """The platform's ASAP7 cell models. Verilator takes the flops from dv/gl instead,
+    because it updates the platform's sequential UDPs before other flops sample the edge."""
     models = sorted(CELLS.glob("*RVT*.v")) + [CELLS / "empty.v"]
     missing = [str(path) for path in models if not path.exists()]
     if missing or len(models) < 6:
         pytest.fail(f"ASAP7 cell models missing under {CELLS}: {missing}")
+    if simulator == "verilator":
+        models = [path for path in models if "_SEQ_" not in path.name] + FLOPS
     return models
 
 
@@ -66,7 +70,7 @@ VERILATOR_PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
 
 
 def test_decode_netlist():
-    sources = cell_models() + MACROS + [netlist()]
+    sources = cell_models("verilator") + MACROS + [netlist()]
     run_cocotb(runner.TestbenchVerilator(), BUILD_ROOT / "verilator-netlist" / "sim", sources,
                "test_gl_decode", VERILATOR_ARGS, VERILATOR_PLUSARGS)
 
@@ -81,7 +85,7 @@ def test_decode_rtl():
 
 
 def test_from_x_netlist():
-    sources = cell_models() + MACROS + [netlist()]
+    sources = cell_models("icarus") + MACROS + [netlist()]
     run_cocotb(Icarus(), BUILD_ROOT / "icarus-netlist" / "sim", sources, "test_gl_from_x",
                [], [])
 
@@ -90,5 +94,5 @@ def test_from_x_netlist():
                    "when the first LLR beat is offered, and the bench stops on it")
 def test_decode_netlist_icarus():
     """The decode test on the netlist in Icarus, from unknown state."""
-    sources = cell_models() + MACROS + [netlist()]
+    sources = cell_models("icarus") + MACROS + [netlist()]
     run_cocotb(Icarus(), BUILD_ROOT / "icarus-netlist" / "sim", sources, "test_gl_decode", [], [])
