@@ -10,7 +10,8 @@ JOBS    ?= $(shell nproc)
 define_large :=
 define_small := GSK_BUILD_SMALL
 
-.PHONY: all lint test coverage elab formal mutants mutant-proofs mutant-runs bler synth clean
+.PHONY: all lint test coverage elab formal mutants mutant-proofs mutant-runs bler synth pnr gl gl-sim \
+        gl-x clean
 
 all: lint test elab
 
@@ -74,6 +75,49 @@ bler:
 
 synth:
 	$(MAKE) -C syn synth
+
+# LAYOUT
+# Units up to 40,000 cells are laid out whole at the large build, and the planner and
+# rate recovery whole at the reduced configuration. The scheduler, the encoder and the
+# core stay past 40,000 cells even reduced, so their submodules are laid out one by one.
+# Runs go one at a time, smallest first, and a failing unit does not stop the others.
+PNR_UNITS := gsk_err_ctrl gsk_dma gsk_cand_buf gsk_rate_recovery gsk_planner gsk_host \
+             gsk_sched_dispatch gsk_sched_cands gsk_sched_jobs \
+             gsk_sequencer gsk_psum gsk_node_unit gsk_enc_rm gsk_path_ctrl \
+             gsk_enc_front gsk_step_engine
+PNR_REDUCED := gsk_rate_recovery gsk_planner gsk_sequencer gsk_psum gsk_node_unit \
+               gsk_enc_rm gsk_path_ctrl gsk_enc_front gsk_step_engine
+
+pnr_build = $(if $(filter $(1),$(PNR_REDUCED)),reduced,large)
+
+pnr:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-$$unit || failed="$$failed $$unit"; done; \
+	  if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
+
+pnr-%:
+	$(MAKE) -C syn pnr GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
+	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*)
+
+pnr-check-%:
+	$(MAKE) -C syn pnr-check GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
+	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*)
+
+# GATE LEVEL
+# The netlist is gsk_top at the reduced configuration, synthesized by the flow.
+GL_WORK    := $(abspath $(BUILD))/gl
+GL_NETLIST := $(GL_WORK)/syn/results/asap7/gsk_top_reduced/base/1_2_yosys.v
+
+gl: gl-sim gl-x
+
+$(GL_NETLIST): $(shell cat $(FLIST)) syn/config.mk
+	$(MAKE) -C syn synth GSK_SYN_TOP=gsk_top GSK_SYN_BUILD=reduced WORK=$(GL_WORK)/syn
+
+gl-sim: $(GL_NETLIST)
+	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/gl_runs.py -k "decode"
+
+gl-x: $(GL_NETLIST)
+	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/gl_runs.py -k "from_x"
 
 clean:
 	rm -rf $(BUILD)

@@ -19,6 +19,18 @@ SLOW_LIBS     := $(wildcard $(PLATFORM_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 CORE_WORK     := $(SYN_HOME)/gsk_core_$(GSK_SYN_BUILD)
 CORE_NETLIST  ?= $(CORE_WORK)/results/asap7/gsk_core_$(GSK_SYN_BUILD)/base/1_2_yosys.v
 
+# LAYOUT
+# Other work shares the machine, so a layout runs on four threads at most.
+PNR_WORK      ?= $(GSK_ROOT)/build/pnr/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+PNR_CORES     ?= 4
+PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/config.mk \
+                 WORK_HOME=$(PNR_WORK) GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) \
+                 GSK_SYN_BUILD=$(GSK_SYN_BUILD) GSK_SYN_FLIST="$(GSK_SYN_FLIST)" \
+                 NUM_CORES=$(PNR_CORES)
+PNR_NAME      := $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+# Clock tree insertion delay of a unit between the corners, in ps, for the port delays
+PNR_IO_LATENCY ?= 120
+
 ifeq ($(GSK_SYN_TOP),gsk_top)
 NETLISTS      := $(CORE_NETLIST) $(RESULTS)/1_2_yosys.v
 FLOW_VARS     := SYNTH_CANONICALIZE_TCL=$(GSK_ROOT)/syn/core_blackbox.tcl
@@ -27,7 +39,7 @@ NETLISTS      := $(RESULTS)/1_2_yosys.v
 FLOW_VARS     :=
 endif
 
-.PHONY: synth netlist core sta pnr
+.PHONY: synth netlist core sta pnr pnr-check
 
 synth: $(if $(filter gsk_top,$(GSK_SYN_TOP)),core) netlist
 	$(MAKE) sta
@@ -49,4 +61,9 @@ sta:
 	  sta -exit $(GSK_ROOT)/syn/sta.tcl | tee $(WORK)/sta_slow.rpt
 
 pnr:
-	TMPDIR=/tmp $(FLOW)
+	mkdir -p $(PNR_WORK)
+	TMPDIR=/tmp GSK_IO_LATENCY=$(PNR_IO_LATENCY) $(PNR_FLOW) finish
+	$(MAKE) pnr-check
+
+pnr-check:
+	python3 $(GSK_ROOT)/syn/pnr_check.py $(PNR_WORK) $(PNR_NAME)
