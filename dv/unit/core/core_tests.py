@@ -43,6 +43,7 @@ def recommended():
 
 
 CRC_ONLY = dict(limit=None, gate_factor=0)
+OPEN_LIMIT = Limit(0xFF, 0xFF)  # ends near 2 S, so the gate runs and the limit never kills
 
 
 class ItemSequence(uvm_sequence):
@@ -475,8 +476,9 @@ class test_crc_gate_boundary(CoreTest):
                 gates = self.factors(scale, plan.n_log2, found[0])
                 if gates is None:
                     continue
-                below = decode(plan, recovered, size, rnti, gate_factor=gates[0][1])
-                at = decode(plan, recovered, size, rnti, gate_factor=gates[1][1])
+                below = decode(plan, recovered, size, rnti, limit=OPEN_LIMIT,
+                               gate_factor=gates[0][1])
+                at = decode(plan, recovered, size, rnti, limit=OPEN_LIMIT, gate_factor=gates[1][1])
                 if visible(below) != visible(at):
                     break
             else:
@@ -486,11 +488,12 @@ class test_crc_gate_boundary(CoreTest):
             for gate, factor in gates:
                 label = (f"L={size} RNTIs {len(rnti)} p_{j} |lambda| {magnitude} GATE_FACTOR "
                          f"{factor} (gate {gate}, S {scale})")
-                item = self.task(label, plan, recovered, size, rnti=rnti, gate_factor=factor)
+                item = self.task(label, plan, recovered, size, rnti=rnti, limit=OPEN_LIMIT,
+                                 gate_factor=factor)
                 outcomes.append(item.expected)
                 items.append(item)
                 items.append(self.task(f"{label} at L=1", plan, recovered, 1, rnti=rnti,
-                                       gate_factor=factor))
+                                       limit=OPEN_LIMIT, gate_factor=factor))
                 self.notes.append(f"{label}: model et_index {item.expected.et_index}, "
                                   f"detected {item.expected.detected}")
             if outcomes[0].crc_flips[j] != 1 or outcomes[1].crc_flips[j] != 0:

@@ -89,6 +89,15 @@ module tb_gsk_dma (
     output logic                          m_axi_rready
 );
 
+  // Hold the design in reset until rst_ni has been driven low once, because the input's value
+  // at time zero is random like every other state.
+  logic                  reset_seen = 1'b0;
+  logic                  dut_rst_n;
+
+  always @(negedge rst_ni) reset_seen <= 1'b1;
+
+  assign dut_rst_n = rst_ni && reset_seen;
+
   gsk_pkg::gsk_dma_req_t dma_req [gsk_pkg::NumDmaClients];
   gsk_pkg::gsk_dma_rsp_t dma_rsp [gsk_pkg::NumDmaClients];
   gsk_pkg::gsk_axi_req_t axi_req;
@@ -96,7 +105,7 @@ module tb_gsk_dma (
 
   gsk_dma u_dma (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (dut_rst_n),
       .dma_req_i(dma_req),
       .dma_rsp_o(dma_rsp),
       .axi_req_o(axi_req),

@@ -36,13 +36,7 @@ def built():
     return runner
 
 
-# From a random initial state every test stops at the first clock edge, before reset is
-# applied, on ready_matches_skid_a of the AW skid buffer in the write path.
-RESET_EDGE = pytest.mark.xfail(strict=True, reason="gsk_skid ready_matches_skid_a fires at the "
-                               "first clock edge from a random state, before reset")
-
-
-@pytest.mark.parametrize("name", [pytest.param(name, marks=RESET_EDGE) for name in TESTS])
+@pytest.mark.parametrize("name", TESTS)
 def test_dma(built, name):
     results = built.test(
         hdl_toplevel="tb_gsk_dma",

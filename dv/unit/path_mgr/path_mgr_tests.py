@@ -563,14 +563,15 @@ async def crc_gate(dut):
         scale = rng.choice([top, top // 2, rng.randrange(top + 1)])
         gate_factor = rng.choice([255, 128, 40, rng.randrange(256)])
         list_size = rng.choice([s for s in (2, 4, 8) if s <= bench.paths])
+        # the gate runs only beside the limit, so the widest limit goes with it
         await run_random_task(bench, rng, plan, list_size, [0x4B1D, 0x0001], 3, "plain",
-                              None, scale, gate_factor, mismatch=0.3)
+                              Limit(0xFF, 0xFF), scale, gate_factor, mismatch=0.3)
         flips += int(bench.model.crc_flips.sum())
     assert flips > 0, "no CRC bit went through the gate"
     # a single path keeps the hard rule whatever the gate
     plan = planner.dci_plan(40, 432)
-    await run_random_task(bench, rng, plan, 1, [0x4B1D], 1, "plain", None, REC_MAX * plan.n,
-                          255, mismatch=0.3)
+    await run_random_task(bench, rng, plan, 1, [0x4B1D], 1, "plain", Limit(0xFF, 0xFF),
+                          REC_MAX * plan.n, 255, mismatch=0.3)
     assert int(bench.model.crc_flips.sum()) == 0
 
 

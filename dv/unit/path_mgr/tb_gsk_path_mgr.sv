@@ -61,6 +61,15 @@ module tb_gsk_path_mgr #(
     output logic [                                7:0] num_paths_o
 );
 
+  // Hold the design in reset until rst_ni has been driven low once, because the input's value
+  // at time zero is random like every other state.
+  logic                  reset_seen = 1'b0;
+  logic                  dut_rst_n;
+
+  always @(negedge rst_ni) reset_seen <= 1'b1;
+
+  assign dut_rst_n = rst_ni && reset_seen;
+
   gsk_pkg::gsk_task_t                                  task_cfg;
   gsk_pkg::gsk_info_t                                  pass_info;
   // Tag, status and cycles are filled by the core, not by the path controller.
@@ -89,7 +98,7 @@ module tb_gsk_path_mgr #(
       .Cfg(Cfg)
   ) u_path_ctrl (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (dut_rst_n),
       .start_i         (start_i),
       .start_task_i    (task_cfg),
       .start_crc_init_i(crc_init_i),
@@ -129,7 +138,7 @@ module tb_gsk_path_mgr #(
       .NumStages(NumStages)
   ) u_bank_table (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (dut_rst_n),
       .init_i        (start_i),
       .active_i      (active_o),
       .lookup_stage_i(lookup_stage_i),

@@ -61,14 +61,7 @@ def _build(runner, name, build_dir):
     )
 
 
-# From a random initial state every test stops at the first clock edge, before reset is
-# applied, on one_winner_a of the path selector or list_size_a of the sorter.
-RESET_EDGE = pytest.mark.xfail(strict=True, reason="one_winner_a (gsk_path_select) or "
-                               "list_size_a (gsk_sorter) fires at the first clock edge from a "
-                               "random state, before reset")
-
-
-@pytest.mark.parametrize("test", [pytest.param(test, marks=RESET_EDGE) for test in TESTS])
+@pytest.mark.parametrize("test", TESTS)
 @pytest.mark.parametrize("name", BUILDS)
 def test_path_mgr(name, test):
     runner, build_dir = build(name)
