@@ -191,22 +191,22 @@ def test_n1024_clean_codeword_recommended(level):
 
 # NOISE-ONLY CYCLES OFF THE AL4 POINT
 @pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL8 crossing (-7.0 dB) "
-                   "budget 0.83 (large) and 0.85 (small) of a full decode at the recommended "
-                   "limit")
+                   "budget 0.69 (large) and 0.72 (small) of a full decode at the recommended "
+                   "setting")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_at_al8_point(build):
     assert _noise_fraction(4, CROSSING[8], build) <= 0.60
 
 
-@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL4 crossing budget 0.83 "
-                   "(large) and 0.84 (small) of a full decode at the recommended limit")
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at the AL4 crossing budget 0.66 "
+                   "(large) and 0.70 (small) of a full decode at the recommended setting")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_at_al4_point(build):
     assert _noise_fraction(4, CROSSING[4], build) <= 0.60
 
 
 @pytest.mark.xfail(strict=True, reason="AL4 noise-only tasks of a 100-bit payload size budget "
-                   "about 0.91 (large) and 0.92 (small) of a full decode")
+                   "0.92 (large) and 0.92 (small) of a full decode at the recommended setting")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_large_payload(build):
     plan = _plan(4, 100)
@@ -219,8 +219,8 @@ def test_noise_cycles_al4_large_payload(build):
 
 
 @pytest.mark.xfail(strict=True, reason="AL1 (N = 128) and AL2 (N = 256) noise-only candidates at "
-                   "their own crossings budget 0.75 to 0.79 of a full decode at the recommended "
-                   "limit")
+                   "their own crossings budget 0.78 to 0.80 of a full decode at the recommended "
+                   "setting")
 @pytest.mark.parametrize("level", [1, 2])
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_low_levels(level, build):
@@ -431,13 +431,12 @@ def test_list1_rep_crc_bit_small_lambda(toward_wrong, magnitude):
         assert _agrees_with_sc(one, reference, plan.n)
 
 
-@pytest.mark.xfail(strict=True, reason="under the hard CRC rule a path whose REP decision at p_2 "
-                   "disagrees with the CRC is killed however small abs(lambda) is, so two paths "
-                   "lose this codeword, which the former gate kept")
 @pytest.mark.parametrize("toward_wrong,magnitude", [(32, 0), (34, 4), (35, 6)])
 def test_list2_rep_crc_bit_small_lambda(toward_wrong, magnitude):
     plan, payload, llrs, _, _ = _rep_crc_case(toward_wrong)
-    two = _decode(plan, llrs, None, RNTIS[:1], list_size=2)
+    # The gate takes p_2 at its cost. Without the limit the gate is off, and the hard CRC rule
+    # kills the path that carries this codeword.
+    two = _decode(plan, llrs, RECOMMENDED, RNTIS[:1], list_size=2)
     assert two.detected and np.array_equal(two.payload, payload)
 
 

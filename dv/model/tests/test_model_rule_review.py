@@ -220,16 +220,15 @@ def _noise_cycle_fraction(level, es_n0, build, mixed=True):
     return float(np.mean(fractions))
 
 
-@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at -4.25 dB budget 0.82 (large) "
-                   "and 0.84 (small) of a full decode at the recommended limit, which keeps "
-                   "every correct path of the model's sweep")
+@pytest.mark.xfail(strict=True, reason="AL4 noise-only candidates at -4.25 dB budget 0.67 (large) "
+                   "and 0.70 (small) of a full decode at the recommended setting")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4(build):
     assert _noise_cycle_fraction(4, -4.25, build, mixed=False) <= 0.60
 
 
 @pytest.mark.xfail(strict=True, reason="the AL4 candidate of a mixed job takes the same limit and "
-                   "budgets 0.82 (large) and 0.84 (small) of a full decode at -4.25 dB")
+                   "budgets 0.67 (large) and 0.70 (small) of a full decode at -4.25 dB")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_noise_cycles_al4_in_mixed_job(build):
     assert _noise_cycle_fraction(4, -4.25, build) <= 0.60
