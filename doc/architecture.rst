@@ -911,8 +911,9 @@ a cycle to the budget above.
   after the bank table allocates the bank, from registered bank numbers. No
   combine level reads the banks in that cycle, which an assertion checks.
 
-``make synth`` times the core with OpenSTA before placement, and the README
-lists the results.
+``make synth`` synthesizes the core once in its own run and ``gsk_top`` with
+both cores as black boxes, then links the two netlists and times them with
+OpenSTA before placement. The README lists the results.
 
 Early termination
 -----------------
