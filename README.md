@@ -85,7 +85,7 @@ make lint test elab formal mutants
 | `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row, or proves the copy equivalent (`make mutant-proofs` and `make mutant-runs` are its two halves) |
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
 | `make bler` | fixed-point model against a floating-point CA-SCL at the recommended descriptor values (outside CI) |
-| `make synth` | ASAP7 synthesis with the OpenROAD flow and OpenSTA timing (outside CI) |
+| `make synth` | ASAP7 synthesis with the OpenROAD flow, the core once and `gsk_top` with its cores as black boxes, and OpenSTA timing of the linked netlists (outside CI) |
 
 ## Measured results
 
@@ -120,40 +120,88 @@ the measured per-bit kill probability at the CRC bits is 7.5e-5 (AL4) and
 
 Synthesis on ASAP7 (`make synth`, the OpenROAD flow's synthesis, timed with
 OpenSTA at the slow corner at 575 MHz, ideal clock and no wires, before
-placement). The tree column says which version of the design each row was
-measured on.
+placement). The decoder core is synthesized once in its own run, the
+`gsk_top` run keeps both core instances as black boxes, and OpenSTA links the
+two netlists, so the paths through the core ports are timed as in a flat
+netlist. `make synth` does this for the large build, and
+`make synth GSK_SYN_BUILD=small` for the small one. The tree column says which
+version of the design each row was measured on.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
-| `gsk_top` | small | 525,793 | 58,341 | +3.4 ps | current except the decoder core's task-accept fix |
-| `gsk_top` | small | 518,901 | 57,636 | -691.3 ps | before the encoder and ingest timing fixes and the per-level profile |
-| `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | current (unchanged since) |
-| `gsk_enc` | large | 100,687 | 7,522 | -990.8 ps | before the encoder timing fixes |
-| `gsk_enc` | small | 75,209 | 5,767 | +74.3 ps | current (unchanged since) |
-| `gsk_enc` | small | 72,686 | 5,456 | -895.4 ps | before the encoder timing fixes |
-| `gsk_cand_buf` | large | 14,398 | 2,408 | +24.4 ps | current (unchanged since) |
-| `gsk_cand_buf` | large | 13,906 | 2,324 | -209.2 ps | before the region ranges were registered in the ingest |
-| `gsk_cand_buf` | small | 10,669 | 1,797 | -6.3 ps | current (unchanged since) |
-| `gsk_core` | large | 1,281,847 | 101,213 | -563.0 ps | before the core pipeline changes |
+| `gsk_top` | large | 2,981,851 | 245,849 | -99.6 ps | current except the encoder's CRC update |
+| `gsk_top` | small | 523,574 | 58,304 | -84.6 ps | current |
+| `gsk_core` | large | 1,316,273 | 101,964 | -99.6 ps | current |
+| `gsk_core` | small | 265,473 | 26,858 | -84.6 ps | current |
+| `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | before the CRC update and the prefix-counter change |
+| `gsk_enc` | small | 74,572 | 5,747 | +216.8 ps | current |
+| `gsk_cand_buf` | large | 14,071 | 2,411 | +181.3 ps | current |
+| `gsk_cand_buf` | small | 10,588 | 1,799 | +233.0 ps | current |
 | `gsk_rate_recovery` | large | 85,815 | 9,896 | +159.5 ps | with the row-organized staging array |
 | `gsk_host` | large | 31,721 | 5,025 | +234.5 ps | before the encoder, the CRC rule fields and the release counting |
-| `gsk_planner` | large | 49,654 | 5,875 | +705.1 ps | current (unchanged since) |
+| `gsk_planner` | large | 49,654 | 5,875 | +705.1 ps | before the prefix-counter change |
 | `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps | current (unchanged since) |
 
-The current small `gsk_top` run took 52 minutes with a peak of 3.2 GB, and
-its worst path lies in rate recovery's output order. The run before the
-encoder fixes missed by 691.3 ps in the encoder's frozen-set walk and output
-registers and by 16.2 ps in the path controller, and nothing else failed.
-The encoder's walk now shifts its masks by one group a placement step and
-picks its minimum-weight row with a tree, and the candidate buffer keeps a
-registered copy of each region's slot range.
+Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
+macros among them. The counts of `gsk_top` include both cores. Run times and
+peak memory were taken with `/usr/bin/time -v` on a shared 8-core machine.
 
-The large `gsk_top` run was started on the tree before this round of
-changes and had not finished after 3 h 45 min (still in ABC, on the second
-core's step engine, at a peak of 9.8 GB), so the large build has no
-whole-design figure. The large core's last figure is the -563.0 ps above,
-from before its pipeline changes, while the same core RTL at the small
-build's parameters meets 575 MHz in the small `gsk_top`.
+| run | large | small |
+|---|---|---|
+| `gsk_core` synthesis | 1 h 15 min, 4.4 GB | 12 min, 0.9 GB |
+| `gsk_top` synthesis without the cores | 23 min, 2.8 GB | 17 min, 2.5 GB |
+| timing of the linked netlists | 5 min, 10.5 GB | 1 min, 2.0 GB |
+
+A flat large `gsk_top` run had not finished after 3 h 45 min at a peak of
+9.8 GB, because it synthesized the same core twice. The flat small run took
+52 minutes.
+
+Three groups of paths fail, none of them between the core and the rest of
+the design:
+
+| start | end | large | small |
+|---|---|---|---|
+| `u_sequencer/node_size_log2_o` | `u_path_ctrl/head_q[23:26]` (threshold headroom) | -99.6 ps | -84.6 ps |
+| `u_sched.u_dispatch/retry_valid_q[3]` | `u_sched.u_cands/rec_q` (candidate records) | -42.8 ps | met |
+| `u_rate_recovery.u_order/emit_index_q[1]` | `u_rate_recovery.u_order/emit_index_q[5]`, through `u_gather` | -14.7 ps | met |
+
+The large core by submodule, from the Yosys statistics of its hierarchical
+netlist (modules under 1,000 gates are counted in their parent):
+
+| submodule | cells | share | flops |
+|---|---|---|---|
+| stage LLR banks of stages 6 to 9 (32 `gsk_regarray`) | 482,152 | 36.6 % | 61,560 |
+| step engine (`gsk_step_engine`, without its stage memory) | 242,701 | 18.4 % | 14,240 |
+| stage select, bank crossbar and stages 0 to 5 (`gsk_stage_mem`) | 202,100 | 15.4 % | 4,080 |
+| partial sums (`gsk_psum`) | 140,469 | 10.7 % | 8,286 |
+| node unit (`gsk_node_unit`) | 126,315 | 9.6 % | 2,613 |
+| path controller (`gsk_path_ctrl`) | 41,145 | 3.1 % | 3,194 |
+| bank tables (2 `gsk_bank_table`) | 36,331 | 2.8 % | 1,296 |
+| partial-sum banks of stage 9 (8 `gsk_regarray`) | 21,416 | 1.6 % | 4,104 |
+| sorter (`gsk_sorter`) | 10,081 | 0.8 % | 682 |
+| path selection and assignment | 6,781 | 0.5 % | 620 |
+| task slots and small units (`gsk_core`) | 5,336 | 0.4 % | 1,168 |
+| sequencer (`gsk_sequencer`) | 853 | 0.1 % | 85 |
+| channel and plan slots (3 `gsk_ram_1r1w`, 31 macros) | 539 | 0.0 % | 5 |
+| total | 1,316,219 | | 101,933 |
+
+The stage LLR memory is half of the core. The banks, the stage select and the
+crossbar that lets every path read any of the eight banks of a stage take
+684,252 cells (52 %). A stored bit costs its flop, a hold multiplexer (the
+library has no enable flop) and its share of the two read multiplexers of its
+bank. The crossbar grows with L squared times 2P and the stage select with L
+times 2P times the number of stages, so both shrink only with fewer paths,
+fewer elements per path or fewer stages in flops. Two changes would cut the
+banks themselves:
+
+- gating the clock of each bank word through a clock-gate wrapper, which
+  removes the hold multiplexers, roughly one cell in eight of the banks;
+- placing stages 8 and 9 (4 and 8 words of 512 bits per bank) in 1R1W
+  register-file macros, which moves their read multiplexers into the macros.
+  A step reads two words of a bank at once, so a bank would be split in two,
+  and at the platform's widths of 46 or 64 bits a bank of stage 9 takes 16
+  macros of 4 words. That is the low occupancy that the design review turned
+  down for RAM macros.
 
 `make formal` proves the job tracker's exactly-once, in-order completion
 (k-induction, depth 12), the bank tables' reference counts (k-induction, depth
@@ -214,13 +262,13 @@ for. At the CPU time above, two cores need at least 49 minutes.
   `dv/model/tests/test_model_level_review.py` as expected failures.
 - No test shows bits 21 to 23 of `THRESHOLD_HIGH`, because no ramp can bring
   such a limit down to the metrics of a decode.
-- The large `gsk_top` has no synthesis figure (its run did not finish), and
-  the large core was last timed at -563.0 ps before its pipeline changes.
-- The small `gsk_cand_buf` alone misses 575 MHz by 6.3 ps on a port-to-port
-  path (`buf_req_valid_i` through the arbiter to `stale_o`). The large build
-  meets it with +24.4 ps, and so does the small `gsk_top` above. A
-  region register write and a scrub-interval write now take effect one cycle
-  later.
+- The design misses 575 MHz before placement on three groups of paths, in
+  the path controller's threshold headroom (-99.6 ps large, -84.6 ps small),
+  the scheduler's candidate records (-42.8 ps large) and rate recovery's
+  output order (-14.7 ps large). The synthesis section lists them.
+- In the candidate buffer a region register write and a scrub-interval
+  write take effect one cycle later, because both are registered ahead of
+  their checks.
 - The path-manager testbench drives no CRC pass with a nonzero gate or ramp.
   The gate and the ramp are tested in the core-level and top-level tests.
 - Within one ring, software must post the jobs of one region in occasion
