@@ -1,5 +1,6 @@
-# Both core instances are the same module, which its own run synthesizes once, so the
-# gsk_top run keeps only their ports under the plain name gsk_core.
+# DECODER CORES
+# Both core instances are the same module, which its own run synthesizes, so only their ports
+# stay here, under the plain name gsk_core.
 set cores [tee -q -s result.string select -list-mod {gsk_core$*}]
 if { [llength $cores] == 0 } {
   error "no decoder core instance found in $::env(DESIGN_NAME)"
