@@ -86,6 +86,8 @@ make lint test elab formal mutants
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
 | `make bler` | fixed-point model against a floating-point CA-SCL at the recommended descriptor values (outside CI) |
 | `make synth` | ASAP7 synthesis with the OpenROAD flow and OpenSTA timing (outside CI) |
+| `make pnr` | layout of every unit with the OpenROAD flow, one at a time, each checked by `syn/pnr_check.py` (outside CI); `make pnr-gsk_dma` runs one unit |
+| `make gl` | gate-level tests of the synthesized `gsk_top` at the reduced configuration, in Verilator and in Icarus from X (outside CI) |
 
 ## Measured results
 
@@ -176,7 +178,153 @@ commit. After 33 minutes it had finished lint, elab, `make formal` and the
 mutant proofs and 68 of the 132 simulation tests, and it was not waited
 for. At the CPU time above, two cores need at least 49 minutes.
 
+## Layout
+
+`make pnr` takes each unit through the stock OpenROAD flow on ASAP7 with one
+configuration (`syn/config.mk`) and one constraint file (`syn/gsk.sdc`) at
+575 MHz (1,739 ps), one unit at a time on four threads. `syn/pnr_check.py`
+reads the flow's reports of a run and passes it only when every signal net is
+routed, the detailed router reports no DRC violation, and neither setup nor
+hold slack is negative at the slow (WC) or the fast (BC) corner. A missing
+report or section fails the run. `make pnr-<unit>` lays out one unit and
+`make pnr-check-<unit>` checks a finished run again.
+
+Every port has separate minimum (20 ps) and maximum (a third of the period)
+input and output delays. They refer to a virtual clock whose latency stands
+for the clock tree insertion delay that the neighbouring flops share with the
+unit's own. Synthesis keeps that latency at zero, where the clock is ideal.
+The layout sets it to 120 ps (`PNR_IO_LATENCY`), which lies between the
+insertion delays of `gsk_dma` at the fast corner (86 to 106 ps) and
+at the slow corner (140 to 164 ps). Against a zero latency every input of
+`gsk_dma` needed about 100 ps of hold buffering after the tree was built, and
+the flow stopped at its buffer limit in the clock tree step. `rst_ni` keeps
+its false path.
+
+Units up to 40,000 cells are laid out whole at the large build. Larger units
+are laid out at the reduced configuration (`gsk_pkg::GskCfgReduced`: L=2,
+one core, 4 elements per path, N_MAX 128, a 128-word candidate buffer), which
+keeps every structure of a unit at smaller widths and depths. The scheduler,
+the encoder and the core stay past 40,000 cells even there (42,687, 54,988
+and 62,779 cells in the reduced `gsk_top`), so we lay out their submodules
+one by one. The encoder's own logic and buffer (4,118 cells) and the core's
+own logic, channel slots, plan RAMs and bank tables (16,592 cells) are not
+laid out on their own. Synthesis flattened the scheduler's top module into
+`gsk_top`, so its three submodules hold all of its cells.
+
+| unit | laid out | cells in synthesis |
+|---|---|---|
+| `gsk_err_ctrl` | whole, large | 1,400 (reduced) |
+| `gsk_dma` | whole, large | 7,974 |
+| `gsk_cand_buf` | whole, large, with its fakeram macros | 14,398 |
+| `gsk_rate_recovery` | whole, reduced | 22,754 (85,815 large) |
+| `gsk_planner` | whole, reduced | 24,440 (49,654 large) |
+| `gsk_host` | whole, large | 31,721 |
+| `gsk_sched` | by submodule, large: `gsk_sched_dispatch`, `gsk_sched_cands`, `gsk_sched_jobs` | 42,687 (reduced) |
+| `gsk_enc` | by submodule, reduced: `gsk_enc_rm`, `gsk_enc_front` | 54,988 (reduced), 104,352 large |
+| `gsk_core` | by submodule, reduced: `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl`, `gsk_step_engine` | 62,779 (reduced), 1,281,847 large |
+
+The reduced figures come from the hierarchy of the reduced `gsk_top`
+synthesis (`make gl`), the others from the `make synth` table above. The
+reduced configuration accepts N up to 128 only, so it decodes AL1
+candidates and no more, and it is not a product build.
+
+Results of `make pnr` so far. Run time is the sum of the flow's steps and
+peak memory the largest of any step, both from the flow's logs, on a shared
+8-core machine with other builds running beside it.
+
+| unit | build | cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC | unrouted | run time | peak memory | result | tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `gsk_dma` | large | 8,779 | 1,103.6 | +190.0 / +24.2 | +384.8 / +3.7 | 0 | 0 | 36.6 min | 3.46 GB | pass | 5206641 |
+| `gsk_err_ctrl` | large | 2,010 | 235.0 | +607.5 / +35.2 | +821.6 / +15.1 | 0 | 0 | 5.8 min | 1.86 GB | pass (second run) | 6b6cc55 |
+| `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
+| `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
+
+The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
+the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
+wires and lost the rest after routing and extraction, so hold is now
+repaired with a 25 ps margin (`HOLD_SLACK_MARGIN`), and the second run
+passed. The `gsk_cand_buf` run was killed by the system in its first
+detailed-routing pass at 10.5 GB, with 1,676 violations left at 70 % of that
+pass, so it has no final figures. After global routing it missed setup by
+110.1 ps at the slow corner from the ingest's input slice to the output
+`malformed_o`. That unit's clock tree reaches the flop with 384 ps of
+latency at the slow corner, against the 120 ps of the port clock, which takes
+264 ps from every output path. The port latency therefore has to follow each
+unit's own tree (for example set from the measured insertion delay after the
+clock tree step), and until then output paths of the larger units are timed
+too tight.
+
+Not laid out yet, with the command for each: `make pnr-gsk_cand_buf`
+(second run, with `PNR_CORES=2` to stay within memory), `make
+pnr-gsk_rate_recovery`, `make pnr-gsk_planner`, `make pnr-gsk_host`, `make
+pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands`, `make
+pnr-gsk_sched_jobs`, `make pnr-gsk_sequencer`, `make pnr-gsk_psum`, `make
+pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make
+pnr-gsk_enc_front` and `make pnr-gsk_step_engine`. `make pnr` runs them all.
+
+## Gate-level checks
+
+`make gl` synthesizes `gsk_top` at the reduced configuration with the flow's
+synthesis (`build/gl`) and runs three cocotb tests of `dv/gl` on it. The
+small `gsk_top` (525,793 cells) is too large to simulate at gate level here,
+while the reduced one has 259,388 cells. Its synthesis took 33 minutes with a
+peak of 2.5 GB. At the slow corner before placement it misses 575 MHz by
+79.3 ps, from the sequencer's node size to the path controller's `head_q`.
+This path crosses from `gsk_sequencer` to `gsk_path_ctrl`, so the
+submodule layouts of the core do not time it, and the reduced build is not a
+product build. The fakeram macros have
+behavioural models in `dv/gl` (`fakeram_256x128`, `fakeregfile_128x64`, the
+two that the reduced build uses), which spoil their contents when an enable
+or address is unknown.
+
+| test | simulator | what it checks | result |
+|---|---|---|---|
+| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | not finished (below) |
+| `test_gl_decode` | Icarus, netlist from X | same | expected failure (known issues) |
+| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up and the first fetches (427 cycles checked) | pass |
+
+`test_gl_decode` reuses the top-level bench of `dv/top`: it brings the block
+up, reads BUILD0 and BUILD1 against the reduced configuration, and decodes
+one clean AL1 candidate (A=12, N=128, L=2) whose job and candidate records
+must match the model. It runs once on the netlist with the ASAP7 cell models
+and once on the RTL at the same configuration, so that a netlist fault can
+be told from an RTL one. `test_gl_from_x` starts the netlist in Icarus with
+every flop and memory unknown (`*RVT*.v` and `empty.v` of the platform's cell
+models), releases reset, and checks at every cycle that each valid, ready and
+interrupt output is known, and that the AXI control fields, the response
+codes and the read data are known while their valid is asserted, through the
+bring-up register accesses, the BUILD reads, one descriptor fetch and the
+candidate-table read that follows it. The same monitor, given `m_axi_wdata`
+as well, fails at the ninth cycle after reset, so it does see unknown values
+in this netlist.
+
+The Icarus run of `test_gl_decode` starts from X as well. It fails at cycle
+220, when the first LLR beat is offered: `s_axis_llr_tready` turns unknown
+and the bench cannot read it. The same happens with the flop models below in
+place of the platform's, so it is X propagation and not a simulator race.
+Whether a flop of the ingest path is left unset by reset and zero fill, or
+the gate models are pessimistic, has not been found yet. The test stays in
+as an expected failure.
+
+In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
+from models in `dv/gl`, and every other cell from the platform. Verilator
+updates the platform's sequential UDPs before other flops and the RAM models
+sample the same edge. With them, a two-flop test read the new value instead
+of the old one, and `test_gl_decode` on the netlist ended after 300 cycles
+with an LLR error on the candidate, where the RTL detects it. Icarus keeps
+the platform's models, as the check from X asks. The Verilator build with
+the flop models had not finished when these results were written (its
+Verilator step alone took about 45 minutes on the shared machine), so the
+netlist has not yet passed the decode test in Verilator.
+
 ## Known issues
+
+- In Icarus from X, `s_axis_llr_tready` of the reduced `gsk_top` netlist
+  turns unknown when the first LLR beat is offered after reset
+  (`dv/gl/gl_runs.py::test_decode_netlist_icarus`, an expected failure). The
+  cause has not been analysed. The from-X check of `make gl`, which streams no
+  LLRs, passes.
 
 - AL8 misses the noise-only target. At the AL8 values (565, 8, 12) AL8
   noise-only candidates stop at 0.597 to 0.638 (large) and 0.603 to 0.624
@@ -242,4 +390,13 @@ for. At the CPU time above, two cores need at least 49 minutes.
   top-level tests of both builds and the proof behind mutant row 20 (about
   9 minutes) set the length.The time of a whole run on two cores was
   not measured (more than 33 minutes for less than the test phase).
-- Coverage is not measured yet, and no layout has been run.
+- Coverage is not measured yet.
+- Only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`. The `gsk_cand_buf` run
+  was killed at 10.5 GB in detailed routing and missed setup by 110.1 ps
+  after global routing, and the other units and submodules have not been laid
+  out (see Layout for the commands).
+- The port clock of the layout has one latency (120 ps) for every unit, while
+  the clock trees range from about 50 ps (`gsk_err_ctrl`, fast corner) to
+  384 ps (`gsk_cand_buf`, slow corner). Output paths of the larger units are
+  timed too tight and input hold too loose until the latency follows each
+  unit's own tree.
