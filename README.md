@@ -265,7 +265,7 @@ pnr-gsk_enc_front` and `make pnr-gsk_step_engine`. `make pnr` runs them all.
 ## Gate-level checks
 
 `make gl` synthesizes `gsk_top` at the reduced configuration with the flow's
-synthesis (`build/gl`) and runs three cocotb tests of `dv/gl` on it. The
+synthesis (`build/gl`) and runs the cocotb tests of `dv/gl` on it. The
 small `gsk_top` (525,793 cells) is too large to simulate at gate level here,
 while the reduced one has 259,388 cells. Its synthesis took 33 minutes with a
 peak of 2.5 GB. At the slow corner before placement it misses 575 MHz by
@@ -280,7 +280,7 @@ or address is unknown.
 | test | simulator | what it checks | result |
 |---|---|---|---|
 | `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass |
-| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | not finished (below) |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass |
 | `test_gl_decode` | Icarus, netlist from X | same | expected failure (known issues) |
 | `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up and the first fetches (427 cycles checked) | pass |
 
@@ -313,10 +313,11 @@ updates the platform's sequential UDPs before other flops and the RAM models
 sample the same edge. With them, a two-flop test read the new value instead
 of the old one, and `test_gl_decode` on the netlist ended after 300 cycles
 with an LLR error on the candidate, where the RTL detects it. Icarus keeps
-the platform's models, as the check from X asks. The Verilator build with
-the flop models had not finished when these results were written (its
-Verilator step alone took about 45 minutes on the shared machine), so the
-netlist has not yet passed the decode test in Verilator.
+the platform's models, as the check from X asks. With the flop models the
+netlist detects the candidate with the model's records and ends at the same
+simulated time as the RTL (1,735 ns). That build and run took 24 minutes
+with a peak of 5.0 GB, with `GSK_CXX_OPT=-O0 GSK_BUILD_JOBS=3` on the shared
+machine (`make gl` compiles at -O1 with two jobs unless these are set).
 
 ## Known issues
 
