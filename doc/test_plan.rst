@@ -606,7 +606,12 @@ so that the run from X shows it.
   reduced configuration and decodes one clean AL1 candidate (A=12, N=128,
   L=2). The job and candidate records must match the model. It runs on the
   netlist in Verilator with the platform's ASAP7 cell models and, as a
-  reference, on the RTL at the same configuration.
+  reference, on the RTL at the same configuration. In Verilator the two flop
+  cells of the netlist come from models in ``dv/gl``, because Verilator
+  updates the platform's sequential UDPs before other flops sample the same
+  edge. It also runs on the netlist in Icarus from X, where it is an expected
+  failure for now (``s_axis_llr_tready`` turns unknown at the first LLR
+  beat).
 - ``test_gl_from_x`` runs the netlist in Icarus with every flop and memory
   unknown. From the release of reset on, every valid, ready and interrupt
   output must be known in every cycle, and the AXI control fields, response
