@@ -238,6 +238,7 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_err_ctrl` | large | 2,010 | 235.0 | +607.5 / +35.2 | +821.6 / +15.1 | 0 | 0 | 5.8 min | 1.86 GB | pass (second run) | 6b6cc55 |
 | `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
 | `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
+| `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -254,9 +255,13 @@ unit's own tree (for example set from the measured insertion delay after the
 clock tree step), and until then output paths of the larger units are timed
 too tight.
 
-Not laid out yet, with the command for each: `make pnr-gsk_cand_buf`
-(second run, with `PNR_CORES=2` to stay within memory), `make
-pnr-gsk_rate_recovery`, `make pnr-gsk_planner`, `make pnr-gsk_host`, `make
+The `gsk_rate_recovery` run was stopped at the time limit of this round in
+the second detailed-routing pass, with 2,763 violations left at 60 % of it,
+so it has no final figures either.
+
+Not laid out to the end yet, with the command for each: `make
+pnr-gsk_cand_buf` (second run, with `PNR_CORES=2` to stay within memory),
+`make pnr-gsk_rate_recovery`, `make pnr-gsk_planner`, `make pnr-gsk_host`, `make
 pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands`, `make
 pnr-gsk_sched_jobs`, `make pnr-gsk_sequencer`, `make pnr-gsk_psum`, `make
 pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make
@@ -394,8 +399,9 @@ machine (`make gl` compiles at -O1 with two jobs unless these are set).
 - Coverage is not measured yet.
 - Only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`. The `gsk_cand_buf` run
   was killed at 10.5 GB in detailed routing and missed setup by 110.1 ps
-  after global routing, and the other units and submodules have not been laid
-  out (see Layout for the commands).
+  after global routing, the `gsk_rate_recovery` run was stopped in detailed
+  routing, and the other units and submodules have not been laid out (see
+  Layout for the commands).
 - The port clock of the layout has one latency (120 ps) for every unit, while
   the clock trees range from about 50 ps (`gsk_err_ctrl`, fast corner) to
   384 ps (`gsk_cand_buf`, slow corner). Output paths of the larger units are
