@@ -54,8 +54,9 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   copy-on-write stage banks, pipelined 2L-to-L selection, CRC bits checked
   against their expected values with RNTI masks, and an early-termination
   limit that scales with the sum of the candidate's recovered LLR magnitudes
-  and rises along the decode (`BASE_FACTOR`, `SLOPE_FACTOR`), one setting for
-  every level, code length and payload size.
+  and rises along the decode (`BASE_FACTOR`, `SLOPE_FACTOR`), with a CRC gate
+  on the same scale beside it (`GATE_FACTOR`), one setting for every level,
+  code length and payload size.
 - Polar encoder and rate matcher: CRC6 or CRC11 with parity-check bits and
   optional coded-bit interleaving for uplink control, CRC24C with RNTI
   scrambling and input interleaving for downlink loopback, N from 32 to N_MAX,
@@ -66,14 +67,15 @@ The interface is specified in `doc/interface.rst`, the arithmetic and
 microarchitecture in `doc/architecture.rst`, the test plan in
 `doc/test_plan.rst` and the design review in `doc/design_review.rst`. Software
 sees the block through `sw/include/gsk_regs.h`. The recommended values of
-`BASE_FACTOR` and `SLOPE_FACTOR` are in the decode descriptor section of the
+`BASE_FACTOR`, `SLOPE_FACTOR` and `GATE_FACTOR` are in the decode descriptor section of the
 interface specification.
 
 ## Running
 
 The checks run on a Debian machine with Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy and the OpenROAD flow on the path. Python
-packages are pinned in `dv/requirements.txt`.
+packages are pinned in `dv/requirements.txt`. `.ci/run` installs what it
+needs and runs every check of CI.
 
 ```
 python3 -m pip install -r dv/requirements.txt
@@ -83,55 +85,53 @@ make lint test coverage elab formal mutants
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | model, unit, core-level and top-level tests on both builds |
+| `make test` | model, unit, core-level and top-level tests on both builds, every testbench built with coverage counters |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the data that the last `make test` left, per build and in total (`dv/coverage`) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row, or proves the copy equivalent (`make mutant-proofs` and `make mutant-runs` are its two halves) |
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
-| `make bler` | fixed-point model against a floating-point CA-SCL, noise-only cycles and false-detection estimate at the recommended limit (outside CI) |
+| `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row, or proves the copy equivalent (`make mutant-proofs` and `make mutant-runs` are its two halves) |
+| `make bler` | fixed-point model against a floating-point CA-SCL, BLER floor, noise-only cycles and false-detection estimate at the recommended setting (outside CI) |
 | `make synth` | ASAP7 synthesis with the OpenROAD flow, the core once and `gsk_top` with its cores as black boxes, and OpenSTA timing of the linked netlists (outside CI) |
+| `make pnr` | layout of every unit with the OpenROAD flow, one at a time, each checked by `syn/pnr_check.py` (outside CI); `make pnr-gsk_dma` runs one unit |
+| `make gl` | gate-level tests of the synthesized `gsk_top` at the reduced configuration, in Verilator and in Icarus from X (outside CI) |
 
 ## Measured results
 
 Every figure below was measured by the make target named with it. Cycle
-counts come from Verilator simulation of the RTL.
+counts come from Verilator simulation of the RTL. The RTL rows are those of
+the CI run at commit b5cbc1a (see CI below), at the recommended setting
+(BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32).
 
 | figure | large | small | requirement | target |
 |---|---|---|---|---|
-| target code (N=512, K=64, AL4) at the recommended setting, last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
+| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
 | same code, decoder core alone, task to result | 680 cycles | 781 cycles | | `make test` (`test_latency_target`) |
-| noise-only mean cycles over a full decode at the recommended setting, A=40, one / four RNTIs, AL1 | 0.756 / 0.745 | 0.755 / 0.726 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) |
+| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.756 / 0.745 | 0.755 / 0.726 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) |
 | same, AL2 | 0.740 / 0.745 | 0.673 / 0.718 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) |
 | same, AL4 | 0.706 / 0.674 | 0.672 / 0.665 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) |
 | same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) |
 | same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) |
 | same, AL4 with A=100 | 0.897 / 0.916 | 0.864 / 0.877 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
-| AL4 noise-only, CRC bits only, one / four RNTIs (other rows in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
-| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels, recommended setting | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
-| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / 0.52 dB | | at most 0.3 dB | `make bler` (`--parts gap`) |
-| noise-only budgeted cycles in the model at the recommended limit, cells (level, payload size, N, LLR scale) above 0.60, 30 candidates a cell | 118 of 138 (worst 0.937) | 92 of 114 (worst 0.857) | at most 0.60 | `dv/bler/sweep.py` |
-| false-detection estimate in the model, four RNTIs, mean over the same cells | 4.3e-5 | 1.1e-5 | floating-point CA-SCL at L=8, 1.9e-6 | `dv/bler/sweep.py` |
-| RTL line coverage after exclusions | 99.7 % | 99.7 % | at least 90 % (99.8 % both builds) | `make coverage` |
-| RTL branch coverage after exclusions | 97.8 % | 97.9 % | at least 90 % (98.1 % both builds) | `make coverage` |
-| test-plan cover points hit | 29 of 29 | 27 of 27 | every point | `make coverage` |
+| AL4 noise-only with CRC kills only, one / four RNTIs (other levels in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
+| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
+| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.14 / 0.22 dB | | at most 0.3 dB | `make bler` (gap part) |
+| RTL line coverage after exclusions, both builds 99.8 % | 99.7 % | 99.6 % | at least 90 % | `make coverage` |
+| RTL branch coverage after exclusions, both builds 98.3 % | 98.0 % | 97.9 % | at least 90 % | `make coverage` |
+| test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` |
 
-The RTL rows above were measured on the scaled limit at the recommended
-setting (11, 56) with GATE_FACTOR 32, by `python3 -m pytest -n 3
-dv/unit/core/test_core.py -k "latency_target or noise_fraction"` and
-`python3 -m pytest -n 3 dv/top/test_top.py -k "test_top_latency or
-test_top_busy_fraction"` (both builds, within the runs listed in the test
-plan). The noise-fraction tests decoded 24 noise-only candidates a row near
-each level's crossing, and the small build ran them at L=4.
+The noise-fraction tests decode 24 noise-only candidates a row near each
+level's crossing, and the small build runs them at L=4. The gap row comes
+from `python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting
+11,56,32` (N=512, K=64, L=8, QPSK over AWGN, one RNTI, 2,000 frames a point,
+617 s), the first part of `make bler`. The same run with the gate off and
+the limit at (13, 61) gave 0.38 / 0.52 dB, which is why the gate is part of
+the rule. Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
+all detected (`make bler`, clean part, 20 each). The other figures of the
+model (noise-only cycles over every level, payload size, N and LLR scale, and
+the false-detection estimate) are in the microarchitecture specification,
+with what was and was not run.
 
-The model rows come from `python3 dv/bler/sweep.py --frames 60
---noise-frames 30 --setting 20,51 --setting 13,61 --setting 8,67` (17
-minutes on a shared 8-core machine) at the recommended (13, 61), written
-(BASE_FACTOR, SLOPE_FACTOR). That sweep lost no correct frame to the limit
-in 4,140 frames over every level, payload sizes 12 to 140 bits and N from
-128 to 1,024, from each crossing to 3 dB above it, and counted no false
-detection. The gap row comes from `python3 dv/bler/run_bler.py --parts gap`
-(N=512, K=64, L=8, QPSK over AWGN, one RNTI, 2,000 frames a point, 649 s),
-which is the first part of `make bler`.
+### Synthesis
 
 Synthesis on ASAP7 (`make synth`, the OpenROAD flow's synthesis, timed with
 OpenSTA at the slow corner at 575 MHz, ideal clock and no wires, before
@@ -139,23 +139,28 @@ placement). The decoder core is synthesized once in its own run, the
 `gsk_top` run keeps both core instances as black boxes, and OpenSTA links the
 two netlists, so the paths through the core ports are timed as in a flat
 netlist. `make synth` does this for the large build, and
-`make synth GSK_SYN_BUILD=small` for the small one. The tree column says which
-version of the design each row was measured on.
+`make synth GSK_SYN_BUILD=small` for the small one. The tree column gives the
+commit each row was measured on. Commit f46f7ed has the timing fixes of the
+prefix counter, the ingest and the encoder's CRC, and comes before the scaled
+limit and gate, the per-ring dispatch stage and the scrub pass counter. The
+decoder core and rate recovery have changed since, for the scaled limit and
+gate, so no row below times their current RTL except the one marked d932aed.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
-| `gsk_top` | large | 2,981,851 | 245,849 | -99.6 ps | current except the encoder's CRC update |
-| `gsk_top` | small | 523,574 | 58,304 | -84.6 ps | current |
-| `gsk_core` | large | 1,316,273 | 101,964 | -99.6 ps | current |
-| `gsk_core` | small | 265,473 | 26,858 | -84.6 ps | current |
+| `gsk_top` | large | 2,981,851 | 245,849 | -99.6 ps | f46f7ed top, b2e1ecd core |
+| `gsk_top` | small | 523,574 | 58,304 | -84.6 ps | f46f7ed |
+| `gsk_core` | large | CORE2_CELLS | CORE2_FLOPS | CORE2_SLACK | d932aed (scaled limit and gate) |
+| `gsk_core` | large | 1,316,273 | 101,964 | -99.6 ps | b2e1ecd |
+| `gsk_core` | small | 265,473 | 26,858 | -84.6 ps | f46f7ed |
 | `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | before the CRC update and the prefix-counter change |
-| `gsk_enc` | small | 74,572 | 5,747 | +216.8 ps | current |
-| `gsk_cand_buf` | large | 14,071 | 2,411 | +181.3 ps | current |
-| `gsk_cand_buf` | small | 10,588 | 1,799 | +233.0 ps | current |
-| `gsk_rate_recovery` | large | 85,815 | 9,896 | +159.5 ps | with the row-organized staging array |
-| `gsk_host` | large | 31,721 | 5,025 | +234.5 ps | before the encoder, the CRC rule fields and the release counting |
+| `gsk_enc` | small | 74,572 | 5,747 | +216.8 ps | 4fef2f5 |
+| `gsk_cand_buf` | large | 14,071 | 2,411 | +181.3 ps | f46f7ed |
+| `gsk_cand_buf` | small | 10,588 | 1,799 | +233.0 ps | f46f7ed |
+| `gsk_rate_recovery` | large | 85,815 | 9,896 | +159.5 ps | before the scale sum |
+| `gsk_host` | large | 31,721 | 5,025 | +234.5 ps | before the encoder, the CRC rule fields, the release counting and the per-ring dispatch stage |
 | `gsk_planner` | large | 49,654 | 5,875 | +705.1 ps | before the prefix-counter change |
-| `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps | current (unchanged since) |
+| `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps | unchanged since |
 
 Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
 macros among them. The counts of `gsk_top` include both cores. Run times and
@@ -171,17 +176,17 @@ A flat large `gsk_top` run had not finished after 3 h 45 min at a peak of
 9.8 GB, because it synthesized the same core twice. The flat small run took
 52 minutes.
 
-Three groups of paths fail, none of them between the core and the rest of
-the design:
+On f46f7ed three groups of paths fail, none of them between the core and
+the rest of the design:
 
 | start | end | large | small |
 |---|---|---|---|
-| `u_sequencer/node_size_log2_o` | `u_path_ctrl/head_q[23:26]` (threshold headroom) | -99.6 ps | -84.6 ps |
+| `u_sequencer/node_size_log2_o` | `u_path_ctrl/head_q[23:26]` (limit headroom) | -99.6 ps | -84.6 ps |
 | `u_sched.u_dispatch/retry_valid_q[3]` | `u_sched.u_cands/rec_q` (candidate records) | -42.8 ps | met |
 | `u_rate_recovery.u_order/emit_index_q[1]` | `u_rate_recovery.u_order/emit_index_q[5]`, through `u_gather` | -14.7 ps | met |
 
-The large core by submodule, from the Yosys statistics of its hierarchical
-netlist (modules under 1,000 gates are counted in their parent):
+The large core by submodule at b2e1ecd, from the Yosys statistics of its
+hierarchical netlist (modules under 1,000 gates are counted in their parent):
 
 | submodule | cells | share | flops |
 |---|---|---|---|
@@ -218,113 +223,255 @@ banks themselves:
   macros of 4 words. That is the low occupancy that the design review turned
   down for RAM macros.
 
+### Layout
+
+`make pnr` takes each unit through the stock OpenROAD flow on ASAP7 with one
+configuration (`syn/config.mk`) and one constraint file (`syn/gsk.sdc`) at
+575 MHz (1,739 ps), one unit at a time on four threads. `syn/pnr_check.py`
+reads the flow's reports of a run and passes it only when every signal net is
+routed, the detailed router reports no DRC violation, and neither setup nor
+hold slack is negative at the slow (WC) or the fast (BC) corner. A missing
+report or section fails the run. `make pnr-<unit>` lays out one unit and
+`make pnr-check-<unit>` checks a finished run again.
+
+Every port has separate minimum (20 ps) and maximum (a third of the period)
+input and output delays. They refer to a virtual clock whose latency stands
+for the clock tree insertion delay that the neighbouring flops share with the
+unit's own. Synthesis keeps that latency at zero, where the clock is ideal.
+The layout sets it to 120 ps (`PNR_IO_LATENCY`), which lies between the
+insertion delays of `gsk_dma` at the fast corner (86 to 106 ps) and
+at the slow corner (140 to 164 ps). Against a zero latency every input of
+`gsk_dma` needed about 100 ps of hold buffering after the tree was built, and
+the flow stopped at its buffer limit in the clock tree step. `rst_ni` keeps
+its false path.
+
+Units up to 40,000 cells are laid out whole at the large build. Larger units
+are laid out at the reduced configuration (`gsk_pkg::GskCfgReduced`: L=2,
+one core, 4 elements per path, N_MAX 128, a 128-word candidate buffer), which
+keeps every structure of a unit at smaller widths and depths. The scheduler,
+the encoder and the core stay past 40,000 cells even there (42,687, 54,988
+and 62,779 cells in the reduced `gsk_top`), so we lay out their submodules
+one by one. The encoder's own logic and buffer (4,118 cells) and the core's
+own logic, channel slots, plan RAMs and bank tables (16,592 cells) are not
+laid out on their own. Synthesis flattened the scheduler's top module into
+`gsk_top`, so its three submodules hold all of its cells.
+
+| unit | laid out | cells in synthesis |
+|---|---|---|
+| `gsk_err_ctrl` | whole, large | 1,400 (reduced) |
+| `gsk_dma` | whole, large | 7,974 |
+| `gsk_cand_buf` | whole, large, with its fakeram macros | 14,398 |
+| `gsk_rate_recovery` | whole, reduced | 22,754 (85,815 large) |
+| `gsk_planner` | whole, reduced | 24,440 (49,654 large) |
+| `gsk_host` | whole, large | 31,721 |
+| `gsk_sched` | by submodule, large: `gsk_sched_dispatch`, `gsk_sched_cands`, `gsk_sched_jobs` | 42,687 (reduced) |
+| `gsk_enc` | by submodule, reduced: `gsk_enc_rm`, `gsk_enc_front` | 54,988 (reduced), 104,352 large |
+| `gsk_core` | by submodule, reduced: `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl`, `gsk_step_engine` | 62,779 (reduced), 1,281,847 large |
+
+The reduced figures come from the hierarchy of the reduced `gsk_top`
+synthesis (`make gl`), the others from the `make synth` table above. The
+reduced configuration accepts N up to 128 only, so it decodes AL1
+candidates and no more, and it is not a product build.
+
+Results of `make pnr` so far. Run time is the sum of the flow's steps and
+peak memory the largest of any step, both from the flow's logs, on a shared
+8-core machine with other builds running beside it.
+
+| unit | build | cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC | unrouted | run time | peak memory | result | tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `gsk_dma` | large | 8,779 | 1,103.6 | +190.0 / +24.2 | +384.8 / +3.7 | 0 | 0 | 36.6 min | 3.46 GB | pass | 5206641 |
+| `gsk_err_ctrl` | large | 2,010 | 235.0 | +607.5 / +35.2 | +821.6 / +15.1 | 0 | 0 | 5.8 min | 1.86 GB | pass (second run) | 6b6cc55 |
+| `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
+| `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
+| `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
+
+The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
+the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
+wires and lost the rest after routing and extraction, so hold is now
+repaired with a 25 ps margin (`HOLD_SLACK_MARGIN`), and the second run
+passed. The `gsk_cand_buf` run was killed by the system in its first
+detailed-routing pass at 10.5 GB, with 1,676 violations left at 70 % of that
+pass, so it has no final figures. After global routing it missed setup by
+110.1 ps at the slow corner from the ingest's input slice to the output
+`malformed_o`. That unit's clock tree reaches the flop with 384 ps of
+latency at the slow corner, against the 120 ps of the port clock, which takes
+264 ps from every output path. The port latency therefore has to follow each
+unit's own tree (for example set from the measured insertion delay after the
+clock tree step), and until then output paths of the larger units are timed
+too tight.
+
+The `gsk_rate_recovery` run was stopped in its second detailed-routing pass,
+with 2,763 violations left at 60 % of it, so it has no final figures either.
+
+Not laid out to the end yet, with the command for each: `make
+pnr-gsk_cand_buf` (second run, with `PNR_CORES=2` to stay within memory),
+`make pnr-gsk_rate_recovery`, `make pnr-gsk_planner`, `make pnr-gsk_host`, `make
+pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands`, `make
+pnr-gsk_sched_jobs`, `make pnr-gsk_sequencer`, `make pnr-gsk_psum`, `make
+pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make
+pnr-gsk_enc_front` and `make pnr-gsk_step_engine`. `make pnr` runs them all.
+
+### Gate-level checks
+
+`make gl` synthesizes `gsk_top` at the reduced configuration with the flow's
+synthesis (`build/gl`) and runs the cocotb tests of `dv/gl` on it. The
+small `gsk_top` (525,793 cells) is too large to simulate at gate level here,
+while the reduced one has 259,388 cells. Its synthesis took 33 minutes with a
+peak of 2.5 GB. At the slow corner before placement it misses 575 MHz by
+79.3 ps, from the sequencer's node size to the path controller's `head_q`.
+This path crosses from `gsk_sequencer` to `gsk_path_ctrl`, so the
+submodule layouts of the core do not time it, and the reduced build is not a
+product build. The fakeram macros have
+behavioural models in `dv/gl` (`fakeram_256x128`, `fakeregfile_128x64`, the
+two that the reduced build uses), which spoil their contents when an enable
+or address is unknown.
+
+| test | simulator | what it checks | result |
+|---|---|---|---|
+| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass |
+| `test_gl_decode` | Icarus, netlist from X | same | expected failure (known issues) |
+| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up and the first fetches (427 cycles checked) | pass |
+
+`test_gl_decode` reuses the top-level bench of `dv/top`: it brings the block
+up, reads BUILD0 and BUILD1 against the reduced configuration, and decodes
+one clean AL1 candidate (A=12, N=128, L=2) whose job and candidate records
+must match the model. It runs once on the netlist with the ASAP7 cell models
+and once on the RTL at the same configuration, so that a netlist fault can
+be told from an RTL one. `test_gl_from_x` starts the netlist in Icarus with
+every flop and memory unknown (`*RVT*.v` and `empty.v` of the platform's cell
+models), releases reset, and checks at every cycle that each valid, ready and
+interrupt output is known, and that the AXI control fields, the response
+codes and the read data are known while their valid is asserted, through the
+bring-up register accesses, the BUILD reads, one descriptor fetch and the
+candidate-table read that follows it. The same monitor, given `m_axi_wdata`
+as well, fails at the ninth cycle after reset, so it does see unknown values
+in this netlist.
+
+The Icarus run of `test_gl_decode` starts from X as well. It fails at cycle
+220, when the first LLR beat is offered: `s_axis_llr_tready` turns unknown
+and the bench cannot read it. The same happens with the flop models below in
+place of the platform's, so it is X propagation and not a simulator race.
+Whether a flop of the ingest path is left unset by reset and zero fill, or
+the gate models are pessimistic, has not been found yet. The test stays in
+as an expected failure.
+
+In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
+from models in `dv/gl`, and every other cell from the platform. Verilator
+updates the platform's sequential UDPs before other flops and the RAM models
+sample the same edge. With them, a two-flop test read the new value instead
+of the old one, and `test_gl_decode` on the netlist ended after 300 cycles
+with an LLR error on the candidate, where the RTL detects it. Icarus keeps
+the platform's models, as the check from X asks. With the flop models the
+netlist detects the candidate with the model's records and ends at the same
+simulated time as the RTL (1,735 ns). That build and run took 24 minutes
+with a peak of 5.0 GB, with `GSK_CXX_OPT=-O0 GSK_BUILD_JOBS=3` on the shared
+machine (`make gl` compiles at -O1 with two jobs unless these are set).
+
+### Proofs, mutants and CI
+
 `make formal` proves the job tracker's exactly-once, in-order completion
 (k-induction, depth 12), the bank tables' reference counts (k-induction, depth
 4, at L=4 and three stages) and the path manager's active-path count with the
 bank table (PDR, unbounded, cancel held off), each with a bounded check beside
-it. All six passed in the CI run below.
+it. `make mutants` applies the 30 deliberate test bugs of
+`dv/mutants/mutants.tsv`: 25 are killed by their tests, 3 are proved
+equivalent (rows 21, 31 and 34, the last two by SymbiYosys miters of the
+original and the mutated unit), and 2 are waived with their reasons (rows 20
+and 26, each proved equal by eqy with the mutated register left unmatched).
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 16.0 minutes on
-8 cores, with two syntheses running beside it. The tests took 13.3 minutes
-(555 passed, 23 expected failures from the reviews of the early-termination
-rule), with lint, elab, `make formal` and the four mutant proofs beside them,
-and the other 26 mutant runs 2.7 minutes after them (29 of 30 killed, proved
-equivalent or waived, 1 known survivor). It used 5,851 s of CPU time, against
-7,470 s before testbench builds went through ccache and the mutant proofs were
-cut down.
+CI (`.ci/run` on a clean clone with an empty HOME) on 8 cores passed at
+commit b5cbc1a in 27.6 minutes: 1,636 tests passed with 28 expected
+failures, lint, elab, the six proofs and coverage passed, and all 30 mutant
+rows were killed, proved equivalent or waived. It used 4,948 s of CPU time.
+A layout, two syntheses and a gate-level build ran beside it on the same
+machine. TWOCORE_SENTENCE
 
-A run of `.ci/run` on two cores (`taskset -c 0,1`, so that `nproc` gives 2,
-pytest runs two workers and make runs three jobs) was started on the same
-commit. After 33 minutes it had finished lint, elab, `make formal` and the
-mutant proofs and 68 of the 132 simulation tests, and it was not waited
-for. At the CPU time above, two cores need at least 49 minutes.
+## Release status
 
-Every testbench is now built with coverage counters, and `make coverage`
-runs after the tests. The counters add about 12 % to the CPU time of a
-testbench build and no run time that could be measured. `make test` on a
-clean build folder took 21.9 minutes with three workers on the shared
-machine (2,915 s of CPU time), and `make coverage` took 5 s. The whole
-`.ci/run` has not been run again. With 12 % added to all of the CPU time
-above (6,550 s), two cores need at least 55 minutes.
+This tree is not release 1.0. Every feature is in RTL and tested at the top
+level, but these stand between it and the release:
+
+- the noise-only cycle target and the false-detection target of the early
+  termination (known issues);
+- one known hang, the crossed occasions of two regions on both rings (design
+  review R1);
+- the layout runs: only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`;
+- timing at 575 MHz before placement, which the core's limit headroom, the
+  scheduler's candidate records and rate recovery's output order miss;
+- the gate-level decode in Icarus from X.
 
 ## Known issues
 
-- The noise-only cycle target is missed at the recommended limit (13, 61).
-  In the model sweep 118 of 138 cells (large build) and 92 of 114 (small)
-  stay above 0.60 of a full decode, with AL4 at about 0.82 for A=40 and the
-  worst cells at 0.93 (A=140, N=1,024). Only A=12 meets it at AL4 to AL16.
-  Near a level's crossing the metric of a correct path reaches that of the
-  best noise-only path, so a limit that keeps correct paths stops noise late
-  (model tests `test_noise_cycles_*`, expected failures). In the RTL at
-  (11, 56) with GATE_FACTOR 32, AL1, AL2 and AL4 with A=40 and AL4 with
-  A=100 miss it on both builds (0.67 to 0.92 of a full decode,
-  `test_noise_fraction`, `_al1`, `_al2` and `_a100` are expected failures),
-  while AL8 and AL16 meet it (0.31 to 0.40).
-- The false-detection estimate misses the floating-point CA-SCL's. With the
-  hard CRC rule and no fork after the last payload bit, up to L paths reach
-  the end checked by the tail bits only (21 for K=64, 17 for A=140). The
-  estimate at the recommended limit is 4.3e-5 with four RNTIs at L=8 (mean
-  over the sweep's cells, 1.8e-4 in the worst cell) against 1.9e-6 for the
-  floating-point CA-SCL. None was counted in the sweep.
-- The CRC gate lets noise-only candidates through when GATE_FACTOR is high
-  and the limit is off (3 of 40 at GATE_FACTOR 255, AL4, four RNTIs), and
-  the false-detection estimate does not count gate flips
-  (`test_gate_without_limit_noise_not_detected`,
-  `test_estimate_counts_gate_flips`, expected failures).
-- Two paths lose the codeword of `test_list2_rep_crc_bit_small_lambda`
-  (expected failure), whose REP decision at p_2 leans the wrong way with a
-  small abs(lambda). The hard CRC rule kills that path, where the former gate
-  kept it.
-- The fixed-point model misses the 0.3 dB BLER target: the gap to the
-  floating-point CA-SCL at 1e-2 is 0.38 dB at AL4 and 0.52 dB at AL8
-  (`make bler`, gap part, 2,000 frames a point). The limit loses no correct
-  frame there. The loss comes from the hard CRC rule, which kills a correct
-  path whose decision at a CRC bit is wrong. A gate on such mismatches, as
-  in the former rule, recovers part of it and raises the false-detection
-  estimate.
-- The BLER floor check (`make bler`, `--parts floor`, 10,000 frames a point
-  for every level) and the 500-candidate noise part have not been run.
-- The large `gsk_top` has no synthesis figure (its run did not finish), and
-  the large core was last timed at -563.0 ps before its pipeline changes.
-- The small `gsk_cand_buf` alone misses 575 MHz by 6.3 ps on a port-to-port
-  path (`buf_req_valid_i` through the arbiter to `stale_o`). The large build
-  meets it with +24.4 ps, and so does the small `gsk_top` above. A
-  region register write and a scrub-interval write now take effect one cycle
-  later.
-- The design misses 575 MHz before placement on three groups of paths, in
-  the path controller's threshold headroom (-99.6 ps large, -84.6 ps small),
-  the scheduler's candidate records (-42.8 ps large) and rate recovery's
-  output order (-14.7 ps large). The synthesis section lists them.
-- In the candidate buffer a region register write and a scrub-interval
-  write take effect one cycle later, because both are registered ahead of
-  their checks.
-- Within one ring, software must post the jobs of one region in occasion
-  order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
+- The noise-only cycle target is missed at the recommended setting for AL1,
+  AL2 and AL4 with A=40 (0.67 to 0.76 of a full decode in the core tests) and
+  for AL4 with A=100 (0.86 to 0.92), on both builds (`test_noise_fraction`,
+  `_al1`, `_al2`, `_a100` and the model's `test_noise_cycles_*` are expected
+  failures). AL8 and AL16 meet it (0.31 to 0.40). The best noise-only path
+  and the correct path near a level's crossing follow similar courses when
+  both are divided by the LLR scale, so a limit that keeps the BLER stops
+  noise late. Two settings were tried to the end: (13, 61) with the hard CRC
+  rule, and (11, 56, 32) with the gate, which is the better of the two and is
+  recommended.
+- The false-detection estimate misses the floating-point CA-SCL's. At the
+  recommended setting the estimate with four RNTIs at L=8 is 2.3e-5 (mean of
+  seven cells of the model search), against 1.9e-6. After the last payload
+  bit no path forks, so up to L paths are checked by the CRC tail only (21
+  bits for K=64), and the gate lets a weak tail bit through. No false
+  detection was counted at the recommended setting.
+- With the limit on, the false-detection estimate rises with GATE_FACTOR, and
+  no bound on the number of gated CRC bits per path is specified (design
+  review N1). The estimate itself undercounts with a wide gate, because the
+  survey keeps the hard decision at a gated tail bit (N2,
+  `test_estimate_counts_gate_flips` is an expected failure).
+- The BLER floor check (`make bler`, floor part, 10,000 frames a point for
+  every level) and the 500-candidate noise part have not been run at the
+  recommended setting, so the absence of a floor above the crossing is not
+  confirmed.
 - Posting each region in occasion order within each ring is not enough. When
   both rings fill their slots with jobs of one region's next occasion and the
   job that closes the other region's occasion waits behind them, both
   releases wait for each other until REGION_RELEASE.FORCE is written (design
   review R1, `test_top_ring_crossed_occasions` is an expected failure).
+- Within one ring, software must post the jobs of one region in occasion
+  order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
+- The design misses 575 MHz before placement on three groups of paths: the
+  path controller's limit headroom (-99.6 ps large and -84.6 ps small, before
+  the scaled limit; CORE2_KNOWN), the scheduler's candidate records (-42.8 ps
+  large) and rate recovery's output order (-14.7 ps large). The scale sum
+  that rate recovery now forms during its copy has not been timed.
+- Only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`. `gsk_cand_buf` was
+  killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
+  global routing, `gsk_rate_recovery` (reduced) was stopped in detailed
+  routing with 2,763 violations, and the other units and submodules have not
+  been laid out (see Layout for the commands).
+- The port clock of the layout has one latency (120 ps) for every unit, while
+  the clock trees range from about 50 ps (`gsk_err_ctrl`, fast corner) to
+  384 ps (`gsk_cand_buf`, slow corner). Output paths of the larger units are
+  timed too tight and input hold too loose until the latency follows each
+  unit's own tree.
+- In Icarus from X, `s_axis_llr_tready` of the reduced `gsk_top` netlist
+  turns unknown when the first LLR beat is offered after reset
+  (`dv/gl/gl_runs.py::test_decode_netlist_icarus`, an expected failure). The
+  cause has not been analysed. The from-X check of `make gl`, which streams no
+  LLRs, passes. In Verilator the netlist passes only with the models of its
+  two flop cells in `dv/gl`, because the platform's sequential UDPs race.
+- The reduced configuration misses 575 MHz by 79.3 ps on the same path from
+  the sequencer to the path controller, which the submodule layouts of the
+  core do not time.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
   with the block. Responses that arrive after the reset are not defined by the
   specification.
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- CI takes 16 minutes on 8 cores, against the ten minutes aimed at. The
-  top-level tests of both builds and the proof behind mutant row 20 (about
-  9 minutes) set the length.The time of a whole run on two cores was
-  not measured (more than 33 minutes for less than the test phase).
-- From a random initial state, every DMA unit test stops at the first clock
-  edge, before reset is applied, on `ready_matches_skid_a` of the AW skid
-  buffer (`gsk_skid`), and every path-manager unit test on `one_winner_a`
-  (`gsk_path_select`) or `list_size_a` (`gsk_sorter`). The 23 tests are
-  expected failures until the assertions allow for the state before the
-  first reset. Since they end at the first edge, no test reaches the DMA's
-  split-burst abort, and mutant rows 19, 22, 24, 25 and 37, whose tests are
-  among them, read as survivors in `make mutants`.
+- CI takes 27.6 minutes on 8 cores beside other work, within the half hour
+  aimed at only narrowly. The top-level aggregation-level test of the large
+  build (21 minutes) sets the length.
 - Coverage leaves three encoder abort arms uncovered (an abort in the cycle
   a job is handed over, during input interleaving and while the last beats
-  are in flight), and the default read arm of the fully mapped region block.
-  The test plan lists them.
-- No layout has been run.
+  are in flight), the DMA's split-burst abort at the top level, and the
+  default read arm of the fully mapped region block. The test plan lists
+  them.
+- The walk counter of the encoder's frozen-set walk still repeats the
+  planner's, although both now share one pre-frozen function.
