@@ -688,9 +688,11 @@ decision LLR) and takes its hard decision d = hd(lambda). The expected bit is
 s_j (bit 23 - j of s) for j < 8. For j >= 8, RNTI r expects s_j XOR bit 15 -
 (j - 8) of RNTI r, and only the RNTIs in the path's 4-bit mask count.
 
-The gate of the task is 0 at L = 1 and otherwise min(127, (S x GATE_FACTOR)
->> (log2 N + 4)). The core forms it with the limit's products when the task
-starts.
+The gate of the task is 0 at L = 1 or with LIMIT_ENABLE clear, and otherwise
+min(127, (S x GATE_FACTOR) >> (log2 N + 4)). The core forms it with the
+limit's products when the task starts. The gate runs only beside the limit,
+because a noise path can pass every CRC bit through a wide gate, and only the
+limit then stops it.
 
 - **j < 8.** If d equals s_j nothing changes. Otherwise, with abs(lambda)
   below the gate, the path takes s_j and adds abs(lambda) (sat16), and at or

@@ -227,7 +227,7 @@ noise-only runs use fixed seeds apart from the BLER run.
      - ``test_noise_cycles_al4_in_mixed_job`` (model, passes through the
        level selection), ``test_noise_cycles_al8_values`` (model, expected
        failure), ``test_noise_cycles_al4_values``, core
-       ``test_noise_fraction_al8``, top ``test_top_level_profiles``; the
+       ``test_noise_fraction_al8``, top ``test_top_limit_mixed_levels`` (carried over from the profile test); the
        2,000-candidate runs were outside the make targets
    * - E2
      - CRC_GATE of 128 or more never kills, and the descriptor accepts any
@@ -240,7 +240,7 @@ noise-only runs use fixed seeds apart from the BLER run.
        false-detection run.
      - ``test_wide_gate_noise_not_detected`` (model, now through
        validation), host ``illegal_fields_in_order``, top
-       ``test_top_termination_checks``
+       ``test_top_limit_word3_ends`` (carried over)
    * - E3
      - At L = 1 with CRC_GATE above 0, a CRC bit whose hard decision
        disagrees below the gate takes the expected bit and the decode goes
@@ -253,7 +253,7 @@ noise-only runs use fixed seeds apart from the BLER run.
        still applies at L = 1 (row L6).
      - ``test_list1_crc_leaf_decides_as_sc``,
        ``test_list1_frame_decides_as_sc`` (model), core
-       ``test_single_path_gate``, top ``test_top_termination_checks``
+       ``test_single_path_rule``, top ``test_top_limit_word3_ends`` (both carried over)
    * - E4
      - The AL4 noise-only candidate of seed (2718, 3722) at -4.25 dB with
        four RNTIs is reported with a random payload at metric 540 at the
@@ -653,12 +653,13 @@ Rows E1 to E11 and L1 to L12 under the scaled limit
 ---------------------------------------------------
 
 The rule reviewed above was replaced by the limit that scales with the LLR
-scale S (BASE_FACTOR, SLOPE_FACTOR, LIMIT_ENABLE in decode descriptor word 3),
-the hard CRC rule and no limit at L = 1. CRC_GATE, THRESHOLD_RAMP and the
+scale S (BASE_FACTOR, SLOPE_FACTOR, LIMIT_ENABLE in decode descriptor word 3)
+with a CRC gate on the same scale (GATE_FACTOR), which runs only beside the
+limit, and neither limit nor gate at L = 1. CRC_GATE, THRESHOLD_RAMP and the
 per-level profile are gone, and BAD_TERMINATION is no longer raised. Each
-case above was carried over to the new rule in the model, at the recommended
-(13, 61) unless the row says otherwise. The new rule has not yet had a
-review of its own.
+case above was carried over to the new rule in the model, first at (13, 61)
+with the hard CRC rule and then at the recommended (11, 56, 32). The new
+rule's own review follows this table.
 
 .. list-table::
    :header-rows: 1
@@ -668,43 +669,49 @@ review of its own.
      - status under the scaled limit
      - covering model test
    * - E1, L3, L4, L5, L9
-     - Open. The noise-only target is missed at every level near its
-       crossing and for payload sizes of 40 bits and more (0.75 to 0.92 of
-       a full decode).
+     - Open. At the recommended setting the noise-only target is missed at
+       AL1, AL2 and AL4 near their crossings and for payload sizes of 100
+       bits (0.66 to 0.92 of a full decode in the model), and met at AL8 and
+       AL16 with A = 40.
      - ``test_noise_cycles_al4``, ``test_noise_cycles_al4_in_mixed_job``,
        ``test_noise_cycles_al8``, ``test_noise_cycles_al4_at_al8_point``,
        ``test_noise_cycles_al4_at_al4_point``,
        ``test_noise_cycles_al4_large_payload``,
-       ``test_noise_cycles_low_levels``, ``test_noise_cycles_al16``
-       (expected failures)
+       ``test_noise_cycles_low_levels`` (expected failures),
+       ``test_noise_cycles_al8``, ``test_noise_cycles_al16``
    * - E2, L7, L8
-     - Fixed. No descriptor value lets a CRC mismatch through, so no value
-       is rejected, and the table codes are reported whatever word 3 holds.
+     - Reopened in part by the gate (row N1). With LIMIT_ENABLE clear the
+       gate is off and no descriptor value lets a CRC mismatch through. With
+       the limit on, a mismatch below the gate passes at its cost. No value
+       of word 3 is rejected, and the table codes are reported whatever it
+       holds.
      - ``test_loosest_setting_noise_not_detected`` (both files),
        ``test_mismatch_kills_at_every_magnitude``,
        ``test_limit_fields_never_outrank_table_codes``
    * - E3, L6, L12
      - Fixed. At L = 1 neither a gate nor the limit applies, so the decode
        equals SC with the CRC checked at the end for every accepted value.
-       The REP case of L12 now loses the payload at L = 2 as well, because
-       the hard rule kills the path with the small wrong lambda.
+       The REP case of L12 is decoded at L = 2 at the recommended setting,
+       where the gate takes p_2. With the limit off the hard rule kills that
+       path.
      - ``test_list1_crc_leaf_decides_as_sc``,
        ``test_list1_frame_decides_as_sc``,
        ``test_list1_recommended_limit_equals_sc``,
        ``test_list1_equals_sc_then_crc``,
        ``test_list1_rep_crc_bit_small_lambda``,
-       ``test_list2_rep_crc_bit_small_lambda`` (expected failure)
+       ``test_list2_rep_crc_bit_small_lambda``
    * - E4, E5, L10
-     - Held in counts (no false detection in the model sweep), but the
-       estimate of the architecture specification (4.3e-5 with four RNTIs
-       at L = 8) is above the floating-point CA-SCL's 1.9e-6.
+     - Held in counts (no false detection in the model runs at the
+       recommended setting), but the estimate of the architecture
+       specification (2.3e-5 with four RNTIs at L = 8) is above the
+       floating-point CA-SCL's 1.9e-6.
      - ``test_noise_candidate_at_recommended_values``,
        ``test_noise_candidate_in_mixed_job``,
        ``test_noise_false_detections_four_rntis``,
        ``test_mixed_job_noise_not_detected``
    * - E6, E7, E11
-     - Held, with the hard rule in place of the gate (both RNTI paths are
-       killed at p_9 at any magnitude).
+     - Held. At or above the gate a mismatch kills, and both RNTI paths of
+       the case are killed at p_9.
      - ``test_rntis_split_then_last_disagrees``,
        ``test_listed_rntis_split_in_decode``, ``test_kill_at_last_crc_bit``,
        ``test_last_crc_bit_listed_rnti_survives``,
