@@ -818,10 +818,10 @@ A decode that reaches its last leaf keeps a survivor and reports it, so
 Results
 ~~~~~~~
 
-The figures below come from one ``make test`` (run with ``JOBS=3`` on a
-clean build folder) followed by ``make coverage``, on the tree of this
-section. Every cover point was hit in both builds. The full count of each
-point is printed by ``make coverage``.
+The figures below come from the CI run of ``.ci/run`` at commit b5cbc1a
+(``make test`` on a clean build folder, then ``make coverage``). Every cover
+point was hit in both builds. The full count of each point is printed by
+``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -831,31 +831,30 @@ point is printed by ``make coverage``.
      - branches
      - cover points
    * - large
-     - 4,234 of 4,248 (99.7 %)
-     - 1,819 of 1,860 (97.8 %)
-     - 29 of 29
+     - 4,271 of 4,285 (99.7 %)
+     - 1,845 of 1,882 (98.0 %)
+     - 30 of 30
    * - small
-     - 4,235 of 4,248 (99.7 %)
-     - 1,821 of 1,860 (97.9 %)
-     - 27 of 27
+     - 4,270 of 4,285 (99.6 %)
+     - 1,843 of 1,882 (97.9 %)
+     - 28 of 28
    * - both
-     - 4,238 of 4,248 (99.8 %)
-     - 1,824 of 1,860 (98.1 %)
-     - 29 of 29
+     - 4,275 of 4,285 (99.8 %)
+     - 1,850 of 1,882 (98.3 %)
+     - 30 of 30
 
 Every unit is above 90 % on its own in both builds. The lowest figure is the
-host interface's branches (93.7 % large, 93.5 % small), where 21 of the 36
-arms never taken in the whole design are register writes with a byte strobe
-low. The exclusions take out 667 points of assertion code, 195 of
-elaboration-only functions, 58 arms whose statement is a return, 18
-state-machine defaults and the 4 of the node-list overflow. None of the
-points that the last four rules exclude was hit.
+host interface's branches (93.9 % large, 93.7 % small), most of whose arms
+never taken are register writes with a byte strobe low. The exclusions take
+out the assertion code, the elaboration-only functions, the arms whose
+statement is a return, the state-machine defaults and the node-list
+overflow, each with its reason in ``dv/coverage/exclusions.txt``. None of
+the points that the last four rules exclude was hit.
 
 The lines left uncovered, with the reason:
 
-- ``gsk_dma_rd``, the split-burst abort. Only the DMA unit test
-  ``orphaned_reads`` reaches it, and every DMA unit test now stops before
-  reset (see the README's known issues).
+- ``gsk_dma_rd``, the split-burst abort, at the top level. Only the DMA
+  unit test ``orphaned_reads`` reaches it.
 - ``gsk_enc_front``, an abort in the cycle an encode job is handed over and
   an abort during input interleaving, which only loopback jobs with CRC24C
   use. ``test_top_cover_encode_abort_sweep`` aborts uplink jobs only.
@@ -867,9 +866,8 @@ The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
 short test) and no run time that we could measure against the noise of a
 shared machine (``test_top_aggregation_levels`` 7.2 s and 7.3 s,
-``test_top_busy_fraction`` 13.3 s and 10.6 s). The run above took 21.9
-minutes with three workers and 2,915 s of CPU time, and ``make coverage``
-took 5 s.
+``test_top_busy_fraction`` 13.3 s and 10.6 s), measured before the CI run.
+In the CI run ``make coverage`` took a few seconds.
 
 Mutants
 -------
