@@ -280,7 +280,7 @@ module gsk_path_ctrl #(
   assign headroom_none = head_q[HeadW-1];
   assign headroom_low  = head_q[MetricW-1:0];
 
-  function automatic logic within_threshold(logic [SumW-1:0] sum, logic all, logic none,
+  function automatic logic within_limit(logic [SumW-1:0] sum, logic all, logic none,
                                             metric_t headroom);
     return all || (!none && sum <= SumW'(headroom));
   endfunction
@@ -304,7 +304,7 @@ module gsk_path_ctrl #(
         if (hd_q[p] != 1'(b)) sum += SumW'(flip_q[p]);
         fork_metric_d[2*p+b] = saturate(sum);
         fork_eligible_d[2*p+b] = active_q[p] &&
-            within_threshold(sum, headroom_all, headroom_none, headroom_low);
+            within_limit(sum, headroom_all, headroom_none, headroom_low);
       end
     end
   end
@@ -357,7 +357,7 @@ module gsk_path_ctrl #(
       .split_count_o(assign_split_count)
   );
 
-  // PLAIN STAGE 1: PENALTY, CRC GATE AND THRESHOLD
+  // PLAIN STAGE 1: PENALTY, CRC GATE AND LIMIT
   // Both penalties are compared at once, and the CRC outcome picks one of them late.
   logic                                plain_valid_q;
   logic    [NumPaths-1:0]              plain_decision;
@@ -391,8 +391,8 @@ module gsk_path_ctrl #(
       logic            is_crc;
       sum_hd = SumW'(metric_q[l]) + SumW'(base_q[l]);
       sum_other = SumW'(metric_q[l]) + SumW'(base_q[l]) + SumW'(flip_q[l]);
-      within_hd = within_threshold(sum_hd, headroom_all, headroom_none, headroom_low);
-      within_other = within_threshold(sum_other, headroom_all, headroom_none, headroom_low);
+      within_hd = within_limit(sum_hd, headroom_all, headroom_none, headroom_low);
+      within_other = within_limit(sum_other, headroom_all, headroom_none, headroom_low);
       is_crc = kind_q == PassCrc;
       plain_decision[l] = is_crc && (hd_q[l] ^ crc_flip[l]);
       plain_metric_d[l] = saturate((is_crc && crc_flip[l]) ? sum_other : sum_hd);

@@ -183,7 +183,7 @@ package gsk_host_pkg;
     logic [gsk_pkg::AlW-1:0] log2;
   } level_code_t;
 
-  // 1, 2, 4, 8 or 16, as a candidate's AGG_LEVEL and a job's HIGH_LEVEL give it
+  // 1, 2, 4, 8 or 16, as a candidate's AGG_LEVEL gives it
   function automatic level_code_t level_code(input logic [7:0] level);
     level_code = '{legal: 1'b1, log2: '0};
     unique case (level)
