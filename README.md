@@ -150,7 +150,7 @@ gate, so no row below times their current RTL except the one marked d932aed.
 |---|---|---|---|---|---|
 | `gsk_top` | large | 2,981,851 | 245,849 | -99.6 ps | f46f7ed top, b2e1ecd core |
 | `gsk_top` | small | 523,574 | 58,304 | -84.6 ps | f46f7ed |
-| `gsk_core` | large | CORE2_CELLS | CORE2_FLOPS | CORE2_SLACK | d932aed (scaled limit and gate) |
+| `gsk_core` | large | 1,328,232 | 102,004 | +120.1 ps | d932aed (scaled limit and gate) |
 | `gsk_core` | large | 1,316,273 | 101,964 | -99.6 ps | b2e1ecd |
 | `gsk_core` | small | 265,473 | 26,858 | -84.6 ps | f46f7ed |
 | `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | before the CRC update and the prefix-counter change |
@@ -184,6 +184,12 @@ the rest of the design:
 | `u_sequencer/node_size_log2_o` | `u_path_ctrl/head_q[23:26]` (limit headroom) | -99.6 ps | -84.6 ps |
 | `u_sched.u_dispatch/retry_valid_q[3]` | `u_sched.u_cands/rec_q` (candidate records) | -42.8 ps | met |
 | `u_rate_recovery.u_order/emit_index_q[1]` | `u_rate_recovery.u_order/emit_index_q[5]`, through `u_gather` | -14.7 ps | met |
+
+The large core at d932aed, where the path controller forms its limit from
+the scale and keeps the headroom in 1/256 metric units, meets 575 MHz with
++120.1 ps. Its worst path runs from the node unit's decided bits to the path
+controller's flip register. That run took 1 h 25 min at a peak of 4.3 GB on
+a machine shared with CI.
 
 The large core by submodule at b2e1ecd, from the Yosys statistics of its
 hierarchical netlist (modules under 1,000 gates are counted in their parent):
@@ -385,7 +391,12 @@ commit b5cbc1a in 27.6 minutes: 1,636 tests passed with 28 expected
 failures, lint, elab, the six proofs and coverage passed, and all 30 mutant
 rows were killed, proved equivalent or waived. It used 4,948 s of CPU time.
 A layout, two syntheses and a gate-level build ran beside it on the same
-machine. TWOCORE_SENTENCE
+machine. The same script on two cores (`taskset -c 0,1`, so that `nproc`
+gives 2, pytest runs two workers and make three jobs), at commit 23383af,
+passed in 36.9 minutes with 4,395 s of CPU time: 1,639 tests passed with 25
+expected failures (three model cases had been carried over to passing tests
+since b5cbc1a), and the same coverage and mutant results. Other work ran on
+the other six cores during that run.
 
 ## Release status
 
@@ -397,8 +408,9 @@ level, but these stand between it and the release:
 - one known hang, the crossed occasions of two regions on both rings (design
   review R1);
 - the layout runs: only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`;
-- timing at 575 MHz before placement, which the core's limit headroom, the
-  scheduler's candidate records and rate recovery's output order miss;
+- timing at 575 MHz before placement, which the scheduler's candidate
+  records and rate recovery's output order miss, and which the whole design
+  has not been timed for since the scaled limit;
 - the gate-level decode in Icarus from X.
 
 ## Known issues
@@ -435,11 +447,14 @@ level, but these stand between it and the release:
   review R1, `test_top_ring_crossed_occasions` is an expected failure).
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
-- The design misses 575 MHz before placement on three groups of paths: the
-  path controller's limit headroom (-99.6 ps large and -84.6 ps small, before
-  the scaled limit; CORE2_KNOWN), the scheduler's candidate records (-42.8 ps
-  large) and rate recovery's output order (-14.7 ps large). The scale sum
-  that rate recovery now forms during its copy has not been timed.
+- The design misses 575 MHz before placement on three groups of paths at
+  f46f7ed: the path controller's limit headroom (-99.6 ps large and
+  -84.6 ps small), the scheduler's candidate records (-42.8 ps large) and
+  rate recovery's output order (-14.7 ps large). The large core with the
+  scaled limit and gate (d932aed) meets 575 MHz with +120.1 ps, so the
+  first group is gone there, but the small core, rate recovery and the two
+  `gsk_top` runs have not been synthesized again since. The scale sum that
+  rate recovery now forms during its copy has not been timed.
 - Only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`. `gsk_cand_buf` was
   killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
   global routing, `gsk_rate_recovery` (reduced) was stopped in detailed
@@ -465,9 +480,10 @@ level, but these stand between it and the release:
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- CI takes 27.6 minutes on 8 cores beside other work, within the half hour
-  aimed at only narrowly. The top-level aggregation-level test of the large
-  build (21 minutes) sets the length.
+- CI takes 27.6 minutes on 8 cores beside other work and 36.9 minutes on two
+  cores, within the half hour aimed at on 8 cores only narrowly. The
+  top-level aggregation-level test of the large build (21 minutes in the
+  8-core run) sets the length.
 - Coverage leaves three encoder abort arms uncovered (an abort in the cycle
   a job is handed over, during input interleaving and while the last beats
   are in flight), the DMA's split-burst abort at the top level, and the
