@@ -289,6 +289,7 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_err_ctrl` | large | 2,010 | 235.0 | +607.5 / +35.2 | +821.6 / +15.1 | 0 | 0 | 5.8 min | 1.86 GB | pass (second run) | 6b6cc55 |
 | `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
 | `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
+| `gsk_planner` | reduced | 24,622 | 3,048.7 | +374.2 / +63.6 | +898.9 / +21.8 | 0 | 0 | 48.0 min | 7.86 GB | pass | f814cc6 |
 | `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
@@ -308,10 +309,12 @@ too tight.
 
 The `gsk_rate_recovery` run was stopped in its second detailed-routing pass,
 with 2,763 violations left at 60 % of it, so it has no final figures either.
+The `gsk_planner` run at the reduced configuration passed on the tree with
+the scaled limit, on four threads pinned away from a CI run.
 
 Not laid out to the end yet, with the command for each: `make
 pnr-gsk_cand_buf` (second run, with `PNR_CORES=2` to stay within memory),
-`make pnr-gsk_rate_recovery`, `make pnr-gsk_planner`, `make pnr-gsk_host`, `make
+`make pnr-gsk_rate_recovery`, `make pnr-gsk_host`, `make
 pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands`, `make
 pnr-gsk_sched_jobs`, `make pnr-gsk_sequencer`, `make pnr-gsk_psum`, `make
 pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make
@@ -407,7 +410,8 @@ level, but these stand between it and the release:
   termination (known issues);
 - one known hang, the crossed occasions of two regions on both rings (design
   review R1);
-- the layout runs: only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`;
+- the layout runs: only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` pass
+  `make pnr`;
 - timing at 575 MHz before placement, which the scheduler's candidate
   records and rate recovery's output order miss, and which the whole design
   has not been timed for since the scaled limit;
@@ -455,8 +459,8 @@ level, but these stand between it and the release:
   first group is gone there, but the small core, rate recovery and the two
   `gsk_top` runs have not been synthesized again since. The scale sum that
   rate recovery now forms during its copy has not been timed.
-- Only `gsk_dma` and `gsk_err_ctrl` pass `make pnr`. `gsk_cand_buf` was
-  killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
+- Only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` (reduced) pass
+  `make pnr`. `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
   global routing, `gsk_rate_recovery` (reduced) was stopped in detailed
   routing with 2,763 violations, and the other units and submodules have not
   been laid out (see Layout for the commands).
