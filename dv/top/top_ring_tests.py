@@ -1,55 +1,21 @@
-import os
-import zlib
-
 import cocotb
-import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
-from pyuvm import uvm_test
 
 from gsk_tb import model
-from gsk_tb.clock import power_on_reset, start_clock
-from gsk_tb.pkg import build as get_build
 from gsk_tb.top_env import (CheckJobsSequence, DecodeSpec, PostJobsSequence,
-                            ProgramRegionsSequence, StreamOccasionSequence, TopBench,
-                            occasion_llrs)
+                            ProgramRegionsSequence, StreamOccasionSequence, occasion_llrs)
+from top_tests import LIMIT, RNTI, TopTest
 
 Candidate = model.blind.Candidate
 Region = model.coreset.Region
-RNTI = 0x4A3C
-LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
 RELEASE_WAIT = 60_000
 
 
-class RingTest(uvm_test):
-    backpressure = True
-
+class RingTest(TopTest):
     def build_phase(self):
-        dut = cocotb.top
-        cocotb.start_soon(power_on_reset(dut))
-        start_clock(dut)
-        self.build = get_build(os.environ.get("GSK_BUILD", "large"))
-        self.bench = TopBench(dut, self.build)
-        if self.backpressure:
-            self.bench.backpressure(True, seed=zlib.crc32(type(self).__name__.encode()))
-        self.failures = []
-        self.rng = np.random.default_rng(zlib.crc32(type(self).__name__.encode()))
+        super().build_phase()
         self.tag = 0x300
-
-    async def run_phase(self):
-        self.raise_objection()
-        try:
-            await self.bench.bring_up()
-            await self.body()
-        except Exception as error:  # noqa: BLE001 (recorded and raised in check_phase)
-            self.failures.append((type(self).__name__, "test body completes", repr(error)))
-        finally:
-            self.drop_objection()
-
-    def check_phase(self):
-        for stimulus, expected, seen in self.failures:
-            self.logger.error(f"FAIL stimulus: {stimulus} | expected: {expected} | seen: {seen}")
-        assert not self.failures, f"{len(self.failures)} failing checks"
 
     def spec(self, region, occasion, candidates, last):
         self.tag += 1
