@@ -27,6 +27,7 @@ TESTS = [
     "test_top_record_write_errors",
     "test_top_latency",
     "test_top_busy_fraction",
+    "test_top_noise_mixed",
 ]
 
 

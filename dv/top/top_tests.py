@@ -23,6 +23,15 @@ RNTI = 0x4A3C
 LATENCY_TARGET = {"large": 900, "small": 1500}
 BUSY_TARGET = 0.85
 LIMIT = int(os.environ.get("GSK_TOP_LIMIT", "2000000"))
+FULL_ES_N0 = 20.0
+
+
+def blind_set():
+    """The mixed 64-candidate blind set over a 64-CCE region: 24 AL1, 16 AL2, 12 AL4, 8 AL8
+    and 4 AL16 candidates."""
+    return ([Candidate(i, 1) for i in range(24)] + [Candidate(2 * i, 2) for i in range(16)]
+            + [Candidate(4 * i, 4) for i in range(12)] + [Candidate(8 * i, 8) for i in range(8)]
+            + [Candidate(16 * i, 16) for i in range(4)])
 
 
 def recommended():
@@ -829,11 +838,7 @@ class test_top_busy_fraction(TopTest):
         bench = self.bench
         dut = cocotb.top
         setup = (await self.regions({0: Region(64)}))[0]
-        cands = ([Candidate(i, 1) for i in range(24)] + [Candidate(2 * i, 2) for i in range(16)]
-                 + [Candidate(4 * i, 4) for i in range(12)] + [Candidate(8 * i, 8)
-                                                               for i in range(8)]
-                 + [Candidate(16 * i, 16) for i in range(4)])
-        assert len(cands) == 64
+        cands = blind_set()
         sent = [(Candidate(48, 4), self.payload(40), RNTI, 6.0, 9),
                 (Candidate(56, 8), self.payload(40), RNTI, 6.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
@@ -868,3 +873,88 @@ class test_top_busy_fraction(TopTest):
             await FallingEdge(dut.clk_i)
             await ReadOnly()
             samples.append([int(core.busy_o.value) for core in cores])
+
+
+@pyuvm.test()
+class test_top_noise_mixed(TopTest):
+    """Mean CYCLES of the noise-only candidates of the mixed blind set, each level's noise at
+    its crossing, against full decodes of the same candidates."""
+
+    backpressure = False
+
+    async def body(self):
+        setup = (await self.regions({0: Region(64)}))[0]
+        cands = blind_set()
+        levels = sorted({cand.aggregation for cand in cands})
+        noise_cycles = {}
+        full_cycles = {}
+        detections = 0
+        occasion = 0
+
+        # NOISE AT EACH LEVEL'S CROSSING
+        # Candidates of every level share CCEs, so the whole set is decoded once for each
+        # level's noise and only that level's candidates are counted.
+        for level in levels:
+            es_n0 = model.bler_setting(level)["es_n0_db"]
+            llrs = occasion_llrs(setup.region, [], self.rng, noise_es_n0=es_n0)
+            spec = self.spec(setup, occasion, cands, **recommended())
+            await self.occasion([(0, spec)], 0, occasion, llrs)
+            occasion += 1
+            for index, cand in enumerate(cands):
+                if cand.aggregation == level:
+                    noise_cycles[index] = self.cycles(spec, index, f"noise at AL{level}")
+                    detections += int(spec.records[index].detected)
+
+        # FULL DECODES
+        for level in levels:
+            members = [index for index, cand in enumerate(cands) if cand.aggregation == level]
+            sent = [(cands[index], self.payload(40), RNTI, FULL_ES_N0, 9) for index in members]
+            llrs = occasion_llrs(setup.region, sent, self.rng)
+            spec = self.spec(setup, occasion, [cands[index] for index in members],
+                             **recommended())
+            await self.occasion([(0, spec)], 0, occasion, llrs)
+            occasion += 1
+            for position, index in enumerate(members):
+                record = spec.records[position]
+                n = model.dci_plan(40, cands[index].e).n
+                if not record.detected or record.et_index != n:
+                    self.failures.append((f"full decode of {cands[index]}",
+                                          f"detected at ET_INDEX {n} by the model",
+                                          f"detected {record.detected} at {record.et_index}"))
+                full_cycles[index] = self.cycles(spec, position, "full decode")
+
+        # FIGURE
+        missing = [index for index in range(len(cands))
+                   if not noise_cycles.get(index) or not full_cycles.get(index)]
+        if missing:
+            self.failures.append(("mixed blind set", "CYCLES of every candidate, noise and full",
+                                  f"missing for candidates {missing}"))
+            return
+        noise_mean = float(np.mean(list(noise_cycles.values())))
+        full_mean = float(np.mean(list(full_cycles.values())))
+        fraction = noise_mean / full_mean
+        per_level = {}
+        for level in levels:
+            members = [index for index, cand in enumerate(cands) if cand.aggregation == level]
+            level_noise = float(np.mean([noise_cycles[index] for index in members]))
+            level_full = float(np.mean([full_cycles[index] for index in members]))
+            per_level[level] = dict(candidates=len(members), noise_cycles=round(level_noise, 1),
+                                    full_cycles=round(level_full, 1),
+                                    fraction=round(level_noise / level_full, 3))
+        self.figures.update(noise_cycles=round(noise_mean, 1), full_cycles=round(full_mean, 1),
+                            fraction=round(fraction, 3), candidates=len(cands),
+                            model_detections=detections, per_level=per_level)
+        self.logger.info(f"mixed blind set, noise-only {noise_mean:.1f} / full {full_mean:.1f} "
+                         f"= {fraction:.3f} over {len(cands)} candidates")
+
+    def cycles(self, spec, position, label):
+        """CYCLES of a candidate record that reads STATUS OK, or None with a failure."""
+        data = self.bench.candidate_records(spec)[position]
+        status = data[0]
+        cycles = int.from_bytes(data[12:16], "little")
+        if status or not cycles:
+            self.failures.append((f"{label}, candidate {spec.candidates[position]}",
+                                  "STATUS OK and CYCLES above 0",
+                                  f"STATUS {status:#x} CYCLES {cycles}"))
+            return None
+        return cycles
