@@ -505,6 +505,14 @@ test only.
        setting, busy fraction of the cores from the first to the last busy
        cycle, at least 85% on the large build (reported on the small build)
      -
+   * - ``test_top_noise_mixed``
+     - the candidates of ``test_top_busy_fraction`` at the recommended
+       setting with one RNTI, in five occasions of noise alone, each at one
+       level's crossing, then in five occasions of clean codewords on every
+       candidate of one level. Every record is compared with the model, every
+       candidate needs a CYCLES value from each part, and the ratio of the
+       two mean CYCLES is reported, not asserted
+     - DR2
    * - ``test_top_limit_mixed_levels``
      - one job of 17 candidates at AL1 to AL16 over a 32-CCE region at the
        recommended setting, with one PDCCH per level a little above its
@@ -659,6 +667,80 @@ was 828, 745 and 745 cycles (large) and 929, 858 and 858 (small), and the
 busy fraction 0.989 on the large build. In the LLR scale test the model gave
 the same detection and payload at both scales for all four candidates. The
 other top-level tests were not run on this tree.
+
+Noise-only cycles of a blind set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The noise-only target stays per level, as the core tests measure it.
+``test_top_noise_mixed`` gives one more figure beside those rows: the mean
+CYCLES of the noise-only candidates of the mixed 64-candidate blind set over
+the mean CYCLES of full decodes of the same candidates. The blind set weights
+the levels as a search space does (24 AL1, 16 AL2, 12 AL4, 8 AL8 and 4 AL16
+candidates), so the figure is not an average of the per-level rows.
+
+- Candidates of different levels share CCEs, so the whole set is decoded
+  once for each level, with every CCE carrying noise at that level's
+  crossing, and only that level's candidates are counted. The Es/N0 values
+  are the BLER script's crossings (+3.25, -1.0, -4.25, -7.25 and -10.25 dB),
+  with the quantization of the noise-fraction tests. AL8 is therefore at
+  -7.25 dB here and at -7.0 dB in the core test.
+- A full decode is the one of the core tests: a codeword at 20 dB with the
+  same code, list size, RNTI and setting, which the model must detect with
+  ET_INDEX N. Each level's candidates are sent in an occasion of their own,
+  since their CCEs are disjoint only within one level.
+- Both means are taken from the CYCLES field of the candidate records, the
+  decode cycles of the reported task as the interface specification defines
+  them.
+
+We ran it on both builds at commit b13e062 (``python3 -m pytest -n 2
+dv/top/test_top.py -k test_top_noise_mixed``, 2 runs in 2 min 24 s). Every
+record matched the model, every candidate was measured in both parts, and the
+model detected none of the noise-only candidates.
+
+.. list-table:: Mean CYCLES of the mixed blind set, recommended setting, one RNTI
+   :header-rows: 1
+
+   * - candidates
+     - large, noise-only / full
+     - large, ratio
+     - small, noise-only / full
+     - small, ratio
+   * - all 64
+     - 399.5 / 622.9
+     - 0.641
+     - 426.7 / 683.5
+     - 0.624
+   * - 24 AL1
+     - 429.2 / 578.0
+     - 0.743
+     - 441.8 / 604.0
+     - 0.732
+   * - 16 AL2
+     - 479.0 / 606.0
+     - 0.790
+     - 475.1 / 658.0
+     - 0.722
+   * - 12 AL4
+     - 402.8 / 679.0
+     - 0.593
+     - 444.4 / 780.0
+     - 0.570
+   * - 8 AL8
+     - 238.8 / 679.0
+     - 0.352
+     - 320.2 / 780.0
+     - 0.411
+   * - 4 AL16
+     - 214.5 / 679.0
+     - 0.316
+     - 302.0 / 780.0
+     - 0.387
+
+The levels rest on 4 to 24 candidates each (a core test row has 24), so
+they show the split only and are not per-level results. At AL4 the ratio is below 0.60 on these 12 candidates, while the
+core test misses the target with 24. Full decodes at AL1 (N = 128) and AL2
+(N = 256) are shorter than at AL4 to AL16 (N = 512), and the figure divides
+the two means over all 64 candidates.
 
 Fault and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -113,6 +113,7 @@ the CI run at commit b5cbc1a (see CI below), at the recommended setting
 | same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) |
 | same, AL4 with A=100 | 0.897 / 0.916 | 0.864 / 0.877 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
 | AL4 noise-only with CRC kills only, one / four RNTIs (other levels in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
+| noise-only mean CYCLES over full decodes of the same candidates, 64-candidate blind set of mixed levels with each level's noise at its crossing, one RNTI, at commit b13e062 (noise-only / full mean cycles) | 0.641 (399.5 / 622.9) | 0.624 (426.7 / 683.5) | reported beside the per-level rows | `make test` (`test_top_noise_mixed`) |
 | busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.14 / 0.22 dB | | at most 0.3 dB | `make bler` (gap part) |
 | RTL line coverage after exclusions, both builds 99.8 % | 99.7 % | 99.6 % | at least 90 % | `make coverage` |
@@ -120,7 +121,9 @@ the CI run at commit b5cbc1a (see CI below), at the recommended setting
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` |
 
 The noise-fraction tests decode 24 noise-only candidates a row near each
-level's crossing, and the small build runs them at L=4. The gap row comes
+level's crossing, and the small build runs them at L=4. The blind-set row
+does not replace them. It was measured after the CI run, at commit b13e062,
+and the test plan gives its method and its split by level. The gap row comes
 from `python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting
 11,56,32` (N=512, K=64, L=8, QPSK over AWGN, one RNTI, 2,000 frames a point,
 617 s), the first part of `make bler`. The same run with the gate off and
