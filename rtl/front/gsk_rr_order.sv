@@ -36,7 +36,8 @@ module gsk_rr_order (
     StSetup,
     StModulo,
     StSort,
-    StEmit
+    StEmit,
+    StDrain
   } state_e;
 
   state_e state_q;
@@ -163,6 +164,7 @@ module gsk_rr_order (
   logic [1:0] symbol_q;
   logic [BundleIdxW-1:0] emit_index_q;
   logic emit_last;
+  logic emit_load;
 
   assign emit_last = (symbol_q == region_q.duration - 1'b1) &&
       (BundleCountW'(emit_index_q) == bundles_q - 1'b1);
@@ -213,9 +215,9 @@ module gsk_rr_order (
           end
         end
         StEmit: begin
-          if (run_ready_i) begin
+          if (emit_load) begin
             if (emit_last) begin
-              state_q <= StIdle;
+              state_q <= StDrain;
             end else if (BundleCountW'(emit_index_q) == bundles_q - 1'b1) begin
               emit_index_q <= '0;
               symbol_q <= symbol_q + 1'b1;
@@ -223,6 +225,9 @@ module gsk_rr_order (
               emit_index_q <= emit_index_q + 1'b1;
             end
           end
+        end
+        StDrain: begin
+          if (run_ready_i) state_q <= StIdle;
         end
         default: state_q <= StIdle;
       endcase
@@ -295,9 +300,16 @@ module gsk_rr_order (
   end
 
   // RUN OUTPUT
+  // Runs leave through a register, so the bundle list and the offset products are off the
+  // path from the gather's ready back to the emit index.
   logic [CceW-1:0] emit_cce;
   logic [PartW-1:0] emit_part;
   logic [3:0] emit_reg;
+  logic run_valid_q;
+  logic [CceW-1:0] run_slot_q;
+  logic [6:0] run_offset_q;
+  logic [6:0] run_length_q;
+  logic run_last_q;
 
   assign emit_cce = list_cce_q[emit_index_q];
   assign emit_part = list_part_q[emit_index_q];
@@ -306,12 +318,34 @@ module gsk_rr_order (
   ) + times_small(
       PosW'(emit_part), bundle_width
   ));
+  assign emit_load = state_q == StEmit && (!run_valid_q || run_ready_i);
 
-  assign run_valid_o = state_q == StEmit;
-  assign run_slot_o = region_q.base_slot + emit_cce;
-  assign run_offset_o = 7'(emit_reg) * 7'(RegLlrs);
-  assign run_length_o = 7'(bundle_width) * 7'(RegLlrs);
-  assign run_last_o = emit_last;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      run_valid_q <= 1'b0;
+    end else if (emit_load) begin
+      run_valid_q <= 1'b1;
+    end else if (run_ready_i) begin
+      run_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_load) begin
+      run_slot_q   <= region_q.base_slot + emit_cce;
+      run_offset_q <= 7'(emit_reg) * 7'(RegLlrs);
+      run_length_q <= 7'(bundle_width) * 7'(RegLlrs);
+      run_last_q   <= emit_last;
+    end
+  end
+
+  assign run_valid_o  = run_valid_q;
+  assign run_slot_o   = run_slot_q;
+  assign run_offset_o = run_offset_q;
+  assign run_length_o = run_length_q;
+  assign run_last_o   = run_last_q;
 
 `ifndef SYNTHESIS
   legal_geometry :
