@@ -116,6 +116,44 @@ module gsk_sched_dispatch
     end
   end
 
+  // INPUT BUFFER
+  // Tasks from the job cursors wait in two registers, so the issue ready comes from a flop
+  // and the core choice stays off the paths into the job cursors and the candidate table.
+  // The buffered tasks are counted against the room, and the buffer costs a cycle per task.
+  localparam int unsigned BufDepth = 2;
+
+  logic            [BufDepth-1:0] buf_valid_q;
+  gsk_sched_task_t                buf_task_q  [BufDepth];
+  logic                           buf_push;
+  logic                           buf_pop;
+  logic            [ EntryIdxW:0] buf_count;
+
+  assign issue_ready_o = !buf_valid_q[BufDepth-1];
+  assign buf_push = issue_valid_i && issue_ready_o;
+  assign buf_count = (EntryIdxW + 1)'(buf_valid_q[0]) + (EntryIdxW + 1)'(buf_valid_q[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_valid_q <= '0;
+    end else begin
+      unique case ({
+        buf_push, buf_pop
+      })
+        2'b10:   buf_valid_q <= {buf_valid_q[0], 1'b1};
+        2'b01:   buf_valid_q <= {1'b0, buf_valid_q[1]};
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_pop) buf_task_q[0] <= buf_task_q[1];
+    if (buf_push) begin
+      if (buf_pop || !buf_valid_q[0]) buf_task_q[0] <= issue_i;
+      else buf_task_q[1] <= issue_i;
+    end
+  end
+
   // INPUT TASK
   // Retries go first. A task whose candidate was withdrawn, or whose occasion has passed,
   // is dropped here.
@@ -124,8 +162,8 @@ module gsk_sched_dispatch
   gsk_plan_key_t   in_plan_key;
   logic            in_withdrawn;
 
-  assign in_valid = retry_any || issue_valid_i;
-  assign in_task = retry_any ? retry_task_q[retry_index] : issue_i;
+  assign in_valid = retry_any || buf_valid_q[0];
+  assign in_task = retry_any ? retry_task_q[retry_index] : buf_task_q[0];
   assign in_plan_key = '{
           n_log2: in_task.chan_key.n_log2,
           k: in_task.k,
@@ -250,7 +288,7 @@ module gsk_sched_dispatch
   assign can_go = best_found && (!need_rr || rr_room) && (!need_plan || plan_room);
   assign consume = in_valid && (in_withdrawn || can_go);
   assign commit = consume && !in_withdrawn;
-  assign issue_ready_o = !retry_any && (in_withdrawn || can_go);
+  assign buf_pop = !retry_any && buf_valid_q[0] && (in_withdrawn || can_go);
 
   // SLOT TAGS AND LOADS
   gsk_sched_slots #(
@@ -595,7 +633,8 @@ module gsk_sched_dispatch
     end
   end
 
-  assign room_o = (free_count > retry_count) ? free_count - retry_count : '0;
+  assign room_o = (free_count > retry_count + buf_count) ? free_count - retry_count - buf_count :
+      '0;
 
   // REFERENCES
   always_comb begin
@@ -609,6 +648,12 @@ module gsk_sched_dispatch
       if (retry_valid_q[e]) begin
         ref_o[retry_task_q[e].open]      = 1'b1;
         job_tasks_o[retry_task_q[e].job] = 1'b1;
+      end
+    end
+    for (int unsigned b = 0; b < BufDepth; b++) begin
+      if (buf_valid_q[b]) begin
+        ref_o[buf_task_q[b].open]      = 1'b1;
+        job_tasks_o[buf_task_q[b].job] = 1'b1;
       end
     end
     if (res_valid_q) ref_o[res_q.open] = 1'b1;
@@ -646,6 +691,9 @@ module gsk_sched_dispatch
 
 
 
+
+  buffer_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_valid_q[1] |-> buf_valid_q[0]);
 
   retry_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retry_push |-> retry_free_found);
