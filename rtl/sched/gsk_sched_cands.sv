@@ -44,10 +44,14 @@ module gsk_sched_cands
   logic             [ NumOpen-1:0] closed_q;
   logic             [ NumOpen-1:0] has_rec_q;
   logic             [ NumOpen-1:0] killed_q;
-  logic             [JobSlotW-1:0] job_q     [NumOpen];
-  logic             [   CandW-1:0] cand_q    [NumOpen];
-  logic             [   StopW-1:0] stop_q    [NumOpen];
-  gsk_cand_result_t                rec_q     [NumOpen];
+  logic             [JobSlotW-1:0] job_q         [NumOpen];
+  logic             [   CandW-1:0] cand_q        [NumOpen];
+  logic             [   StopW-1:0] stop_q        [NumOpen];
+  gsk_cand_result_t                rec_q         [NumOpen];
+
+  // Entries with no task result since allocation
+  logic             [ NumOpen-1:0] fresh_q;
+  gsk_cand_status_e                alloc_status_q[NumOpen];
 
   // Path metrics of a record that has no task result.
   localparam logic [MaxPaths-1:0][OffsetW-1:0] NoPathMetrics = '1;
@@ -95,6 +99,22 @@ module gsk_sched_cands
 
   assign out_load = out_found && (!out_valid_q || cand_rec_ready_i);
 
+  // RECORD VIEW
+  // An allocation leaves the wide record alone and marks the entry fresh, because the
+  // allocation comes late in the cycle and would otherwise drive the enable of every record bit.
+  gsk_cand_result_t rec_view[NumOpen];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumOpen; i++) begin
+      rec_view[i] = rec_q[i];
+      if (fresh_q[i]) begin
+        rec_view[i]              = '0;
+        rec_view[i].status       = alloc_status_q[i];
+        rec_view[i].path_metrics = NoPathMetrics;
+      end
+    end
+  end
+
   // RESULT MERGE
   // The lowest detected size wins. An error stands unless a task detected, and a plain
   // miss keeps the highest size that ran.
@@ -106,50 +126,53 @@ module gsk_sched_cands
     logic             take_miss;
     logic             take_error;
 
-    assign rec_detected = has_rec_q[i] && rec_q[i].detected;
-    assign rec_error = has_rec_q[i] && (rec_q[i].status != CandOk);
+    assign rec_detected = has_rec_q[i] && rec_view[i].detected;
+    assign rec_error = has_rec_q[i] && (rec_view[i].status != CandOk);
     assign res_stop = StopW'(res_i.size) + 1'b1;
     assign take_detect = res_hit[i] && (res_i.kind == ResTask) &&
         (res_i.result.status == TaskDone) && res_i.result.detected &&
-        (!rec_detected || (res_i.size < rec_q[i].size_index));
+        (!rec_detected || (res_i.size < rec_view[i].size_index));
     assign take_miss = res_hit[i] && (res_i.kind == ResTask) &&
         (res_i.result.status == TaskDone) && !res_i.result.detected && !rec_detected &&
-        !rec_error && (!has_rec_q[i] || (res_i.size >= rec_q[i].size_index));
+        !rec_error && (!has_rec_q[i] || (res_i.size >= rec_view[i].size_index));
     assign take_error = res_hit[i] && (res_i.kind == ResError) && !rec_detected &&
-        (!rec_error || (res_i.size < rec_q[i].size_index));
+        (!rec_error || (res_i.size < rec_view[i].size_index));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[i]   <= 1'b0;
-        closed_q[i]  <= 1'b0;
-        has_rec_q[i] <= 1'b0;
-        killed_q[i]  <= 1'b0;
-        job_q[i]     <= '0;
-        cand_q[i]    <= '0;
-        stop_q[i]    <= '0;
+        valid_q[i]        <= 1'b0;
+        closed_q[i]       <= 1'b0;
+        has_rec_q[i]      <= 1'b0;
+        killed_q[i]       <= 1'b0;
+        job_q[i]          <= '0;
+        cand_q[i]         <= '0;
+        stop_q[i]         <= '0;
+        fresh_q[i]        <= 1'b0;
+        alloc_status_q[i] <= CandOk;
       end else if (alloc_valid_i && (alloc_i.index == OpenW'(i))) begin
-        valid_q[i]   <= 1'b1;
-        closed_q[i]  <= alloc_i.closed;
-        has_rec_q[i] <= alloc_i.preset;
-        killed_q[i]  <= 1'b0;
-        job_q[i]     <= alloc_i.job;
-        cand_q[i]    <= alloc_i.cand;
-        stop_q[i]    <= alloc_i.stop;
+        valid_q[i]        <= 1'b1;
+        closed_q[i]       <= alloc_i.closed;
+        has_rec_q[i]      <= alloc_i.preset;
+        killed_q[i]       <= 1'b0;
+        job_q[i]          <= alloc_i.job;
+        cand_q[i]         <= alloc_i.cand;
+        stop_q[i]         <= alloc_i.stop;
+        fresh_q[i]        <= 1'b1;
+        alloc_status_q[i] <= alloc_i.status;
       end else begin
         if (close_mask_i[i]) closed_q[i] <= 1'b1;
         if (job_kill_i[job_q[i]] && !complete[i]) killed_q[i] <= 1'b1;
-        if (take_detect || take_miss || take_error) has_rec_q[i] <= 1'b1;
+        if (take_detect || take_miss || take_error) begin
+          has_rec_q[i] <= 1'b1;
+          fresh_q[i]   <= 1'b0;
+        end
         if ((take_detect || take_error) && (res_stop < stop_q[i])) stop_q[i] <= res_stop;
         if (drop_free[i] || (out_load && (out_index == OpenW'(i)))) valid_q[i] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (alloc_valid_i && (alloc_i.index == OpenW'(i))) begin
-        rec_q[i]              <= '0;
-        rec_q[i].status       <= alloc_i.status;
-        rec_q[i].path_metrics <= NoPathMetrics;
-      end else if (take_detect || take_miss) begin
+      if (take_detect || take_miss) begin
         rec_q[i].status        <= CandOk;
         rec_q[i].detected      <= res_i.result.detected;
         rec_q[i].size_index    <= res_i.size;
@@ -189,7 +212,7 @@ module gsk_sched_cands
       out_q.ring   <= job_q[out_index][JobSlotW-1];
       out_q.seq    <= job_seq_i[job_q[out_index]];
       out_q.cand   <= cand_q[out_index];
-      out_q.result <= rec_q[out_index];
+      out_q.result <= rec_view[out_index];
       if (killed_q[out_index]) begin
         out_q.result              <= '0;
         out_q.result.status       <= job_code_i[job_q[out_index]];
