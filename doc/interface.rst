@@ -811,11 +811,57 @@ Region k has its block at 0x200 + 0x10 k.
      - 0
      - forces a release of the current occasion
 
+Region k also has REGION_RINGS at 0x240 + 0x4 k, outside its block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - field
+     - access
+     - reset
+     - description
+   * - 0x240 + 0x4 k
+     - REGION_RINGS
+     - [1:0]
+     - RING_MASK
+     - RW
+     - 0
+     - bit r set when ring r carries the region's decode jobs
+   * -
+     -
+     - [8]
+     - OVERLAP
+     - RO
+     - 0
+     - the region is refused because its slots overlap a lower-numbered
+       region
+
+A decode job whose ring is not in its region's RING_MASK is rejected with
+BAD_RING. With an empty mask every decode job naming the region is rejected,
+and the region is released only by REGION_RELEASE.FORCE and the engine soft
+reset. RING_MASK is 0 after ``rst_ni``, so software sets it together with
+the rest of the region.
+
+Two regions overlap when both have a CCE_COUNT other than 0 and their slot
+ranges BASE_SLOT to BASE_SLOT + CCE_COUNT - 1 share a slot. Of two
+overlapping regions the higher-numbered one is refused, whatever the order of
+the writes, and the lower-numbered one is not affected. A region overlapping
+a lower-numbered region is refused even when that region is illegal for
+another reason. OVERLAP follows the region registers from the cycle after a
+write. The check is made on the current register values when a decode job
+naming the region is validated, and when the first beat of one of its CCEs
+arrives on the LLR stream (see Occasions). The writes themselves are taken
+and read back as written.
+
 A region is legal when all of the following hold, and a decode job that
 names an illegal region is rejected with BAD_REGION:
 
 - CCE_COUNT is not 0 and BASE_SLOT + CCE_COUNT is at most the build's slot
   count.
+- OVERLAP is 0.
 - DURATION is 1, 2 or 3 and SHIFT_INDEX is at most 274.
 - For an interleaved region, B is 2 or 6 when DURATION is 1 or 2, and 3 or 6
   when DURATION is 3, R is 2, 3 or 6, and 6 CCE_COUNT is a multiple of B R
@@ -875,7 +921,10 @@ At the ports this means the following:
 - The same holds the other way round. A normal-ring descriptor is read while
   an urgent job waits for capacity.
 - A full completion ring, 8 accepted jobs, a disabled ring or an abort hold
-  up only their own ring.
+  up only their own ring's fetch and dispatch. A ring that holds back its
+  closing job of an occasion still holds that occasion's release, and with
+  it the other ring's jobs of the region's newer occasions (see Release). An
+  abort closes the ring's part of every current occasion instead.
 
 When the reader is idle and both rings can be read, the urgent ring goes
 first. The normal ring is read whenever the urgent ring is empty, disabled,
@@ -917,11 +966,14 @@ Writing RING_CTRL.ABORT = 1 does the following on that ring only:
 - Every accepted job of the ring whose job record has not yet been started
   gets a record with status JOB_ABORTED (0x30), in sequence order. A job
   whose record write has already started keeps its own status.
+- The ring's part of every region's current occasion is closed while ABORT
+  reads 1, as Release describes.
 - When the last record is written, ENABLE and ABORT clear and ABORTED is
   set.
 
 Candidate records of an aborted job may be partly written and must be
-ignored. The other ring runs on undisturbed. Software re-enables the ring by
+ignored. The other ring runs on, and its occasions no longer wait for this
+ring's closing jobs. Software re-enables the ring by
 writing ENABLE = 1, which clears ABORTED and FATAL. Fetch then resumes at
 DESC_CONS, so descriptors posted but never accepted are run. A write of
 ENABLE = 1 while ABORT reads 1 is ignored. Writing ENABLE = 0 stops fetch
@@ -935,7 +987,8 @@ advanced, RING_STATUS.FATAL is set, ENABLE clears and fetch stops. The error
 log gets JOB_WRITE_ERROR with the job's sequence number. The ring's later
 jobs are withdrawn like an abort, but their records are not written, since
 the completion ring can no longer be trusted. RING_CTRL.ABORT reads 1 until
-they are withdrawn, and RING_STATUS.ABORTED stays clear. Software reads the
+they are withdrawn, and RING_STATUS.ABORTED stays clear. The ring's part of
+every current occasion is closed as for an abort. Software reads the
 sequence number from the log, reprograms the completion ring and re-enables.
 Sequence numbers continue from NEXT_SEQ.
 
@@ -956,7 +1009,7 @@ listed are ignored.
      - 0x01 decode, 0x02 encode
    * - [8]
      - LAST_OF_OCCASION
-     - decode only, the job is the last of its occasion
+     - decode only, the job closes its ring's part of its occasion
    * - [31:16]
      - JOB_TAG
      - copied into the job record and into the codeword ``tuser``
@@ -982,7 +1035,7 @@ Decode descriptor
    * - 1
      - [22:16]
      - CAND_COUNT
-     - 1 to 64
+     - 1 to 64, or 0 when LAST_OF_OCCASION is set
    * - 1
      - [26:24]
      - SIZE_COUNT
@@ -1398,8 +1451,8 @@ job.
 Status and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A validation error (0x10 to 0x21) means that no task of the job ran. Code 0x22
-is not used.
+A validation error (0x10 to 0x21 and 0x23) means that no task of the job ran.
+Code 0x22 is not used.
 
 .. list-table::
    :header-rows: 1
@@ -1443,7 +1496,7 @@ is not used.
    * - 0x12
      - BAD_CAND_COUNT
      - job
-     - CAND_COUNT is 0 or above 64
+     - CAND_COUNT is above 64, or 0 without LAST_OF_OCCASION
    * - 0x13
      - BAD_SIZE_COUNT
      - job
@@ -1504,6 +1557,10 @@ is not used.
      - BAD_K_E
      - job
      - K + n_PC above E for some payload size and candidate
+   * - 0x23
+     - BAD_RING
+     - job
+     - the job's ring is not in its region's RING_MASK
    * - 0x28
      - DESC_READ_ERROR
      - job
@@ -1541,8 +1598,9 @@ is not used.
      - job
      - the job names an occasion older than its region's counter
 
-When several checks of the descriptor fail (0x10 to 0x1D), the
-lowest of their codes is reported. The candidate table is read only when the
+When several checks of the descriptor fail (0x10 to 0x1D and 0x23), the
+lowest of their codes is reported, so BAD_RING is reported only when every
+other descriptor check passes. Its INFO names word 1. The candidate table is read only when the
 descriptor itself passes, so its codes (0x1E to 0x21) are reported only then,
 and INFO then names the lowest candidate index that fails the reported check. An error response on the table
 read outranks every check of the table. A DESC_READ_ERROR record has
@@ -1628,7 +1686,8 @@ subcarrier order, two LLRs each, the LLR of b(2i) first.
 Occasions
 ~~~~~~~~~
 
-Each region has an 8-bit occasion counter (REGION_OCCASION), 0 after reset.
+Each region has an 8-bit occasion counter (REGION_OCCASION), 0 after
+``rst_ni``.
 A CCE belongs to occasion tag ``tuser[13:10]``. Comparing the tag with bits
 [3:0] of the counter modulo 16, a difference of 0 is current, 1 to 7 is
 newer and 8 to 15 is older.
@@ -1648,7 +1707,7 @@ every beat up to tlast is accepted.
 A CCE is malformed when it has fewer or more than 7 beats, a tkeep other
 than 0xFFFF on beats 1 to 6 or 0x0FFF on beat 7, a tuser that changes within
 the CCE, a CCE index at or above the region's CCE_COUNT, or a region whose
-CCE_COUNT is 0. A malformed CCE is accepted up to its tlast, discarded,
+CCE_COUNT is 0 or whose OVERLAP reads 1. A malformed CCE is accepted up to its tlast, discarded,
 counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
 a slot that was valid stays valid. A CCE that has no tlast by its eighth beat
 is malformed and ends at the next tlast.
@@ -1659,26 +1718,93 @@ Release
 A decode job names a region and an occasion. Its candidates are dispatched
 only while the region's counter equals the job's occasion and their CCEs are
 valid. A job whose occasion is older than the counter when the scheduler
-takes it ends with STALE_OCCASION.
+takes it ends with STALE_OCCASION. A job whose occasion is newer waits in its
+scheduler slot.
 
-The region is released when the job flagged LAST_OF_OCCASION and every
-other accepted job naming that region and occasion, in either ring, have
-resolved all their tasks, retries included. A release clears every valid bit
-of the region and advances the counter by one. Writing REGION_RELEASE.FORCE
-releases the region at once. Candidates of jobs still waiting for that
-occasion are not decoded and get WITHDRAWN.
+Every ring of the region's RING_MASK closes its part of each occasion with
+its own job flagged LAST_OF_OCCASION. A closing job may carry no candidate
+(CAND_COUNT 0). Such a job reads no candidate table, writes no candidate
+record and resolves as soon as the scheduler takes it while its occasion is
+current, so its job record reads OK with CAND_RECORDS, DETECTED and
+CAND_ERRORS at 0. A closing job that ends STALE_OCCASION closes nothing.
+
+The region is released when both of the following hold for its current
+occasion:
+
+- every ring of the mask has resolved its closing job of that occasion, or
+  has had its part closed by an abort or fatal stop (below);
+- every accepted job naming the region and occasion, in either ring, has
+  resolved all its tasks, retries included.
+
+A release clears every valid bit of the region and advances the counter by
+one. A region is released at most once per occasion, and a region with an
+empty mask only by FORCE or the engine soft reset.
 
 A job counts towards the release of its region and occasion from its
 acceptance, the cycle in which the last beat of its descriptor arrives (see
 Normal operation under Rings), until all its tasks are resolved. A job that
 fails validation runs no task and stops counting when its error is decided.
-A descriptor with a read error names no occasion and never counts.
+A descriptor with a read error names no occasion and never counts. Since
+acceptance is in ring order, a ring's earlier jobs of an occasion count
+before its closing job resolves.
 
-Because a job counts before the scheduler takes it, software must post the
-jobs of one region in occasion order within each ring. A job queued behind a
-job of a newer occasion of its own region holds that region's release, and
-the newer job waits for the release, so both wait until REGION_RELEASE.FORCE
-is written.
+Posting order
+^^^^^^^^^^^^^
+
+The stream holds a region's newer occasion off until its release, and CCEs
+of different regions may interleave on the stream. Software must therefore
+post each ring's decode jobs in the order in which the last CCEs of their
+occasions arrive on the LLR stream, across regions as well as within one.
+Ordering each region alone is not enough. Jobs of one occasion may be split
+over the rings of its mask, and the order between the rings is free.
+
+With this order no release waits on itself, provided every ring of each mask
+is enabled, posts its closing job of every occasion and has room in its
+completion ring. Take the earliest unreleased occasion X in last-CCE order.
+
+- Every job ahead of X's jobs in a ring names X or an occasion whose last CCE
+  came earlier. Those occasions are released, so their jobs end
+  STALE_OCCASION or have already resolved, and X's jobs, closing jobs
+  included, reach the scheduler.
+- A CCE held off ahead of X's last CCE on the stream is a newer occasion of
+  some region whose previous occasion ended earlier in that order, which is
+  released. So every CCE of X arrives, X's jobs resolve, and X is released.
+
+Outcomes outside normal posting
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Writing REGION_RELEASE.FORCE releases the region at once, whatever its
+closing state. Candidates of jobs still waiting for that occasion are not
+decoded and get WITHDRAWN, and jobs taken later for it end STALE_OCCASION.
+
+A ring abort or a fatal stop closes that ring's part of every region's
+current occasion from the write of ABORT, or the failed job-record write,
+until RING_CTRL.ABORT clears. A region released in that time has the ring's
+part of its next occasion closed too. The withdrawn jobs of the ring resolve,
+so the other ring's jobs and the LLR stream go on. A closing state set this
+way lasts until the region's release.
+
+A descriptor read error on a closing job leaves its ring's part open, since
+the flag was never seen. Software knows this from the job record with STATUS
+DESC_READ_ERROR (its SEQ gives the descriptor posted at that entry) and the
+DESC_READ_ERROR log entry with the descriptor's address. It recovers by
+writing REGION_RELEASE.FORCE once REGION_OCCASION still shows that occasion
+and the other jobs of the occasion have their records. A FORCE written
+earlier withdraws the candidates not yet decoded.
+
+A ring posted out of the rule can wait for ever. After FORCE is written for
+each region that holds the wait, every job ends with exactly one job record
+in ring order, its candidates that were never decoded read WITHDRAWN, and a
+job taken after its occasion was released ends STALE_OCCASION.
+
+The rings stay coupled in one way. A ring of a region's mask that is left
+disabled, or whose completion ring stays full (so its closing job is never
+accepted or resolved), holds every occasion of the region that it has not
+closed, and with it the region's newer CCEs on the stream and the jobs of the
+other ring behind them. Software recovers with FORCE, or by clearing the
+ring's bit of RING_MASK while that ring is disabled and holds no accepted
+job. Clearing a bit takes effect for the release from the cycle after the
+write.
 
 Codeword stream
 ---------------
@@ -1781,8 +1907,17 @@ ENGINE_RESET.START as edge 0:
 At edge 1 every accepted job of both rings whose job record has not been
 started gets status ENGINE_RESET, and the records are written in ring order
 as usual. Fetch continues, so jobs accepted after edge 1 wait at the
-scheduler port until the isolation is removed and then run normally. Region
-occasion counters and valid bits return to 0.
+scheduler port until the isolation is removed and then run normally.
+
+The occasion counters and REGION_RINGS stay out of the engine reset, but the
+valid bits and the closing state of every region are lost. At edge 1 every
+region is therefore released as by FORCE, and its counter advances by one. A
+release or FORCE of a region that takes effect at the same edge is merged
+with it. CCEs of the lost occasion that arrive after the reset are older than
+the counter, so they are discarded as stale. A job naming the lost occasion
+that is accepted after edge 1 ends STALE_OCCASION, and one accepted before
+ends ENGINE_RESET. Every job accepted before or after the reset ends with
+exactly one job record.
 
 Where requests meet
 -------------------
@@ -1816,14 +1951,27 @@ Where requests meet
        job has its B response
    * - two rings naming one region and occasion
      - all their jobs count towards the release, in either ring, in any
-       order
+       order, and the release also waits for the closing job of every ring
+       of RING_MASK
    * - a CCE in the stream and a release of its region
      - a release before the CCE's last beat discards the CCE as stale, and a
        release after it clears the new valid bit like any other
    * - a held-off CCE and a release
      - the CCE is taken in the cycle after the release at the earliest
-   * - forced release and a normal release in one cycle
+   * - forced release, a normal release and the engine soft reset at edge 1,
+       any two or all three in one cycle
      - one release, the counter advances by one
+   * - a ring abort or fatal stop and a closing job of that ring in flight
+       (descriptor read, stage, or scheduler slot)
+     - the ring's part is closed by the abort whether or not the closing job
+       resolves, and the other ring's jobs still count
+   * - a ring abort and a release of a region in one cycle
+     - the ring's part of the next occasion is closed too, since ABORT still
+       reads 1
+   * - a region register write that makes two regions overlap
+     - the higher-numbered region is refused from the cycle after the write.
+       A job validated in that cycle, or a CCE whose first beat arrives in
+       it, may see either setting
    * - acceptance of a decode job and a release of its region and occasion
        in one cycle
      - the release waits for the new job to resolve
