@@ -1723,8 +1723,8 @@ scheduler slot.
 
 Every ring of the region's RING_MASK closes its part of each occasion with
 its own job flagged LAST_OF_OCCASION. A closing job may carry no candidate
-(CAND_COUNT 0). Such a job reads no candidate table, writes no candidate
-record and resolves as soon as the scheduler takes it while its occasion is
+(CAND_COUNT 0). Such a job has its other fields checked as usual, reads no
+candidate table, writes no candidate record and resolves as soon as the scheduler takes it while its occasion is
 current, so its job record reads OK with CAND_RECORDS, DETECTED and
 CAND_ERRORS at 0. A closing job that ends STALE_OCCASION closes nothing.
 
@@ -1788,9 +1788,9 @@ A descriptor read error on a closing job leaves its ring's part open, since
 the flag was never seen. Software knows this from the job record with STATUS
 DESC_READ_ERROR (its SEQ gives the descriptor posted at that entry) and the
 DESC_READ_ERROR log entry with the descriptor's address. It recovers by
-writing REGION_RELEASE.FORCE once REGION_OCCASION still shows that occasion
-and the other jobs of the occasion have their records. A FORCE written
-earlier withdraws the candidates not yet decoded.
+writing REGION_RELEASE.FORCE for the job's region after the other jobs of the
+occasion have their records, while REGION_OCCASION still reads that occasion.
+A FORCE written earlier withdraws the candidates not yet decoded.
 
 A ring posted out of the rule can wait for ever. After FORCE is written for
 each region that holds the wait, every job ends with exactly one job record
@@ -1965,13 +1965,6 @@ Where requests meet
        (descriptor read, stage, or scheduler slot)
      - the ring's part is closed by the abort whether or not the closing job
        resolves, and the other ring's jobs still count
-   * - a ring abort and a release of a region in one cycle
-     - the ring's part of the next occasion is closed too, since ABORT still
-       reads 1
-   * - a region register write that makes two regions overlap
-     - the higher-numbered region is refused from the cycle after the write.
-       A job validated in that cycle, or a CCE whose first beat arrives in
-       it, may see either setting
    * - acceptance of a decode job and a release of its region and occasion
        in one cycle
      - the release waits for the new job to resolve
@@ -2001,8 +1994,8 @@ Where requests meet
        in one cycle
      - both are logged, the CCE event first
    * - a region register write and the validation of a job naming the region
-     - the job may see the old or the new value, so software changes a region
-       only while no job names it
+     - the job may see the old or the new value (OVERLAP and RING_MASK
+       included), so software changes a region only while no job names it
    * - a region register write and a CCE of that region on the LLR stream
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is
