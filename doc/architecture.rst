@@ -52,7 +52,7 @@ diagram in the README is one of these bundles.
      - AXI4-Lite, descriptors through the DMA client port
      - ``gsk_dec_job_t`` per ring, job records
    * - LLR ingest and candidate buffer
-     - ``gsk_llr_ingest``, ``gsk_cand_buf``
+     - ``gsk_llr_ingest``, ``gsk_cand_buf``, ``gsk_occasions``
      - ``s_axis_llr`` with ``gsk_llr_user_t``, ``gsk_region_cfg_t``
      - slot valid bits, occasion counters, ``gsk_buf_rd_rsp_t``
    * - blind-search scheduler
@@ -846,6 +846,34 @@ occasion counter equals the job's occasion and its CCEs are valid.
   gives the candidate a PARITY_ERROR record. An uncorrectable ECC error while
   gathering gives LLR_ERROR, and the job goes on. A watchdog expiry cancels the
   job's tasks and ends the job with WATCHDOG.
+
+Occasion release
+~~~~~~~~~~~~~~~~
+
+The release state is split by reset domain, because the engine soft reset
+must not lose an occasion count.
+
+- ``gsk_occasions`` holds the 8-bit counters on ``rst_ni``. It adds one to a
+  region for a release from the scheduler, a FORCE from the host or the
+  engine-reset advance, merged into one step a cycle. The advance is the
+  rising edge of the host's clamp (edge 1), and the clamp also masks the
+  scheduler's release pulses while the engine is isolated.
+- The host's region registers hold RING_MASK and compute the overlap and
+  legality flags on ``rst_ni``. The descriptor check takes the job's ring
+  with its region and raises BAD_RING.
+- ``gsk_sched_jobs`` keeps one closing bit per region and ring in the engine
+  domain. A bit is set when a resolved LAST_OF_OCCASION job of that ring
+  names the region's current occasion, and held set while the ring's abort
+  level is high. A release clears the region's bits. Losing them at the
+  engine reset is harmless, since the reset moves every region on.
+- A region is released, one cycle after the condition, when every ring of
+  its mask has its bit set and no job slot or host hold (reader or dispatch
+  stage) has an unresolved job naming the current occasion. An empty mask
+  never releases.
+
+The slot valid bits stay in ``gsk_llr_ingest`` in the engine domain. The
+ingest reads the counters and treats a CCE of a region flagged as
+overlapping as malformed.
 
 Cycle budget
 ------------
