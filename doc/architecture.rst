@@ -855,9 +855,9 @@ must not lose an occasion count.
 
 - ``gsk_occasions`` holds the 8-bit counters on ``rst_ni``. It adds one to a
   region for a release from the scheduler, a FORCE from the host or the
-  engine-reset advance, merged into one step a cycle. The advance is the
-  rising edge of the host's clamp (edge 1), and the clamp also masks the
-  scheduler's release pulses while the engine is isolated.
+  engine-reset advance, merged into one step a cycle. The host's reset
+  sequencer gives the advance in the cycle before edge 1, and its clamp
+  masks the scheduler's release pulses from edge 1 on.
 - The host's region registers hold RING_MASK and compute the overlap and
   legality flags on ``rst_ni``. The descriptor check takes the job's ring
   with its region and raises BAD_RING.

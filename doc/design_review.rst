@@ -610,13 +610,14 @@ only, and no new test runs them.
        normal-ring job that waits for capacity. One shared stage had the same
        cycle.
      - serious
-     - Open. Each ring stays in order, so more stages or slots cannot break
-       the cycle. The posting rule of Release must order jobs across regions
-       as well, for example in the order in which their occasions arrive on
-       the LLR stream, or the release must stop counting jobs that cannot yet
-       reach a slot.
-     - top ``test_top_ring_crossed_occasions`` (expected failure, small build
-       run)
+     - Fixed by the posting rule of Release (row OR1 below). Each ring stays
+       in order, so more stages or slots could not break the cycle. Software
+       posts jobs in the order of their occasions' last CCEs on the stream,
+       which this case breaks, so it now waits until REGION_RELEASE.FORCE and
+       then gives every job one record in ring order.
+     - top ``test_top_occasion_posting_rule`` for the rule, and
+       ``test_top_ring_crossed_occasions`` for this case, with FORCE written
+       after a cycle limit and every record checked against the model
    * - R2
      - An urgent job is posted while a ring 1 job of the same region waits in
        its stage. For one cycle both stages present a decode job, which the
@@ -821,3 +822,104 @@ point, direct false-detection counts with the limit on (the rates are too
 low to count in the time), the noise-only cycle figures (E1 stays open), the
 interface text for GATE_FACTOR, which word 3 still lists as reserved, and
 the gate's interaction with normalization beyond the existing tests.
+
+Review of the occasion rules
+----------------------------
+
+A reviewer with no part in the per-ring dispatch stage or the scaled limit
+read the requirements, the plan and the Occasions and Release sections of
+the interface specification. The aim was a hang, a lost record or a lost
+decode under a proposed posting rule in which each ring posts its jobs in
+the stream order of their occasions. Rows OR1 to OR4 and OR6 changed the
+Occasions, Release, Rings and Resets sections of the interface
+specification, and OR5 the CRC gate. The covering tests are named as they
+are written beside the RTL change, and no result is claimed for them here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - OR1
+     - Regions A and B on one ring, stream B0 CCE0, A0 CCE0, A0 CCE1, A1
+       CCE0, B0 CCE1. Two B0 jobs take the ring's slots and wait for B0
+       CCE1. That CCE sits behind A1 CCE0, which is held off until A0 is
+       released, and A0's closing job waits behind the B0 jobs. Nothing
+       moves until FORCE. CCEs of different regions interleave, so the
+       stream gives no single order of occasions.
+     - serious
+     - Jobs are posted in the order of their occasions' last CCEs on the
+       stream, across regions. Release states the rule and why no release
+       then waits on itself, and the doorbell comment of the register
+       header repeats the rule.
+     - top ``test_top_occasion_posting_rule`` (four regions, interleaved
+       CCEs, random orders across the rings, no FORCE),
+       ``test_top_occasion_or1_stream``
+   * - OR2
+     - Ring 0 holds A0's closing job, ring 1 holds jobs of A0, B0, A1 and
+       B1. Ring 0 is aborted while the closing job's descriptor is read, so
+       A0 is never released, A1 CCE0 blocks the stream and ring 1's A1 and
+       B1 jobs never get a record. A fatal stop, or a read error on the
+       closing job, does the same.
+     - serious
+     - A ring abort or fatal stop closes the ring's part of every current
+       occasion. A read error on a closing job is recovered by FORCE, and
+       the specification says what software reads to know it. The couplings
+       that remain (a ring of the mask left disabled, or with a full
+       completion ring) are stated.
+     - top ``test_top_occasion_abort_closing_ring``
+   * - OR3
+     - The urgent ring posts A0's closing job while the normal ring's A0 job
+       of 16 candidates is not yet accepted (its completion ring is full, or
+       its descriptor read is slow). A0 is released when the urgent job
+       resolves, and the normal job, accepted later, ends STALE_OCCASION
+       with none of its CCEs decoded. One flag per occasion cannot serve two
+       rings.
+     - serious
+     - Each region has a ring mask (REGION_RINGS). Every ring of the mask
+       closes its part with its own LAST_OF_OCCASION job, which may carry no
+       candidate, and the release waits for all of them and for every
+       accepted job of the occasion. A job on a ring outside the mask ends
+       BAD_RING.
+     - top ``test_top_occasion_split_full_cpl``,
+       ``test_top_occasion_empty_closing_job`` (on each ring)
+   * - OR4
+     - Region counter 37, next demapper tag 6 (occasion 38). The engine soft
+       reset zeroes the counters, so tag 6 reads as newer and is held off,
+       and a job for occasion 38 waits for a counter that never moves. The
+       stream hangs after a reset under traffic.
+     - serious
+     - Counters and ring masks stay out of the engine reset, and every
+       region advances by one at the reset, as its valid bits are lost.
+       Late CCEs of the lost occasion are stale, and jobs naming it end
+       STALE_OCCASION.
+     - top ``test_top_occasion_engine_reset`` (reset mid-occasion at a
+       counter above 15, then the next occasion decodes with the tags the
+       demapper sends)
+   * - OR5
+     - The criterion that the gate costs no false detection against gate 0
+       cannot be met by any gate in the CRC tail. Each tail bit passed
+       through the gate doubles its path's weight, and the recorded estimate
+       rose from 1.2e-5 to 1.9e-5 with GATE_FACTOR 32. The estimate also
+       misses gated tail flips (row N2).
+     - serious
+     - The gate may spend at most one CRC bit, that is its corrected
+       estimate is at most twice that of gate 0 at the same limit, per list
+       size. Otherwise the gate is kept out of the tail and the BLER gap is
+       measured again. The price of killing at the interleaved CRC bits
+       (2^(24-t) at L = 8) is given per list size.
+     - the corrected false-detection estimate at the recommended setting and
+       at GATE_FACTOR 0, L = 8, 4 and 2, and the gap part of ``make bler``
+   * - OR6
+     - Not worked through. Nothing refused two regions that overlap in the
+       buffer, so a B0 job could dispatch on A0's valid slots and decode A's
+       LLRs.
+     - to check
+     - Of two overlapping regions the higher-numbered one is refused
+       (REGION_RINGS.OVERLAP). Jobs naming it end BAD_REGION and its CCEs
+       are discarded as malformed.
+     - top ``test_top_region_overlap``
