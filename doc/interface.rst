@@ -1724,9 +1724,9 @@ scheduler slot.
 Every ring of the region's RING_MASK closes its part of each occasion with
 its own job flagged LAST_OF_OCCASION. A closing job may carry no candidate
 (CAND_COUNT 0). Such a job has its other fields checked as usual, reads no
-candidate table, writes no candidate record and resolves as soon as the scheduler takes it while its occasion is
-current, so its job record reads OK with CAND_RECORDS, DETECTED and
-CAND_ERRORS at 0. A closing job that ends STALE_OCCASION closes nothing.
+candidate table and writes no candidate record. It resolves once the
+scheduler has taken it and its occasion is current, and its job record reads
+OK with CAND_RECORDS, DETECTED and CAND_ERRORS at 0. A closing job that ends STALE_OCCASION closes nothing.
 
 The region is released when both of the following hold for its current
 occasion:
@@ -1760,7 +1760,7 @@ over the rings of its mask, and the order between the rings is free.
 
 With this order no release waits on itself, provided every ring of each mask
 is enabled, posts its closing job of every occasion and has room in its
-completion ring. Take the earliest unreleased occasion X in last-CCE order.
+completion ring, and the demapper sends every CCE of an occasion once. Take the earliest unreleased occasion X in last-CCE order.
 
 - Every job ahead of X's jobs in a ring names X or an occasion whose last CCE
   came earlier. Those occasions are released, so their jobs end
