@@ -1910,10 +1910,9 @@ as usual. Fetch continues, so jobs accepted after edge 1 wait at the
 scheduler port until the isolation is removed and then run normally.
 
 The occasion counters and REGION_RINGS stay out of the engine reset, but the
-valid bits and the closing state of every region are lost. At edge 1 every
-region is therefore released as by FORCE, and its counter advances by one. A
-release or FORCE of a region that takes effect at the same edge is merged
-with it. CCEs of the lost occasion that arrive after the reset are older than
+valid bits and the closing state of every region are lost. Every region's
+counter therefore advances by one at edge 1, and a release or FORCE of the
+region that takes effect at the same edge is merged with the advance. CCEs of the lost occasion that arrive after the reset are older than
 the counter, so they are discarded as stale. A job naming the lost occasion
 that is accepted after edge 1 ends STALE_OCCASION, and one accepted before
 ends ENGINE_RESET. Every job accepted before or after the reset ends with
