@@ -972,8 +972,8 @@ Writing RING_CTRL.ABORT = 1 does the following on that ring only:
   set.
 
 Candidate records of an aborted job may be partly written and must be
-ignored. The other ring runs on, and its occasions no longer wait for this
-ring's closing jobs. Software re-enables the ring by
+ignored. The other ring runs on, and the occasions current during the abort
+no longer wait for this ring's closing jobs. Software re-enables the ring by
 writing ENABLE = 1, which clears ABORTED and FATAL. Fetch then resumes at
 DESC_CONS, so descriptors posted but never accepted are run. A write of
 ENABLE = 1 while ABORT reads 1 is ignored. Writing ENABLE = 0 stops fetch
