@@ -923,3 +923,98 @@ are written beside the RTL change, and no result is claimed for them here.
        (REGION_RINGS.OVERLAP). Jobs naming it end BAD_REGION and its CCEs
        are discarded as malformed.
      - top ``test_top_region_overlap``
+
+Review of the occasion release specification
+--------------------------------------------
+
+The specification written for rows OR1 to OR6 (REGION_RINGS, closing jobs
+per ring, abort closing, the engine reset advance and the posting order) was
+reviewed before its RTL by a reviewer with no part in it, from the
+requirements and the changed interface specification. Every case was worked
+by hand. Seven faults could be shown, and each fix below is now in the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - RV1
+     - Region A with both rings in its mask. Ring 0's closing job of A5
+       has one candidate, and its table read gets an error response, so it
+       ends TABLE_READ_ERROR and never reaches the scheduler. The text named
+       only a descriptor read error as leaving a ring's part open, so
+       software waits for a release that never comes, and A6 CCE0 stalls
+       the stream for both rings. A closing job ended by the watchdog while
+       its occasion is still newer had the same gap.
+     - serious
+     - A closing job closes its ring's part when it resolves in the
+       scheduler while its occasion is current, whatever its status, and
+       one whose tasks end early waits in its slot until its occasion is
+       current. A closing job that never reaches the scheduler (validation
+       error, TABLE_READ_ERROR, DESC_READ_ERROR) closes nothing, and
+       software recovers with FORCE, as Release states.
+     - top ``test_top_occasion_closing_job_errors``
+   * - RV2
+     - Ring 1 has closed A5. Ring 0 posts its empty closing job of A5 and
+       then an A5 job with four candidates. The closing job resolves at
+       once and A5 is released before the second job is accepted, so that
+       job ends STALE_OCCASION with its CCEs never decoded. Both orders
+       obeyed the posting rule.
+     - serious
+     - A ring posts its closing job after its other jobs of the occasion. A
+       job posted after it counts only if accepted before the release, and
+       otherwise ends STALE_OCCASION.
+     - top ``test_top_occasion_job_after_closing_job``
+   * - RV3
+     - Region 1 (slots 16 to 31) has a validated job waiting. Software
+       writes the idle region 0 to slots 16 to 23, which the old rule
+       allowed. Region 1 turns refused, but its waiting job is dispatched
+       on region 0's CCE in slot 16 and can report a payload from the wrong
+       CORESET.
+     - serious
+     - A task of a region whose OVERLAP reads 1 is never dispatched, and
+       its candidates read WITHDRAWN at the release. A write that makes two
+       regions overlap changes both, so software makes it only while no job
+       names either region.
+     - top ``test_top_region_overlap_under_traffic``
+   * - RV4
+     - The counter is 255 and jobs name occasion 0, the next one. The
+       8-bit compare of a job's occasion with the counter had no window, so
+       a reading as plain numbers ends these jobs STALE_OCCASION once every
+       256 occasions.
+     - serious
+     - The compare is modulo 256: 0 current, 1 to 127 newer, 128 to 255
+       older.
+     - top ``test_top_occasion_counter_wrap``
+   * - RV5
+     - The demapper skips A5. Its empty closing job has no last CCE to be
+       ordered by, and placed just ahead of A6's jobs it waits behind B3's
+       jobs, whose last CCE is held off behind A6 CCE0. The argument also
+       assumed that a region's occasions reach the stream in order.
+     - minor
+     - The premises of the argument are stated, and a skipped occasion is
+       placed at the first CCE of the region's next occasion.
+     - top ``test_top_occasion_skipped_by_demapper``
+   * - RV6
+     - Software reads REGION_OCCASION 7 and writes FORCE, while A7 is
+       released normally one cycle before the write is taken. The FORCE
+       releases A8, whose valid CCEs are cleared and whose candidates read
+       WITHDRAWN.
+     - minor
+     - REGION_RELEASE carries OCCASION [15:8], and FORCE acts only when it
+       equals the counter as the write is taken.
+     - top ``test_top_force_race``
+   * - RV7
+     - The recovery for a ring left disabled clears its RING_MASK bit while
+       the other ring's jobs name the region, which the rule for region
+       writes forbade.
+     - minor
+     - A RING_MASK bit may be cleared while jobs name the region and takes
+       effect for the release from the next cycle. A bit is set only while
+       no job names the region.
+     - top ``test_top_ring_mask_recovery``

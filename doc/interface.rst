@@ -809,7 +809,14 @@ Region k has its block at 0x200 + 0x10 k.
      - FORCE
      - WO
      - 0
-     - forces a release of the current occasion
+     - forces a release of the occasion named by OCCASION
+   * -
+     -
+     - [15:8]
+     - OCCASION
+     - WO
+     - 0
+     - the occasion that FORCE releases
 
 Region k also has REGION_RINGS at 0x240 + 0x4 k, outside its block.
 
@@ -852,9 +859,15 @@ the writes, and the lower-numbered one is not affected. A region overlapping
 a lower-numbered region is refused even when that region is illegal for
 another reason. OVERLAP follows the region registers from the cycle after a
 write. The check is made on the current register values when a decode job
-naming the region is validated, and when the first beat of one of its CCEs
-arrives on the LLR stream (see Occasions). The writes themselves are taken
-and read back as written.
+naming the region is validated, when the scheduler picks a task of the
+region, and when the first beat of one of its CCEs arrives on the LLR stream
+(see Occasions). A task of a region whose OVERLAP reads 1 is never
+dispatched, so a job validated before the overlap arose decodes no LLRs of
+the other region. Its candidates read WITHDRAWN when the occasion is
+released. The writes themselves are taken and read back as written. A write
+that makes a region overlap another changes both regions, so software makes
+it only while no job names either region and none of their CCEs is in the
+stream.
 
 A region is legal when all of the following hold, and a decode job that
 names an illegal region is rejected with BAD_REGION:
@@ -1009,7 +1022,8 @@ listed are ignored.
      - 0x01 decode, 0x02 encode
    * - [8]
      - LAST_OF_OCCASION
-     - decode only, the job closes its ring's part of its occasion
+     - decode only, the job closes its ring's part of its occasion and is
+       posted after the ring's other jobs of it
    * - [31:16]
      - JOB_TAG
      - copied into the job record and into the codeword ``tuser``
@@ -1717,16 +1731,31 @@ Release
 
 A decode job names a region and an occasion. Its candidates are dispatched
 only while the region's counter equals the job's occasion and their CCEs are
-valid. A job whose occasion is older than the counter when the scheduler
-takes it ends with STALE_OCCASION. A job whose occasion is newer waits in its
-scheduler slot.
+valid. The job's occasion is compared with the counter modulo 256. A
+difference (job minus counter) of 0 is current, 1 to 127 is newer and 128 to
+255 is older. A job whose occasion is older when the scheduler takes it ends
+with STALE_OCCASION. A job whose occasion is newer waits in its scheduler
+slot.
 
 Every ring of the region's RING_MASK closes its part of each occasion with
 its own job flagged LAST_OF_OCCASION. A closing job may carry no candidate
 (CAND_COUNT 0). Such a job has its other fields checked as usual, reads no
 candidate table and writes no candidate record. It resolves once the
 scheduler has taken it and its occasion is current, and its job record reads
-OK with CAND_RECORDS, DETECTED and CAND_ERRORS at 0. A closing job that ends STALE_OCCASION closes nothing.
+OK with CAND_RECORDS, DETECTED and CAND_ERRORS at 0.
+
+A closing job closes its ring's part when it resolves in the scheduler while
+its occasion is current, whatever its status. A closing job whose tasks end
+early (for example by the watchdog) while its occasion is still newer
+resolves only once that occasion is current. A closing job that ends
+STALE_OCCASION closes nothing, and neither does one that never reaches the
+scheduler, because it is rejected by validation or ends DESC_READ_ERROR or
+TABLE_READ_ERROR.
+
+A ring posts its closing job of an occasion after every other job of that
+ring that names the occasion. A job that a ring posts after its closing job
+of the same occasion counts only if it is accepted before the release, and
+otherwise ends STALE_OCCASION.
 
 The region is released when both of the following hold for its current
 occasion:
@@ -1760,7 +1789,9 @@ over the rings of its mask, and the order between the rings is free.
 
 With this order no release waits on itself, provided every ring of each mask
 is enabled, posts its closing job of every occasion and has room in its
-completion ring, and the demapper sends every CCE of an occasion once. Take the earliest unreleased occasion X in last-CCE order.
+completion ring, and the demapper sends every CCE of an occasion once and
+the occasions of each region in order, every CCE of one occasion ahead of the
+next occasion's. Take the earliest unreleased occasion X in last-CCE order.
 
 - Every job ahead of X's jobs in a ring names X or an occasion whose last CCE
   came earlier. Those occasions are released, so their jobs end
@@ -1770,12 +1801,20 @@ completion ring, and the demapper sends every CCE of an occasion once. Take the 
   some region whose previous occasion ended earlier in that order, which is
   released. So every CCE of X arrives, X's jobs resolve, and X is released.
 
+An occasion of which the demapper sends no CCE is placed, for posting, at the
+first CCE of the region's next occasion. Every ring of the mask closes it
+with a closing job, which may be empty, posted ahead of every job whose
+occasion's last CCE comes after that CCE.
+
 Outcomes outside normal posting
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Writing REGION_RELEASE.FORCE releases the region at once, whatever its
-closing state. Candidates of jobs still waiting for that occasion are not
-decoded and get WITHDRAWN, and jobs taken later for it end STALE_OCCASION.
+Writing REGION_RELEASE with FORCE = 1 releases the region at once, whatever
+its closing state, when OCCASION equals REGION_OCCASION as the write is
+taken. Otherwise the write is ignored, so a FORCE that meets a normal release
+never releases the next occasion. Candidates of jobs still waiting for the
+released occasion are not decoded and get WITHDRAWN, and jobs taken later
+for it end STALE_OCCASION.
 
 A ring abort or a fatal stop closes that ring's part of every region's
 current occasion from the write of ABORT, or the failed job-record write,
@@ -1784,13 +1823,13 @@ part of its next occasion closed too. The withdrawn jobs of the ring resolve,
 so the other ring's jobs and the LLR stream go on. A closing state set this
 way lasts until the region's release.
 
-A descriptor read error on a closing job leaves its ring's part open, since
-the flag was never seen. Software knows this from the job record with STATUS
-DESC_READ_ERROR (its SEQ gives the descriptor posted at that entry) and the
-DESC_READ_ERROR log entry with the descriptor's address. It recovers by
-writing REGION_RELEASE.FORCE for the job's region after the other jobs of the
-occasion have their records, while REGION_OCCASION still reads that occasion.
-A FORCE written earlier withdraws the candidates not yet decoded.
+A closing job that never reaches the scheduler leaves its ring's part open.
+Software knows this from the job record: a validation error, TABLE_READ_ERROR
+or DESC_READ_ERROR, whose SEQ gives the descriptor posted at that entry (a
+DESC_READ_ERROR also has a log entry with the descriptor's address). It
+recovers by writing FORCE for the job's region and occasion after the other
+jobs of the occasion have their records. A FORCE written earlier withdraws
+the candidates not yet decoded.
 
 A ring posted out of the rule can wait for ever. After FORCE is written for
 each region that holds the wait, every job ends with exactly one job record
@@ -1994,7 +2033,10 @@ Where requests meet
      - both are logged, the CCE event first
    * - a region register write and the validation of a job naming the region
      - the job may see the old or the new value (OVERLAP and RING_MASK
-       included), so software changes a region only while no job names it
+       included), so software changes a region only while no job names it.
+       RING_MASK is the exception: a bit may be cleared while jobs name the
+       region, and takes effect for the release from the cycle after the
+       write. A bit is set only while no job names the region
    * - a region register write and a CCE of that region on the LLR stream
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is
