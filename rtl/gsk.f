@@ -13,6 +13,7 @@ rtl/common/gsk_reset_sync.sv
 rtl/common/gsk_rr_arb.sv
 rtl/common/gsk_regarray.sv
 rtl/host/gsk_host_axil.sv
+rtl/host/gsk_host_regions.sv
 rtl/host/gsk_host_regs.sv
 rtl/host/gsk_host_errlog.sv
 rtl/host/gsk_host_srst.sv

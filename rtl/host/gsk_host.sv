@@ -15,7 +15,10 @@ module gsk_host #(
     localparam int unsigned OccW = gsk_pkg::OccW
 ) (
     input logic clk_i,
+    // Assertions sample the reset in disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // registers
     input  axil_req_t axil_req_i,
@@ -48,12 +51,15 @@ module gsk_host #(
     // engine soft reset
     output logic engine_clamp_o,
     output logic engine_rst_no,
+    output logic occasion_advance_o,
 
     // regions and ingest
-    output gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]           region_cfg_o,
-    output logic                     [NumRegions-1:0]           force_release_o,
-    input  logic                     [NumRegions-1:0][OccW-1:0] occasion_i,
-    input  logic                                                buffer_init_busy_i,
+    output gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]               region_cfg_o,
+    output logic                     [NumRegions-1:0][NumRings-1:0] region_ring_mask_o,
+    output logic                     [NumRegions-1:0]               region_overlap_o,
+    output logic                     [NumRegions-1:0]               force_release_o,
+    input  logic                     [NumRegions-1:0][    OccW-1:0] occasion_i,
+    input  logic                                                    buffer_init_busy_i,
 
     // control
     output logic                                    scrub_enable_o,
@@ -97,6 +103,17 @@ module gsk_host #(
   logic [  AddrW-1:0] rd_addr;
   logic [  DataW-1:0] rd_data;
   logic               rd_hit;
+  logic               regs_wr_hit;
+  logic [  DataW-1:0] regs_rd_data;
+  logic               regs_rd_hit;
+  logic               regions_wr_hit;
+  logic [  DataW-1:0] regions_rd_data;
+  logic               regions_rd_hit;
+
+  // Each register module reads zero away from its own addresses.
+  assign wr_hit  = regs_wr_hit || regions_wr_hit;
+  assign rd_hit  = regs_rd_hit || regions_rd_hit;
+  assign rd_data = regs_rd_data | regions_rd_data;
 
   gsk_host_axil #(
       .axil_req_t(axil_req_t),
@@ -141,6 +158,8 @@ module gsk_host #(
   logic                                                       engine_busy;
   logic                                                       clamp;
   logic                     [NumRegions-1:0]                  region_legal;
+  logic                     [NumRegions-1:0]                  region_overlap;
+  logic                     [NumRegions-1:0][   NumRings-1:0] region_ring_mask;
   gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]                  region_cfg;
   logic                                                       job_record;
   logic                                                       cand_record;
@@ -154,9 +173,11 @@ module gsk_host #(
     assign drain_done[ring] = aborting[ring] && (in_flight[ring] == '0) && !fetch_active[ring];
   end
 
-  assign ring_abort_o   = aborting;
-  assign engine_clamp_o = clamp;
-  assign region_cfg_o   = region_cfg;
+  assign ring_abort_o       = aborting;
+  assign engine_clamp_o     = clamp;
+  assign region_cfg_o       = region_cfg;
+  assign region_ring_mask_o = region_ring_mask;
+  assign region_overlap_o   = region_overlap;
 
   gsk_host_regs #(
       .Cfg(Cfg)
@@ -167,10 +188,10 @@ module gsk_host #(
       .wr_addr_i           (wr_addr),
       .wr_data_i           (wr_data),
       .wr_strb_i           (wr_strb),
-      .wr_hit_o            (wr_hit),
+      .wr_hit_o            (regs_wr_hit),
       .rd_addr_i           (rd_addr),
-      .rd_data_o           (rd_data),
-      .rd_hit_o            (rd_hit),
+      .rd_data_o           (regs_rd_data),
+      .rd_hit_o            (regs_rd_hit),
       .scrub_enable_o      (scrub_enable_o),
       .watchdog_enable_o   (watchdog_enable_o),
       .watchdog_limit_o    (watchdog_limit_o),
@@ -200,10 +221,6 @@ module gsk_host #(
       .drain_done_i        (drain_done),
       .in_flight_i         (in_flight),
       .next_seq_i          (next_seq),
-      .region_cfg_o        (region_cfg),
-      .region_legal_o      (region_legal),
-      .force_release_o     (force_release_o),
-      .occasion_i          (occasion_i),
       .ecc_corrected_i     (ecc_corrected_i),
       .ecc_uncorrectable_i (ecc_uncorrectable_i),
       .malformed_cce_i     (malformed_cce_i),
@@ -218,6 +235,28 @@ module gsk_host #(
       .log_overflow_clear_o(log_overflow_clear)
   );
 
+  // REGIONS
+  gsk_host_regions #(
+      .Cfg(Cfg)
+  ) u_regions (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wr_valid_i        (wr_valid),
+      .wr_addr_i         (wr_addr),
+      .wr_data_i         (wr_data),
+      .wr_strb_i         (wr_strb),
+      .wr_hit_o          (regions_wr_hit),
+      .rd_addr_i         (rd_addr),
+      .rd_data_o         (regions_rd_data),
+      .rd_hit_o          (regions_rd_hit),
+      .region_cfg_o      (region_cfg),
+      .region_legal_o    (region_legal),
+      .region_overlap_o  (region_overlap),
+      .region_ring_mask_o(region_ring_mask),
+      .force_release_o   (force_release_o),
+      .occasion_i        (occasion_i)
+  );
+
   // ENGINE SOFT RESET
   gsk_host_srst u_srst (
       .clk_i        (clk_i),
@@ -225,6 +264,7 @@ module gsk_host #(
       .start_i      (engine_start),
       .busy_o       (engine_busy),
       .clamp_o      (clamp),
+      .advance_o    (occasion_advance_o),
       .engine_rst_no(engine_rst_no)
   );
 
@@ -241,43 +281,44 @@ module gsk_host #(
       .dec_job_t(dec_job_t),
       .enc_job_t(enc_job_t)
   ) u_fetch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .desc_base_i     (desc_base),
-      .desc_log2_i     (desc_log2),
-      .desc_prod_i     (desc_prod),
-      .desc_cons_i     (desc_cons),
-      .enable_i        (enable),
-      .aborting_i      (aborting),
-      .in_flight_i     (in_flight),
-      .next_seq_i      (next_seq),
-      .entry_live_i    (entry_live),
-      .desc_cons_inc_o (desc_cons_inc),
-      .fetch_active_o  (fetch_active),
-      .clamp_i         (clamp),
-      .region_cfg_i    (region_cfg),
-      .region_legal_i  (region_legal),
-      .rd_cmd_o        (dma_req_o.rd_cmd),
-      .rd_cmd_valid_o  (dma_req_o.rd_cmd_valid),
-      .rd_cmd_ready_i  (dma_rsp_i.rd_cmd_ready),
-      .rd_data_i       (dma_rsp_i.rd_data),
-      .rd_data_valid_i (dma_rsp_i.rd_data_valid),
-      .rd_data_ready_o (dma_req_o.rd_data_ready),
-      .alloc_valid_o   (alloc_valid),
-      .alloc_o         (alloc),
-      .resolve_valid_o (resolve_valid),
-      .resolve_o       (resolve),
-      .dispatch_valid_o(dispatch_valid),
-      .dispatch_entry_o(dispatch_entry),
-      .held_valid_o    (held_valid_o),
-      .held_region_o   (held_region_o),
-      .held_occasion_o (held_occasion_o),
-      .dec_job_o       (dec_job_o),
-      .dec_job_valid_o (dec_job_valid_o),
-      .dec_job_ready_i (dec_job_ready_i),
-      .enc_job_o       (enc_job_o),
-      .enc_job_valid_o (enc_job_valid_o),
-      .enc_job_ready_i (enc_job_ready_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .desc_base_i       (desc_base),
+      .desc_log2_i       (desc_log2),
+      .desc_prod_i       (desc_prod),
+      .desc_cons_i       (desc_cons),
+      .enable_i          (enable),
+      .aborting_i        (aborting),
+      .in_flight_i       (in_flight),
+      .next_seq_i        (next_seq),
+      .entry_live_i      (entry_live),
+      .desc_cons_inc_o   (desc_cons_inc),
+      .fetch_active_o    (fetch_active),
+      .clamp_i           (clamp),
+      .region_cfg_i      (region_cfg),
+      .region_legal_i    (region_legal),
+      .region_ring_mask_i(region_ring_mask),
+      .rd_cmd_o          (dma_req_o.rd_cmd),
+      .rd_cmd_valid_o    (dma_req_o.rd_cmd_valid),
+      .rd_cmd_ready_i    (dma_rsp_i.rd_cmd_ready),
+      .rd_data_i         (dma_rsp_i.rd_data),
+      .rd_data_valid_i   (dma_rsp_i.rd_data_valid),
+      .rd_data_ready_o   (dma_req_o.rd_data_ready),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_o           (alloc),
+      .resolve_valid_o   (resolve_valid),
+      .resolve_o         (resolve),
+      .dispatch_valid_o  (dispatch_valid),
+      .dispatch_entry_o  (dispatch_entry),
+      .held_valid_o      (held_valid_o),
+      .held_region_o     (held_region_o),
+      .held_occasion_o   (held_occasion_o),
+      .dec_job_o         (dec_job_o),
+      .dec_job_valid_o   (dec_job_valid_o),
+      .dec_job_ready_i   (dec_job_ready_i),
+      .enc_job_o         (enc_job_o),
+      .enc_job_valid_o   (enc_job_valid_o),
+      .enc_job_ready_i   (enc_job_ready_i)
   );
 
   // TRACKER
@@ -360,5 +401,12 @@ module gsk_host #(
       .pop_i           (log_pop),
       .overflow_clear_i(log_overflow_clear)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  register_hit_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(regs_rd_hit && regions_rd_hit)
+      && !(wr_valid && regs_wr_hit && regions_wr_hit));
+`endif
 
 endmodule

@@ -3,16 +3,20 @@ module gsk_host_check #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
     localparam int unsigned DescWords = 16,
     localparam int unsigned WordW = gsk_host_pkg::WordW,
+    localparam int unsigned NumRings = gsk_host_pkg::NumRings,
+    localparam int unsigned NumRegions = gsk_pkg::NumRegions,
     localparam int unsigned NumFlags = int'(gsk_host_pkg::FlagCount)
 ) (
-    input  logic [          DescWords-1:0][WordW-1:0] word_i,
-    input  logic [gsk_pkg::NumRegions-1:0]            region_legal_i,
-    output logic [           NumFlags-1:0]            flags_o,
-    output logic [                    7:0]            info_word_o,
-    output logic [                    7:0]            max_a_o,
-    output logic [       gsk_pkg::EncAW:0]            enc_k_o,
-    output logic [                    1:0]            enc_n_pc_o,
-    output logic [    gsk_pkg::NLog2W-1:0]            enc_n_log2_o
+    input  logic [      DescWords-1:0][   WordW-1:0] word_i,
+    input  logic                                     ring_i,
+    input  logic [     NumRegions-1:0]               region_legal_i,
+    input  logic [     NumRegions-1:0][NumRings-1:0] region_ring_mask_i,
+    output logic [       NumFlags-1:0]               flags_o,
+    output logic [                7:0]               info_word_o,
+    output logic [                7:0]               max_a_o,
+    output logic [   gsk_pkg::EncAW:0]               enc_k_o,
+    output logic [                1:0]               enc_n_pc_o,
+    output logic [gsk_pkg::NLog2W-1:0]               enc_n_log2_o
 );
 
   import gsk_host_pkg::*;
@@ -39,6 +43,7 @@ module gsk_host_check #(
   logic [          DescWords-1:0][WordW-1:0] word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [                    7:0]            opcode;
+  logic                                      last_of_occasion;
   logic [   gsk_pkg::RegionW-1:0]            region;
   logic [gsk_pkg::CandCountW-1:0]            cand_count;
   logic [                    2:0]            size_count;
@@ -54,6 +59,7 @@ module gsk_host_check #(
 
   assign word               = word_i;
   assign opcode             = word[0][7:0];
+  assign last_of_occasion   = word[0][8];
   assign region             = word[1][9:8];
   assign cand_count         = word[1][22:16];
   assign size_count         = word[1][26:24];
@@ -111,7 +117,7 @@ module gsk_host_check #(
       check_flags[FlagOpcode] = 1'b1;
     end else if (opcode == OpDecode) begin
       check_flags[FlagRegion] = !region_legal_i[region];
-      check_flags[FlagCandCount] = (cand_count == '0)
+      check_flags[FlagCandCount] = ((cand_count == '0) && !last_of_occasion)
           || (cand_count > gsk_pkg::CandCountW'(MaxCands));
       check_flags[FlagSizeCount] = (size_count == '0) || (size_count > 3'(gsk_pkg::MaxSizes));
       for (int unsigned size = 0; size < gsk_pkg::MaxSizes; size++) begin
@@ -128,6 +134,7 @@ module gsk_host_check #(
       check_flags[FlagAlignment] = (table_addr[3:0] != '0) || (result_addr[5:0] != '0);
       check_flags[FlagAddress] = end_past_limit(table_addr, 16'(cand_count) << 2) ||
           end_past_limit(result_addr, 16'(cand_count) << EntryBytesLog2);
+      check_flags[FlagRing] = !region_ring_mask_i[region][ring_i];
     end else begin
       if (enc_loopback) begin
         check_flags[FlagPayload] = (enc_a < gsk_pkg::EncAW'(ADecMin))

@@ -34,6 +34,7 @@ module gsk_host_fetch #(
     input  logic                                                       clamp_i,
     input  gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]                  region_cfg_i,
     input  logic                     [NumRegions-1:0]                  region_legal_i,
+    input  logic                     [NumRegions-1:0][   NumRings-1:0] region_ring_mask_i,
 
     // DMA reads
     output gsk_pkg::gsk_dma_cmd_t   rd_cmd_o,
@@ -161,14 +162,16 @@ module gsk_host_fetch #(
   gsk_host_check #(
       .Cfg(Cfg)
   ) u_check (
-      .word_i        (word),
-      .region_legal_i(region_legal_i),
-      .flags_o       (check_flags),
-      .info_word_o   (check_info_word),
-      .max_a_o       (max_a),
-      .enc_k_o       (enc_k),
-      .enc_n_pc_o    (enc_n_pc),
-      .enc_n_log2_o  (enc_n_log2)
+      .word_i            (word),
+      .ring_i            (ring_q),
+      .region_legal_i    (region_legal_i),
+      .region_ring_mask_i(region_ring_mask_i),
+      .flags_o           (check_flags),
+      .info_word_o       (check_info_word),
+      .max_a_o           (max_a),
+      .enc_k_o           (enc_k),
+      .enc_n_pc_o        (enc_n_pc),
+      .enc_n_log2_o      (enc_n_log2)
   );
 
   // FIRST FLAG
@@ -360,7 +363,7 @@ module gsk_host_fetch #(
             state_q <= FIdle;
           end else if (decide_code != StOk) begin
             state_q <= FIdle;
-          end else if (is_decode_q[ring_q]) begin
+          end else if (is_decode_q[ring_q] && (cand_count != '0)) begin
             state_q <= FTableCmd;
           end else begin
             stage_q[ring_q] <= 1'b1;
@@ -633,6 +636,10 @@ module gsk_host_fetch #(
   encode_port_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enc_job_valid_o |-> stage_q[enc_ring] && !is_decode_q[enc_ring]);
+
+  empty_job_reads_no_table_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == FTableCmd) |-> (cand_count != '0));
 
   single_read_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> rd_data_i.tag == '0);

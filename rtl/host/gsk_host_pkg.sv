@@ -43,6 +43,7 @@ package gsk_host_pkg;
     ErrBadCceAlign      = 8'h20,
     ErrBadKE            = 8'h21,
     ErrBadTermination   = 8'h22,  // reserved, no longer raised
+    ErrBadRing          = 8'h23,
     ErrDescRead         = 8'h28,
     ErrTableRead        = 8'h29,
     ErrPayloadRead      = 8'h2A,
@@ -82,6 +83,8 @@ package gsk_host_pkg;
     FlagCceRange,
     FlagCceAlign,
     FlagKE,
+    FlagReserved,  // code 0x22, never set
+    FlagRing,
     FlagCount
   } flag_e;
 

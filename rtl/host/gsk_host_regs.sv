@@ -1,8 +1,7 @@
-// Register file of the host interface: build, control, rings, regions, counters and log access.
+// Register file of the host interface: build, control, rings, counters and log access.
 module gsk_host_regs #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
     localparam int unsigned NumRings = gsk_host_pkg::NumRings,
-    localparam int unsigned NumRegions = gsk_pkg::NumRegions,
     localparam int unsigned AddrW = gsk_pkg::AxilAddrW,
     localparam int unsigned DataW = gsk_pkg::AxilDataW,
     localparam int unsigned BaseW = gsk_pkg::AxiAddrW,
@@ -10,7 +9,6 @@ module gsk_host_regs #(
     localparam int unsigned Log2W = gsk_host_pkg::RingLog2W,
     localparam int unsigned InFlightW = gsk_host_pkg::InFlightW,
     localparam int unsigned SeqW = gsk_pkg::SeqW,
-    localparam int unsigned OccW = gsk_pkg::OccW,
     localparam int unsigned LogCountW = $clog2(gsk_host_pkg::LogDepth + 1)
 ) (
     input logic clk_i,
@@ -62,12 +60,6 @@ module gsk_host_regs #(
     input  logic [NumRings-1:0][InFlightW-1:0] in_flight_i,
     input  logic [NumRings-1:0][     SeqW-1:0] next_seq_i,
 
-    // regions
-    output gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]           region_cfg_o,
-    output logic                     [NumRegions-1:0]           region_legal_o,
-    output logic                     [NumRegions-1:0]           force_release_o,
-    input  logic                     [NumRegions-1:0][OccW-1:0] occasion_i,
-
     // counters
     input logic ecc_corrected_i,
     input logic ecc_uncorrectable_i,
@@ -111,9 +103,8 @@ module gsk_host_regs #(
   localparam logic [AddrW-1:0] AddrCntCandidates = 12'h074;
   localparam logic [AddrW-1:0] AddrCntScrubPasses = 12'h078;
 
-  // ring blocks at 0x100 and 0x140, region blocks at 0x200 + 0x10 k
+  // ring blocks at 0x100 and 0x140
   localparam logic [AddrW-8:0] RingBlockTag = 5'b00010;
-  localparam logic [AddrW-7:0] RegionBlockTag = 6'b001000;
 
   localparam logic [5:0] RingDescBaseLo = 6'h00;
   localparam logic [5:0] RingDescBaseHi = 6'h04;
@@ -129,17 +120,10 @@ module gsk_host_regs #(
   localparam logic [5:0] RingStatus = 6'h2C;
   localparam logic [5:0] RingNextSeq = 6'h30;
 
-  localparam logic [3:0] RegionSlots = 4'h0;
-  localparam logic [3:0] RegionMap = 4'h4;
-  localparam logic [3:0] RegionOccasion = 4'h8;
-  localparam logic [3:0] RegionRelease = 4'hC;
-
   // RESET VALUES AND BUILD FIELDS
   localparam logic [31:0] WatchdogReset = 32'h0010_0000;
   localparam logic [23:0] ScrubReset = 24'h00_1000;
   localparam logic [7:0] JobsPerRingField = 8'(JobsPerRing);
-  localparam int unsigned CceSlots = gsk_pkg::cfg_cce_slots(Cfg);
-  localparam int unsigned ShiftIndexMax = 274;
   localparam int unsigned EntryLog2 = EntryBytesLog2;
   localparam int unsigned CounterCount = 7;
 
@@ -157,9 +141,6 @@ module gsk_host_regs #(
   logic             wr_ring_block;
   logic             wr_ring;
   logic [      5:0] wr_ring_offset;
-  logic             wr_region_block;
-  logic [      1:0] wr_region;
-  logic [      3:0] wr_region_offset;
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < DataW / 8; byte_index++) begin
@@ -167,13 +148,10 @@ module gsk_host_regs #(
     end
   end
 
-  assign write_bits       = wr_data_i & write_mask;
-  assign wr_ring_block    = (wr_addr_i[AddrW-1:7] == RingBlockTag);
-  assign wr_ring          = wr_addr_i[6];
-  assign wr_ring_offset   = wr_addr_i[5:0];
-  assign wr_region_block  = (wr_addr_i[AddrW-1:6] == RegionBlockTag);
-  assign wr_region        = wr_addr_i[5:4];
-  assign wr_region_offset = wr_addr_i[3:0];
+  assign write_bits     = wr_data_i & write_mask;
+  assign wr_ring_block  = (wr_addr_i[AddrW-1:7] == RingBlockTag);
+  assign wr_ring        = wr_addr_i[6];
+  assign wr_ring_offset = wr_addr_i[5:0];
 
   function automatic logic [DataW-1:0] merge(input logic [DataW-1:0] old_value,
                                              input logic [DataW-1:0] new_value,
@@ -216,7 +194,7 @@ module gsk_host_regs #(
   logic                      engine_start;
 
   logic                      wr_global;
-  assign wr_global = wr_valid_i && !wr_ring_block && !wr_region_block;
+  assign wr_global = wr_valid_i && !wr_ring_block;
 
   assign counter_clear = wr_global && (wr_addr_i == AddrCtrl) && write_bits[0];
   assign engine_start = wr_global && (wr_addr_i == AddrEngineReset) && write_bits[0]
@@ -476,94 +454,11 @@ module gsk_host_regs #(
   assign abort_start_o = abort_start_q;
   assign irq_o         = irq_q;
 
-  // REGIONS
-  gsk_pkg::gsk_region_cfg_t [NumRegions-1:0] region_q;
-  logic [NumRegions-1:0] region_legal_q;
-  logic [NumRegions-1:0] force_release_q;
-
-  // n mod 3 by the sum of base-4 digits, since 4 is 1 modulo 3.
-  function automatic logic multiple_of_three(input logic [gsk_pkg::CceW-1:0] value);
-    logic [3:0] digit_sum;
-    digit_sum = 4'(value[1:0]) + 4'(value[3:2]) + 4'(value[5:4]) + 4'(value[7:6]);
-    return (digit_sum == 4'd0) || (digit_sum == 4'd3) || (digit_sum == 4'd6)
-        || (digit_sum == 4'd9) || (digit_sum == 4'd12);
-  endfunction
-
-  function automatic logic region_is_legal(input gsk_pkg::gsk_region_cfg_t region);
-    logic bundle_ok;
-    logic size_ok;
-    logic even_ok;
-    logic three_ok;
-    logic even_needed;
-    logic three_needed;
-    logic range_ok;
-    range_ok = (region.cce_count != '0)
-        && ((9'(region.base_slot) + 9'(region.cce_count)) <= 9'(CceSlots))
-        && (region.duration != 2'd0) && (32'(region.shift_index) <= ShiftIndexMax);
-    if (region.duration == 2'd3) begin
-      bundle_ok = (region.bundle_size == gsk_pkg::RegSize3)
-          || (region.bundle_size == gsk_pkg::RegSize6);
-    end else begin
-      bundle_ok = (region.bundle_size == gsk_pkg::RegSize2)
-          || (region.bundle_size == gsk_pkg::RegSize6);
-    end
-    size_ok = (region.interleaver_size == gsk_pkg::RegSize2)
-        || (region.interleaver_size == gsk_pkg::RegSize3)
-        || (region.interleaver_size == gsk_pkg::RegSize6);
-    even_needed = (region.bundle_size != gsk_pkg::RegSize3)
-        && (region.interleaver_size != gsk_pkg::RegSize3);
-    three_needed = (region.bundle_size != gsk_pkg::RegSize2)
-        && (region.interleaver_size != gsk_pkg::RegSize2);
-    even_ok = !even_needed || !region.cce_count[0];
-    three_ok = !three_needed || multiple_of_three(region.cce_count);
-    return range_ok && (!region.interleaved || (bundle_ok && size_ok && even_ok && three_ok));
-  endfunction
-
-  for (genvar region = 0; region < NumRegions; region++) begin : gen_region
-    logic wr_this;
-    assign wr_this = wr_valid_i && wr_region_block && (wr_region == region);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        region_q[region]             <= '0;
-        region_q[region].duration    <= 2'd1;
-        region_q[region].bundle_size <= gsk_pkg::RegSize6;
-        region_legal_q[region]       <= 1'b0;
-        force_release_q[region]      <= 1'b0;
-      end else begin
-        region_legal_q[region]  <= region_is_legal(region_q[region]);
-        force_release_q[region] <= wr_this && (wr_region_offset == RegionRelease) && write_bits[0];
-        if (wr_this && (wr_region_offset == RegionSlots)) begin
-          if (wr_strb_i[0]) region_q[region].base_slot <= wr_data_i[7:0];
-          if (wr_strb_i[2]) region_q[region].cce_count <= wr_data_i[23:16];
-        end
-        if (wr_this && (wr_region_offset == RegionMap)) begin
-          if (wr_strb_i[0]) begin
-            region_q[region].duration    <= wr_data_i[1:0];
-            region_q[region].interleaved <= wr_data_i[4];
-          end
-          if (wr_strb_i[1]) begin
-            region_q[region].bundle_size      <= gsk_pkg::gsk_reg_size_e'(wr_data_i[9:8]);
-            region_q[region].interleaver_size <= gsk_pkg::gsk_reg_size_e'(wr_data_i[13:12]);
-          end
-          if (wr_strb_i[2]) region_q[region].shift_index[7:0] <= wr_data_i[23:16];
-          if (wr_strb_i[3]) region_q[region].shift_index[8] <= wr_data_i[24];
-        end
-      end
-    end
-  end
-
-  assign region_cfg_o    = region_q;
-  assign region_legal_o  = region_legal_q;
-  assign force_release_o = force_release_q;
-
   // WRITE HIT
   always_comb begin
     wr_hit_o = 1'b0;
     if (wr_ring_block) begin
       wr_hit_o = (wr_ring_offset <= RingNextSeq) && (wr_ring_offset[1:0] == 2'b00);
-    end else if (wr_region_block) begin
-      wr_hit_o = (wr_region_offset[1:0] == 2'b00);
     end else begin
       unique case (wr_addr_i)
         AddrBuild0, AddrBuild1, AddrCtrl, AddrEngineReset, AddrStatus, AddrIrqEnable,
@@ -580,16 +475,10 @@ module gsk_host_regs #(
   logic       rd_ring_block;
   logic       rd_ring;
   logic [5:0] rd_ring_offset;
-  logic       rd_region_block;
-  logic [1:0] rd_region;
-  logic [3:0] rd_region_offset;
 
-  assign rd_ring_block    = (rd_addr_i[AddrW-1:7] == RingBlockTag);
-  assign rd_ring          = rd_addr_i[6];
-  assign rd_ring_offset   = rd_addr_i[5:0];
-  assign rd_region_block  = (rd_addr_i[AddrW-1:6] == RegionBlockTag);
-  assign rd_region        = rd_addr_i[5:4];
-  assign rd_region_offset = rd_addr_i[3:0];
+  assign rd_ring_block  = (rd_addr_i[AddrW-1:7] == RingBlockTag);
+  assign rd_ring        = rd_addr_i[6];
+  assign rd_ring_offset = rd_addr_i[5:0];
 
   always_comb begin
     rd_data_o = '0;
@@ -619,29 +508,6 @@ module gsk_host_regs #(
           };
         end
         RingNextSeq: rd_data_o = 32'(next_seq_i[rd_ring]);
-        default: rd_hit_o = 1'b0;
-      endcase
-    end else if (rd_region_block) begin
-      unique case (rd_region_offset)
-        RegionSlots: begin
-          rd_data_o = {8'h0, region_q[rd_region].cce_count, 8'h0, region_q[rd_region].base_slot};
-        end
-        RegionMap: begin
-          rd_data_o = {
-            7'h0,
-            region_q[rd_region].shift_index,
-            2'h0,
-            region_q[rd_region].interleaver_size,
-            2'h0,
-            region_q[rd_region].bundle_size,
-            3'h0,
-            region_q[rd_region].interleaved,
-            2'h0,
-            region_q[rd_region].duration
-          };
-        end
-        RegionOccasion: rd_data_o = 32'(occasion_i[rd_region]);
-        RegionRelease: rd_data_o = '0;
         default: rd_hit_o = 1'b0;
       endcase
     end else begin

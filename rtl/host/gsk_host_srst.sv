@@ -8,6 +8,7 @@ module gsk_host_srst (
     input  logic start_i,
     output logic busy_o,
     output logic clamp_o,
+    output logic advance_o,
     output logic engine_rst_no
 );
 
@@ -54,13 +55,19 @@ module gsk_host_srst (
       .rst_no(engine_rst_no)
   );
 
-  assign busy_o  = busy_q;
-  assign clamp_o = clamp_q;
+  // The occasion counters step on at edge 1 with the clamp, so their advance is given in the
+  // cycle before it.
+  assign busy_o    = busy_q;
+  assign clamp_o   = clamp_q;
+  assign advance_o = busy_q && (count_q == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   clamp_covers_reset_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(engine_rst_no) |-> clamp_q);
+
+  advance_before_clamp_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_o |=> $rose(clamp_q));
 
   request_inside_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) request_q |-> busy_q && clamp_q);

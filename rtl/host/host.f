@@ -1,5 +1,6 @@
 rtl/host/gsk_host_pkg.sv
 rtl/host/gsk_host_axil.sv
+rtl/host/gsk_host_regions.sv
 rtl/host/gsk_host_regs.sv
 rtl/host/gsk_host_errlog.sv
 rtl/host/gsk_host_srst.sv

@@ -55,6 +55,10 @@ def region_reg(region, offset):
     return H["GSK_REGION0_BLOCK"] + H["GSK_REGION_STRIDE"] * region + offset
 
 
+def rings_reg(region):
+    return H["GSK_REGION_RINGS0"] + H["GSK_REGION_RINGS_STRIDE"] * region
+
+
 def field(value, mask):
     shift = (mask & -mask).bit_length() - 1
     return (value << shift) & mask
@@ -396,7 +400,7 @@ class HostEnv:
         await self.axil.write_dword(addr, value)
 
     async def setup_region(self, region=0, base=0, count=16, duration=1, interleaved=0,
-                           bundle=2, interleaver=0, shift=0):
+                           bundle=2, interleaver=0, shift=0, rings=0b11):
         await self.write(region_reg(region, H["GSK_REGION_SLOTS"]),
                          field(base, H["GSK_REGION_SLOTS_BASE_SLOT_MASK"])
                          | field(count, H["GSK_REGION_SLOTS_CCE_COUNT_MASK"]))
@@ -406,6 +410,7 @@ class HostEnv:
                          | field(bundle, H["GSK_REGION_MAP_BUNDLE_SIZE_MASK"])
                          | field(interleaver, H["GSK_REGION_MAP_INTERLEAVER_SIZE_MASK"])
                          | field(shift, H["GSK_REGION_MAP_SHIFT_INDEX_MASK"]))
+        await self.write(rings_reg(region), field(rings, H["GSK_REGION_RINGS_RING_MASK_MASK"]))
 
     async def setup_ring(self, ring, log2=RING_LOG2, enable=True):
         await self.write(ring_reg(ring, H["GSK_RING_DESC_BASE_LO"]), DESC_BASE[ring])

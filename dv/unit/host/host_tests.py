@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from host_env import (BUILD, CPL_BASE, DESC_BASE, PAYLOAD_BASE, RESULT_BASE, SMALL, TABLE_BASE, H,
                       HostEnv, candidate_table, decode_descriptor, encode_descriptor, get,
-                      n_log2_encode, region_reg, ring_reg, limit_mismatches)
+                      n_log2_encode, region_reg, rings_reg, ring_reg, limit_mismatches)
 
 OK = H["GSK_STATUS_OK"]
 
@@ -76,6 +76,8 @@ def all_registers():
     for region in range(4):
         regs += [(f"REGION{region}.{n}", region_reg(region, o), r, m)
                  for n, o, r, m in region_registers()]
+        regs.append((f"REGION{region}.REGION_RINGS", rings_reg(region), H["GSK_REGION_RINGS_RESET"],
+                     H["GSK_REGION_RINGS_RW_MASK"]))
     return regs
 
 
@@ -119,8 +121,8 @@ async def registers_reset_and_access(dut):
     assert await env.read(H["GSK_WATCHDOG_LIMIT"]) == 0x11AA3344
 
     # unmapped offsets answer SLVERR and read 0
-    for offset in (0x01C, 0x030, 0x050, 0x0FC, ring_reg(0, 0x34), ring_reg(1, 0x3C), 0x240, 0x7F0,
-                   0xFFC):
+    for offset in (0x01C, 0x030, 0x050, 0x0FC, ring_reg(0, 0x34), ring_reg(1, 0x3C), 0x250, 0x2FC,
+                   0x7F0, 0xFFC):
         response = await env.axil.read(offset, 4)
         assert int(response.resp) == 2, f"read of {offset:#05x} answered {response.resp}"
         assert bytes(response.data) == bytes(4)
@@ -693,6 +695,14 @@ async def job_record_write_error(dut):
     env.ram.write(TABLE_BASE, candidate_table([(0, 2), (2, 2)]))
     dut.inject_wr_error_i.value = 1
     dut.inject_wr_addr_i.value = CPL_BASE[0] + 64 * 1
+    abort_levels = []
+
+    async def watch_abort():
+        while True:
+            await FallingEdge(dut.clk_i)
+            abort_levels.append(int(dut.ring_abort_o.value))
+
+    watcher = cocotb.start_soon(watch_abort())
     await env.post(0, [decode_descriptor(tag=0x70 + i, cands=[(0, 2), (2, 2)],
                                          result_addr=RESULT_BASE + 0x1000 * i) for i in range(4)])
     records = await env.wait_records(0, 1)
@@ -718,6 +728,10 @@ async def job_record_write_error(dut):
             break
     assert not status & H["GSK_RING_STATUS_BUSY_MASK"], f"ring still busy {status:#x}"
     assert await env.read(ring_reg(0, H["GSK_RING_CTRL"])) == 0
+    # the abort level of ring 0 rose with the fatal stop and fell once the ring drained
+    watcher.cancel()
+    assert 0b01 in abort_levels and 0b10 not in abort_levels and 0b11 not in abort_levels
+    assert abort_levels[-1] == 0
     assert await env.read(ring_reg(0, H["GSK_RING_CPL_PROD"])) == 1
     assert await env.read(H["GSK_CNT_JOBS"]) == 1
 
@@ -929,7 +943,8 @@ async def engine_soft_reset(dut):
             await FallingEdge(dut.clk_i)
             samples.append((int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value)
                             and int(dut.s_axil_awaddr.value) == H["GSK_ENGINE_RESET"],
-                            int(dut.engine_clamp_o.value), int(dut.engine_rst_no.value)))
+                            int(dut.engine_clamp_o.value), int(dut.engine_rst_no.value),
+                            int(dut.occasion_advance_o.value)))
 
     sampler = cocotb.start_soon(sample())
     await env.write(H["GSK_ENGINE_RESET"], H["GSK_ENGINE_RESET_START_MASK"])
@@ -949,6 +964,9 @@ async def engine_soft_reset(dut):
     assert release == H["GSK_SRST_EDGE_RELEASE"], reset_n
     unclamp = clamp.index(0, H["GSK_SRST_EDGE_CLAMP"])
     assert unclamp == H["GSK_SRST_EDGE_UNCLAMP"], clamp
+    # the counters step on at the clamp edge, so the advance is seen once, just before it
+    advance = [s[3] for s in samples]
+    assert sum(advance) == 1 and advance.index(1) == start + H["GSK_SRST_EDGE_CLAMP"], advance
     assert await env.read(H["GSK_ENGINE_RESET"]) == 0
 
     # the reset scheduler holds nothing, so nothing more comes from it for the old jobs
@@ -1036,3 +1054,319 @@ async def stage_jobs_under_abort_and_reset(dut):
     records = await env.wait_records(1, 1)
     assert [(r.seq, r.tag, r.status) for r in records] == [(2, 0x13, OK)], records
     assert sorted((j["ring"], j["seq"]) for j in env.sched.jobs) == [(0, 2), (1, 0), (1, 2)]
+
+
+# OCCASION RELEASE SUPPORT
+
+def overlap_flags(slots):
+    """OVERLAP of each region from (BASE_SLOT, CCE_COUNT): set when its slot range shares a slot
+    with that of a lower-numbered region."""
+    ranges = [set(range(base, base + count)) for base, count in slots]
+    return [int(any(ranges[k] & ranges[j] for j in range(k))) for k in range(len(slots))]
+
+
+async def watch_bursts(dut, reads, writes):
+    """Addresses of the AXI4 read and write bursts, in order."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            reads.append(int(dut.m_axi_araddr.value))
+        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+            writes.append(int(dut.m_axi_awaddr.value))
+
+
+async def write_slots(env, region, base, count):
+    await env.write(region_reg(region, H["GSK_REGION_SLOTS"]),
+                    (base << H["GSK_REGION_SLOTS_BASE_SLOT_SHIFT"])
+                    | (count << H["GSK_REGION_SLOTS_CCE_COUNT_SHIFT"]))
+
+
+async def check_overlap(env, slots):
+    await ClockCycles(env.dut.clk_i, 2)
+    want = overlap_flags(slots)
+    port = int(env.dut.region_overlap_o.value)
+    for region in range(4):
+        value = await env.read(rings_reg(region))
+        seen = get(value, H["GSK_REGION_RINGS_OVERLAP_MASK"])
+        assert seen == want[region], f"{slots}: region {region} OVERLAP {seen}, want {want[region]}"
+        assert (port >> region) & 1 == want[region], f"{slots}: port {port:#x}, want {want}"
+
+
+@cocotb.test()
+async def region_rings_and_overlap(dut):
+    """RING_MASK reaches its port, OVERLAP follows the slot ranges in any write order, and a job
+    naming an overlapping region is refused with BAD_REGION."""
+    env = HostEnv(dut, seed=71)
+    await env.start()
+    rng = random.Random(71)
+
+    # the mask is RW, OVERLAP and the other bits ignore writes
+    masks = (0b01, 0b10, 0b11, 0b00)
+    for region, mask in enumerate(masks):
+        await env.write(rings_reg(region), 0xFFFFFFFC | mask)
+    await ClockCycles(dut.clk_i, 2)
+    port = int(dut.region_ring_mask_o.value)
+    for region, mask in enumerate(masks):
+        assert await env.read(rings_reg(region)) == mask
+        assert (port >> (2 * region)) & 0b11 == mask, f"ring mask port {port:#x}"
+
+    # slot ranges written in a shuffled region order
+    cases = [
+        [(0, 16), (8, 16), (16, 8), (32, 4)],
+        [(16, 8), (0, 16), (40, 4), (0, 16)],
+        [(250, 20), (252, 4), (0, 0), (5, 0)],
+        [(10, 0), (10, 4), (12, 1), (13, 1)],
+        [(0, 255), (255, 1), (254, 2), (100, 0)],
+    ]
+    cases += [[(rng.randrange(256), rng.choice([0, 1, 2, 8, 24, 64, 255])) for _ in range(4)]
+              for _ in range(20)]
+    for slots in cases:
+        order = list(range(4))
+        rng.shuffle(order)
+        for region in order:
+            await write_slots(env, region, *slots[region])
+        await check_overlap(env, slots)
+
+    # a region that overlaps is refused, and stops being refused when moved away
+    for region in range(4):
+        await env.write(rings_reg(region), 0b11)
+    slots = [(0, 16), (8, 16), (16, 8), (32, 4)]
+    for region, (base, count) in enumerate(slots):
+        await write_slots(env, region, base, count)
+    await check_overlap(env, slots)
+    await env.setup_ring(0)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    await env.post(0, [decode_descriptor(tag=region, region=region, cands=[(0, 2)])
+                       for region in range(4)])
+    records = await env.wait_records(0, 4)
+    bad_region = H["GSK_ERR_BAD_REGION"]
+    assert [(r.status, r.info) for r in records] == [
+        (OK, 0), (bad_region, 1), (bad_region, 1), (OK, 0)], records
+
+    slots[1] = (16, 8)
+    await write_slots(env, 1, *slots[1])
+    await check_overlap(env, slots)
+    await env.post(0, [decode_descriptor(tag=0x10 + region, region=region, cands=[(0, 2)])
+                       for region in range(4)])
+    records = await env.wait_records(0, 4)
+    assert [(r.status, r.info) for r in records] == [
+        (OK, 0), (OK, 0), (bad_region, 1), (OK, 0)], records
+    dispatched = sorted(job["seq"] for job in env.sched.jobs)
+    assert dispatched == [0, 3, 4, 5, 7], dispatched
+
+
+@cocotb.test()
+async def ring_mask_checks(dut):
+    """BAD_RING is the last descriptor check: INFO word 1, no table read, every other descriptor
+    fault reported first, and a mask change seen by later jobs."""
+    env = HostEnv(dut, seed=73)
+    await env.start()
+    reads, writes = [], []
+    cocotb.start_soon(watch_bursts(dut, reads, writes))
+    await env.setup_region(0, base=0, count=16, rings=0b01)
+    await env.setup_region(1, base=16, count=16, rings=0b10)
+    await env.setup_region(2, base=32, count=16, rings=0b00)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    ok_cands = [(0, 2), (4, 4)]
+    bad_table = [(0, 3)]
+    bad_ring = H["GSK_ERR_BAD_RING"]
+    cases = {
+        0: [
+            (dict(region=0), ok_cands, OK, 0),
+            (dict(region=1), ok_cands, bad_ring, 1),
+            (dict(region=2), ok_cands, bad_ring, 1),
+            (dict(region=1), bad_table, bad_ring, 1),
+            (dict(region=2, last=1), bad_table, bad_ring, 1),
+            (dict(region=1, rnti_valid=0), ok_cands, H["GSK_ERR_BAD_RNTI_MASK"], 2),
+            (dict(region=1, list_size=3), ok_cands, H["GSK_ERR_BAD_LIST_SIZE"], 2),
+            (dict(region=1, cand_count=65), ok_cands, H["GSK_ERR_BAD_CAND_COUNT"], 1),
+            (dict(region=1, table_addr=TABLE_BASE + 0x1004), ok_cands,
+             H["GSK_ERR_BAD_ALIGNMENT"], 8),
+            (dict(region=1, result_addr=(1 << 40) - 64), ok_cands, H["GSK_ERR_BAD_ADDRESS"], 10),
+            (dict(region=3), ok_cands, H["GSK_ERR_BAD_REGION"], 1),
+            (dict(region=0), bad_table, H["GSK_ERR_BAD_AGG_LEVEL"], 8),
+        ],
+        1: [
+            (dict(region=1), ok_cands, OK, 0),
+            (dict(region=0), ok_cands, bad_ring, 1),
+            (dict(region=0), bad_table, bad_ring, 1),
+            (dict(region=2, sizes=(11,)), ok_cands, H["GSK_ERR_BAD_PAYLOAD_SIZE"], 4),
+        ],
+    }
+    tables = {}
+    for ring in (0, 1):
+        descriptors = []
+        for index, (fields, cands, _, _) in enumerate(cases[ring]):
+            table = TABLE_BASE + 0x2000 * ring + 0x100 * index
+            env.ram.write(table, candidate_table(cands))
+            args = dict(tag=0x100 * ring + index, cands=cands, table_addr=table,
+                        result_addr=RESULT_BASE + 0x1000 * index)
+            args.update(fields)
+            tables[(ring, index)] = args["table_addr"]
+            descriptors.append(decode_descriptor(**args))
+        descriptors.insert(2, encode_descriptor(tag=0x100 * ring + 0xE0))
+        await env.post(ring, descriptors)
+    for ring in (0, 1):
+        expected = [(status, info) for _, _, status, info in cases[ring]]
+        expected.insert(2, (OK, None))
+        records = await env.wait_records(ring, len(expected), timeout=60000)
+        for seq, (record, (status, info)) in enumerate(zip(records, expected)):
+            assert record.seq == seq and record.status == status, (
+                f"ring {ring} seq {seq}: {record}, want status {status:#x}")
+            if info is not None:
+                assert record.info == info, f"ring {ring} seq {seq}: {record}, want info {info}"
+            dispatched = any(j["ring"] == ring and j["seq"] == seq
+                             for j in env.sched.jobs + env.sched.enc_jobs)
+            assert dispatched == (status == OK), f"ring {ring} seq {seq} dispatched {dispatched}"
+
+    # a job refused by its ring or its own fields reads no candidate table
+    for ring in (0, 1):
+        for index, (fields, _, status, _) in enumerate(cases[ring]):
+            table_read = tables[(ring, index)] in reads
+            want = status in (OK, H["GSK_ERR_BAD_AGG_LEVEL"])
+            assert table_read == want, f"ring {ring} case {index}: table read {table_read}"
+
+    # later jobs see a changed mask
+    await env.write(rings_reg(1), 0b11)
+    await env.write(rings_reg(0), 0b10)
+    env.ram.write(TABLE_BASE, candidate_table(ok_cands))
+    await env.post(0, [decode_descriptor(tag=0x50, region=1, cands=ok_cands),
+                       decode_descriptor(tag=0x51, region=0, cands=ok_cands)])
+    await env.post(1, [decode_descriptor(tag=0x52, region=0, cands=ok_cands)])
+    records = await env.wait_records(0, 2)
+    assert [(r.tag, r.status) for r in records] == [(0x50, OK), (0x51, bad_ring)], records
+    records = await env.wait_records(1, 1)
+    assert [(r.tag, r.status) for r in records] == [(0x52, OK)], records
+
+
+@cocotb.test()
+async def empty_closing_jobs(dut):
+    """CAND_COUNT 0 with LAST_OF_OCCASION: other fields checked as usual, no table read, no
+    candidate record, num_cands 0 at the scheduler and an OK job record with zero counts."""
+    env = HostEnv(dut, seed=75)
+    await env.start()
+    reads, writes = [], []
+    cocotb.start_soon(watch_bursts(dut, reads, writes))
+    env.sched.ready_prob = 0.5
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_region(1, base=16, count=16, rings=0b01)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    cases = [
+        (dict(last=1, cand_count=0, occasion=3), OK, 0),
+        (dict(last=0, cand_count=0), H["GSK_ERR_BAD_CAND_COUNT"], 1),
+        (dict(last=1, cand_count=0, rnti_valid=0), H["GSK_ERR_BAD_RNTI_MASK"], 2),
+        (dict(last=1, cand_count=0, table_addr=TABLE_BASE + 0x804), H["GSK_ERR_BAD_ALIGNMENT"],
+         8),
+        (dict(last=1, cand_count=0, region=1), H["GSK_ERR_BAD_RING"], 1),
+        (dict(last=1, cand_count=0, region=2), H["GSK_ERR_BAD_REGION"], 1),
+        (dict(last=1, occasion=3), OK, 0),
+        (dict(last=1, cand_count=0, occasion=4, list_size=1), OK, 0),
+        (dict(last=1, cand_count=0, occasion=5, result_addr=0), OK, 0),
+    ]
+    descriptors = []
+    for index, (fields, _, _) in enumerate(cases):
+        args = dict(tag=index, cands=[(0, 2), (2, 2)], table_addr=TABLE_BASE + 0x100 * index,
+                    result_addr=RESULT_BASE + 0x1000 * index)
+        args.update(fields)
+        env.ram.write(args["table_addr"], candidate_table(args["cands"]))
+        descriptors.append(decode_descriptor(**args))
+    descriptors.insert(1, encode_descriptor(tag=0xE0))
+    await env.post(1, descriptors)
+
+    expected = [(status, info) for _, status, info in cases]
+    expected.insert(1, (OK, None))
+    fields_of = [fields for fields, _, _ in cases]
+    fields_of.insert(1, None)
+    records = await env.wait_records(1, len(expected), timeout=60000)
+    seen = {job["seq"]: job for job in env.sched.jobs if job["ring"] == 1}
+    for seq, (record, (status, info), fields) in enumerate(zip(records, expected, fields_of)):
+        assert record.seq == seq and record.status == status, (
+            f"seq {seq}: {record}, want status {status:#x}")
+        if info is not None:
+            assert record.info == info, f"seq {seq}: {record}, want info {info}"
+        if fields is None:
+            continue
+        empty = fields.get("cand_count") == 0
+        table = fields.get("table_addr", TABLE_BASE + 0x100 * (seq - int(seq > 1)))
+        if empty:
+            assert table not in reads, f"seq {seq}: table read for an empty job"
+        if status == OK:
+            job = seen[seq]
+            assert job["last"] == 1 and job["occasion"] == fields["occasion"], job
+            assert job["cands"] == ([] if empty else [(0, 2), (2, 2)]), job
+            if empty:
+                assert (record.written, record.detected, record.cand_errors) == (0, 0, 0), record
+        else:
+            assert seq not in seen, f"seq {seq} was dispatched although rejected"
+
+    # only job records and the one non-empty job's candidate records were written
+    candidate_writes = [addr for addr in writes if addr >= RESULT_BASE or addr < CPL_BASE[0]]
+    assert candidate_writes == [RESULT_BASE + 0x1000 * 6, RESULT_BASE + 0x1000 * 6 + 64], (
+        [hex(addr) for addr in candidate_writes])
+
+
+async def force_write(env, occasion_field, force, counter, counter_after):
+    """Write REGION_RELEASE of region 0 with the counter at one value when the write is taken
+    and at another from the next edge, and return the force_release_o pulses that follow."""
+    dut = env.dut
+    dut.occasion0_i.value = counter
+    await ClockCycles(dut.clk_i, 2)
+    value = (H["GSK_REGION_RELEASE_FORCE_MASK"] if force else 0) | (
+        occasion_field << H["GSK_REGION_RELEASE_OCCASION_SHIFT"])
+    writer = cocotb.start_soon(env.write(region_reg(0, H["GSK_REGION_RELEASE"]), value))
+    while True:
+        await FallingEdge(dut.clk_i)
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            break
+    await RisingEdge(dut.clk_i)
+    dut.occasion0_i.value = counter_after
+    pulses = []
+    for _ in range(8):
+        await FallingEdge(dut.clk_i)
+        pulses.append(int(dut.force_release_o.value))
+    await writer
+    return pulses
+
+
+@cocotb.test()
+async def force_release_by_occasion(dut):
+    """REGION_RELEASE.FORCE gives one release pulse only when OCCASION equals the counter as the
+    write is taken, and none when the counter moves on at that edge."""
+    env = HostEnv(dut, seed=77)
+    await env.start()
+    cases = [
+        # OCCASION, FORCE, counter when taken, counter after, release pulses of region 0
+        (0x5A, 1, 0x5A, 0x5A, 1),
+        (0x59, 1, 0x5A, 0x5A, 0),
+        (0x5A, 0, 0x5A, 0x5A, 0),
+        (0x5A, 1, 0x5A, 0x5B, 0),
+        (0x5B, 1, 0x5A, 0x5B, 0),
+        (0x00, 1, 0x00, 0x00, 1),
+        (0xFF, 1, 0xFF, 0x00, 0),
+        (0x80, 1, 0x00, 0x00, 0),
+    ]
+    for occasion_field, force, counter, counter_after, count in cases:
+        pulses = await force_write(env, occasion_field, force, counter, counter_after)
+        assert all(value in (0, 1) for value in pulses), pulses
+        assert sum(pulses) == count, (
+            f"OCCASION {occasion_field:#x} FORCE {force} counter {counter:#x} then "
+            f"{counter_after:#x}: pulses {pulses}")
+
+    # the other regions compare with their own counters, which read 0 here
+    dut.occasion0_i.value = 0x33
+    for region, occasion_field, count in ((1, 0x00, 1), (2, 0x33, 0), (3, 0x00, 1)):
+        pulses = []
+        writer = cocotb.start_soon(env.write(
+            region_reg(region, H["GSK_REGION_RELEASE"]),
+            H["GSK_REGION_RELEASE_FORCE_MASK"]
+            | (occasion_field << H["GSK_REGION_RELEASE_OCCASION_SHIFT"])))
+        for _ in range(12):
+            await FallingEdge(dut.clk_i)
+            pulses.append(int(dut.force_release_o.value))
+        await writer
+        assert all(value in (0, 1 << region) for value in pulses), pulses
+        assert sum(pulses) == count << region, (region, pulses)
+    assert await env.read(region_reg(0, H["GSK_REGION_RELEASE"])) == 0
+    assert await env.read(region_reg(0, H["GSK_REGION_OCCASION"])) == 0x33

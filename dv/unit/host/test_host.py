@@ -37,10 +37,15 @@ TESTS = [
     "first_cycle_after_reset",
     "read_write_same_register",
     "engine_soft_reset",
+    "region_rings_and_overlap",
+    "ring_mask_checks",
+    "empty_closing_jobs",
+    "force_release_by_occasion",
 ]
 
 SMALL_TESTS = ["registers_reset_and_access", "ring_fetch_decode", "illegal_fields_in_order",
-               "limit_fields"]
+               "limit_fields", "region_rings_and_overlap", "ring_mask_checks", "empty_closing_jobs",
+               "force_release_by_occasion"]
 
 
 def build(small):
