@@ -28,8 +28,10 @@ rtl/ingest/gsk_secded_enc.sv
 rtl/ingest/gsk_secded_dec.sv
 rtl/ingest/gsk_scrubber.sv
 rtl/ingest/gsk_cand_mem.sv
+rtl/ingest/gsk_occasions.sv
 rtl/ingest/gsk_llr_ingest.sv
 rtl/ingest/gsk_cand_buf.sv
+rtl/sched/gsk_sched_release.sv
 rtl/sched/gsk_sched_jobs.sv
 rtl/sched/gsk_sched_cands.sv
 rtl/sched/gsk_sched_slots.sv

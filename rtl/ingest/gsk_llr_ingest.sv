@@ -16,10 +16,10 @@ module gsk_llr_ingest #(
     input gsk_pkg::gsk_llr_user_t s_axis_llr_tuser_i,
     // regions and occasions
     input gsk_pkg::gsk_region_cfg_t region_cfg_i[gsk_pkg::NumRegions],
-    input logic [gsk_pkg::NumRegions-1:0] release_i,
-    input logic [gsk_pkg::NumRegions-1:0] force_release_i,
+    input logic [gsk_pkg::NumRegions-1:0] region_overlap_i,
+    input logic [gsk_pkg::OccTagW-1:0] occasion_tag_i[gsk_pkg::NumRegions],  // counter bits [3:0]
+    input logic [gsk_pkg::NumRegions-1:0] occasion_step_i,  // counter moves at this edge
     output logic [Slots-1:0] slot_valid_o,
-    output logic [gsk_pkg::OccW-1:0] occasion_o[gsk_pkg::NumRegions],
     // array writes
     input logic fill_done_i,
     output logic wr_valid_o,
@@ -110,7 +110,6 @@ module gsk_llr_ingest #(
   logic [3:0] bad_q;
   logic [Slots-1:0] claimed_q;
   logic [RegionW-1:0] slot_region_q[Slots];
-  logic [OccW-1:0] occasion_q[NumRegions];
   logic pending_q;
   logic [SlotW-1:0] pending_slot_q;
   logic [BeatCountW-1:0] beat_count_q;  // beats taken before this one
@@ -118,7 +117,8 @@ module gsk_llr_ingest #(
   // REGION SLOT RANGES
   // The slot range of every region is copied into flops, so no path runs from the register file
   // through the first-beat checks to the event outputs in one cycle. A region write reaches the
-  // checks one cycle later.
+  // checks one cycle later. An overlapping region gets an empty range, so its CCEs are treated
+  // like those of a region with CCE_COUNT 0.
   /* verilator lint_off UNUSEDSIGNAL */
   gsk_region_cfg_t region_cfg[NumRegions];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -142,7 +142,9 @@ module gsk_llr_ingest #(
     end else begin
       for (int unsigned r = 0; r < NumRegions; r++) begin
         region_base_q[r] <= region_cfg[r].base_slot;
-        if ((CceW + 1)'(region_cfg[r].cce_count) < slots_past_base[r]) begin
+        if (region_overlap_i[r]) begin
+          region_limit_q[r] <= '0;
+        end else if ((CceW + 1)'(region_cfg[r].cce_count) < slots_past_base[r]) begin
           region_limit_q[r] <= (CceW + 1)'(region_cfg[r].cce_count);
         end else begin
           region_limit_q[r] <= slots_past_base[r];
@@ -163,7 +165,7 @@ module gsk_llr_ingest #(
   assign first       = !mid_q;
   assign slot_sum    = SlotW'(region_base_q[beat.user.region] + beat.user.cce);
   assign in_range    = (CceW + 1)'(beat.user.cce) < region_limit_q[beat.user.region];
-  assign tag_diff    = beat.user.occasion - occasion_q[beat.user.region][OccTagW-1:0];
+  assign tag_diff    = beat.user.occasion - occasion_tag_i[beat.user.region];
   assign tag_current = (tag_diff == '0);
   assign tag_newer   = !tag_diff[OccTagW-1] && (tag_diff != '0);
   assign tag_stale   = tag_diff[OccTagW-1];
@@ -207,7 +209,7 @@ module gsk_llr_ingest #(
         (beat.last && beat_index < LastBeat);
   end
 
-  assign still_current = (cce_user.occasion == occasion_q[cce_user.region][OccTagW-1:0]);
+  assign still_current = (cce_user.occasion == occasion_tag_i[cce_user.region]);
   assign do_write = writing && (bad == '0) && (beat_index <= LastBeat);
   assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
 
@@ -290,17 +292,16 @@ module gsk_llr_ingest #(
     end
   end
 
-  // OCCASIONS AND SLOT VALID BITS
-  logic [NumRegions-1:0] release_any;
-  logic                  claim;
-  logic [     Slots-1:0] clear_mask;
+  // SLOT VALID BITS
+  // A commit that meets its region's step is for the occasion that ends, so it claims nothing.
+  logic             claim;
+  logic [Slots-1:0] clear_mask;
 
-  assign release_any = release_i | force_release_i;
-  assign claim = accept && commit && !release_any[cce_user.region];
+  assign claim = accept && commit && !occasion_step_i[cce_user.region];
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      clear_mask[s] = release_any[slot_region_q[s]];
+      clear_mask[s] = occasion_step_i[slot_region_q[s]];
     end
   end
 
@@ -308,7 +309,6 @@ module gsk_llr_ingest #(
     if (!rst_ni) begin
       claimed_q      <= '0;
       slot_region_q  <= '{default: '0};
-      occasion_q     <= '{default: '0};
       pending_q      <= 1'b0;
       pending_slot_q <= '0;
     end else begin
@@ -316,10 +316,6 @@ module gsk_llr_ingest #(
       if (claim) begin
         claimed_q[slot]     <= 1'b1;
         slot_region_q[slot] <= cce_user.region;
-      end
-
-      for (int unsigned r = 0; r < NumRegions; r++) begin
-        if (release_any[r]) occasion_q[r] <= occasion_q[r] + 1'b1;
       end
 
       if (accept && commit) begin
@@ -335,8 +331,6 @@ module gsk_llr_ingest #(
     slot_valid_o = claimed_q;
     if (pending_q) slot_valid_o[pending_slot_q] = 1'b0;
   end
-
-  assign occasion_o = occasion_q;
 
   // EVENTS
   // Events leave in the cycle the tlast beat is taken, not a cycle later, so the host

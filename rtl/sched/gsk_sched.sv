@@ -32,10 +32,12 @@ module gsk_sched
     output logic      [JobStatusW-1:0] job_done_status_o,
 
     // Candidate buffer
-    input  gsk_region_cfg_t                  region_cfg_i[NumRegions],
-    input  logic            [      OccW-1:0] occasion_i  [NumRegions],
-    input  logic            [  NumSlots-1:0] slot_valid_i,
-    output logic            [NumRegions-1:0] release_o,
+    input  gsk_region_cfg_t                                region_cfg_i    [NumRegions],
+    input  logic            [NumRegions-1:0]               region_overlap_i,
+    input  logic            [NumRegions-1:0][NumRings-1:0] ring_mask_i,
+    input  logic            [      OccW-1:0]               occasion_i      [NumRegions],
+    input  logic            [  NumSlots-1:0]               slot_valid_i,
+    output logic            [NumRegions-1:0]               release_o,
 
     // Accepted decode jobs still at the host, one per ring
     input logic [NumRings-1:0]              held_valid_i,
@@ -65,9 +67,11 @@ module gsk_sched
     input  logic    rr_done_valid_i,
     input  rr_rsp_t rr_done_i,
 
-    // Recovery controller
+    // Recovery controller and host
     input  logic [   NumRings-1:0] flush_i,
+    input  logic [   NumRings-1:0] ring_abort_i,
     input  logic [NumJobSlots-1:0] watchdog_i,
+    input  logic                   isolate_i,
     output logic [NumJobSlots-1:0] job_active_o,
     output logic [NumJobSlots-1:0] job_tasks_o,
     output logic [       SeqW-1:0] job_seq_o     [NumJobSlots],
@@ -111,8 +115,12 @@ module gsk_sched
       .job_ready_o      (job_ready_o),
       .job_i            (job_i),
       .flush_i          (flush_i),
+      .ring_abort_i     (ring_abort_i),
       .watchdog_i       (watchdog_i),
+      .isolate_i        (isolate_i),
       .region_cfg_i     (region_cfg_i),
+      .region_overlap_i (region_overlap_i),
+      .ring_mask_i      (ring_mask_i),
       .occasion_i       (occasion_i),
       .slot_valid_i     (slot_valid_i),
       .release_o        (release_o),

@@ -18,17 +18,21 @@ module gsk_sched_jobs
 
     // Recovery requests
     input logic [   NumRings-1:0] flush_i,
+    input logic [   NumRings-1:0] ring_abort_i,
     input logic [NumJobSlots-1:0] watchdog_i,
+    input logic                   isolate_i,
 
     // Regions and buffer state
-    input  gsk_region_cfg_t                               region_cfg_i   [NumRegions],
-    input  logic            [      OccW-1:0]              occasion_i     [NumRegions],
-    input  logic            [  NumSlots-1:0]              slot_valid_i,
-    output logic            [NumRegions-1:0]              release_o,
-    output logic            [NumRegions-1:0]              region_clear_o,
-    input  logic            [  NumRings-1:0]              held_valid_i,
-    input  logic            [  NumRings-1:0][RegionW-1:0] held_region_i,
-    input  logic            [  NumRings-1:0][   OccW-1:0] held_occasion_i,
+    input  gsk_region_cfg_t                                region_cfg_i    [NumRegions],
+    input  logic            [NumRegions-1:0]               region_overlap_i,
+    input  logic            [NumRegions-1:0][NumRings-1:0] ring_mask_i,
+    input  logic            [      OccW-1:0]               occasion_i      [NumRegions],
+    input  logic            [  NumSlots-1:0]               slot_valid_i,
+    output logic            [NumRegions-1:0]               release_o,
+    output logic            [NumRegions-1:0]               region_clear_o,
+    input  logic            [  NumRings-1:0]               held_valid_i,
+    input  logic            [  NumRings-1:0][ RegionW-1:0] held_region_i,
+    input  logic            [  NumRings-1:0][    OccW-1:0] held_occasion_i,
 
     // Candidate table
     input  logic                               open_free_valid_i,
@@ -73,7 +77,7 @@ module gsk_sched_jobs
   logic             [NumJobSlots-1:0] kill_q;
   logic             [NumJobSlots-1:0] walk_q;
   logic             [NumJobSlots-1:0] drop_q;
-  logic             [NumJobSlots-1:0] released_q;
+  logic             [NumJobSlots-1:0] closed_q;
   logic             [NumJobSlots-1:0] cand_ok_q;
   logic             [NumJobSlots-1:0] check_done_q;
   logic             [NumJobSlots-1:0] open_valid_q;
@@ -87,6 +91,7 @@ module gsk_sched_jobs
   // PER-JOB STATE
   logic             [NumJobSlots-1:0] occ_current;
   logic             [NumJobSlots-1:0] occ_older;
+  logic             [NumJobSlots-1:0] occ_newer;
   logic             [NumJobSlots-1:0] cursor_end;
   logic             [NumJobSlots-1:0] advance;
   logic             [NumJobSlots-1:0] resolved;
@@ -97,35 +102,27 @@ module gsk_sched_jobs
   logic             [NumJobSlots-1:0] watchdog_event;
   logic             [NumJobSlots-1:0] withdraw_event;
   logic             [ NumRegions-1:0] occ_changed;
-  logic             [       OccW-1:0] occ_prev_q     [ NumRegions];
 
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_state
     logic [OccW-1:0] occ_diff;
     assign occ_diff = job_q[j].occasion - occasion_i[job_q[j].region];
     assign occ_current[j] = (occ_diff == '0);
     assign occ_older[j] = occ_diff[OccW-1];
+    assign occ_newer[j] = !occ_diff[OccW-1] && (occ_diff != '0);
     assign cursor_end[j] = (cand_q[j] >= job_q[j].num_cands);
     assign advance[j] = valid_q[j] && open_valid_q[j] && (size_q[j] >= open_stop_i[open_q[j]]);
-    assign resolved[j] = valid_q[j] && cursor_end[j] && !open_valid_q[j] && !job_busy_i[j];
+    // A closing job resolves only in its own occasion, so one with no candidate closes
+    // nothing early. A dropped job never waits, so an abort always drains.
+    assign resolved[j] = valid_q[j] && cursor_end[j] && !open_valid_q[j] && !job_busy_i[j] &&
+        !(job_q[j].last_of_occasion && occ_newer[j] && !drop_q[j]);
     assign done_ready[j] = resolved[j] && !job_open_i[j];
     assign eligible[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_current[j] &&
-        cand_ok_q[j] && !advance[j] && (open_valid_q[j] || open_free_valid_i);
+        cand_ok_q[j] && !advance[j] && (open_valid_q[j] || open_free_valid_i) &&
+        !region_overlap_i[job_q[j].region];
     assign walking[j] = valid_q[j] && kill_q[j] && walk_q[j] && !cursor_end[j] && !open_valid_q[j];
     assign abort_event[j] = valid_q[j] && flush_i[j/JobsPerRing] && !drop_q[j];
     assign watchdog_event[j] = valid_q[j] && watchdog_i[j] && !kill_q[j];
     assign withdraw_event[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_older[j];
-  end
-
-  for (genvar r = 0; r < NumRegions; r++) begin : gen_occ_change
-    assign occ_changed[r] = (occ_prev_q[r] != occasion_i[r]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        occ_prev_q[r] <= '0;
-      end else begin
-        occ_prev_q[r] <= occasion_i[r];
-      end
-    end
   end
 
   // INTAKE
@@ -302,7 +299,7 @@ module gsk_sched_jobs
   assign check_pass = check_end && ((check_window | ~check_mask) == '1);
 
   // CURSORS
-  logic [NumJobSlots-1:0] release_next_job;
+  logic [NumJobSlots-1:0] closing;
   logic                   done_fire;
   logic [   JobSlotW-1:0] done_job;
 
@@ -321,7 +318,7 @@ module gsk_sched_jobs
         kill_q[j]       <= 1'b0;
         walk_q[j]       <= 1'b0;
         drop_q[j]       <= 1'b0;
-        released_q[j]   <= 1'b0;
+        closed_q[j]     <= 1'b0;
         cand_ok_q[j]    <= 1'b0;
         check_done_q[j] <= 1'b0;
         open_valid_q[j] <= 1'b0;
@@ -335,7 +332,7 @@ module gsk_sched_jobs
         kill_q[j]       <= 1'b0;
         walk_q[j]       <= 1'b0;
         drop_q[j]       <= 1'b0;
-        released_q[j]   <= 1'b0;
+        closed_q[j]     <= 1'b0;
         cand_ok_q[j]    <= 1'b0;
         check_done_q[j] <= 1'b0;
         open_valid_q[j] <= 1'b0;
@@ -397,7 +394,7 @@ module gsk_sched_jobs
           check_done_q[j] <= 1'b1;
         end
 
-        if (release_next_job[j]) released_q[j] <= 1'b1;
+        if (closing[j]) closed_q[j] <= 1'b1;
         if (done_fire && (done_job == JobSlotW'(j))) valid_q[j] <= 1'b0;
       end
     end
@@ -503,79 +500,36 @@ module gsk_sched_jobs
   end
 
   // OCCASION RELEASE
-  // A flagged job that has resolved leaves a pending release for its region, so its slot
-  // can complete while other jobs of the occasion still run. A region is released once per
-  // occasion: the block holds until the counter moves.
-  logic [NumRegions-1:0] release_next;
-  logic [NumRegions-1:0] release_q;
-  logic [NumRegions-1:0] release_block_q;
-  logic [NumRegions-1:0] pending_q;
-  logic [      OccW-1:0] pending_occ_q   [NumRegions];
-  logic [NumRegions-1:0] pending_set;
-  logic [      OccW-1:0] pending_set_occ [NumRegions];
+  // A flagged job closes its ring's part once, when it resolves in its own occasion.
+  logic [NumJobSlots-1:0][RegionW-1:0] job_region;
+  logic [NumJobSlots-1:0][   OccW-1:0] job_occasion;
 
-  always_comb begin
-    release_next_job = '0;
-    pending_set      = '0;
-    for (int unsigned r = 0; r < NumRegions; r++) pending_set_occ[r] = '0;
-    for (int unsigned j = 0; j < NumJobSlots; j++) begin
-      if (valid_q[j] && job_q[j].last_of_occasion && !released_q[j] && occ_current[j] &&
-          resolved[j]) begin
-        release_next_job[j] = 1'b1;
-        pending_set[job_q[j].region] = 1'b1;
-        pending_set_occ[job_q[j].region] = job_q[j].occasion;
-      end
-    end
+  for (genvar j = 0; j < NumJobSlots; j++) begin : gen_closing
+    assign closing[j] = valid_q[j] && job_q[j].last_of_occasion && !closed_q[j] &&
+        occ_current[j] && resolved[j];
+    assign job_region[j] = job_q[j].region;
+    assign job_occasion[j] = job_q[j].occasion;
   end
 
-  for (genvar r = 0; r < NumRegions; r++) begin : gen_release
-    logic peers_resolved;
-
-    // A job that the host has accepted but not handed over counts as unresolved.
-    always_comb begin
-      peers_resolved = 1'b1;
-      for (int unsigned ring = 0; ring < NumRings; ring++) begin
-        if (held_valid_i[ring] && (held_region_i[ring] == RegionW'(r)) &&
-            (held_occasion_i[ring] == pending_occ_q[r])) begin
-          peers_resolved = 1'b0;
-        end
-      end
-      for (int unsigned k = 0; k < NumJobSlots; k++) begin
-        if (valid_q[k] && (job_q[k].region == RegionW'(r)) &&
-            (job_q[k].occasion == pending_occ_q[r]) && !resolved[k]) begin
-          peers_resolved = 1'b0;
-        end
-      end
-    end
-
-    assign release_next[r] = pending_q[r] && (pending_occ_q[r] == occasion_i[r]) &&
-        peers_resolved && !release_block_q[r];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_q[r]     <= 1'b0;
-        pending_occ_q[r] <= '0;
-      end else if (pending_set[r]) begin
-        pending_q[r]     <= 1'b1;
-        pending_occ_q[r] <= pending_set_occ[r];
-      end else if (release_next[r] || (pending_occ_q[r] != occasion_i[r])) begin
-        pending_q[r] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q       <= '0;
-      release_block_q <= '0;
-    end else begin
-      release_q       <= release_next;
-      release_block_q <= (release_block_q | release_next) & ~occ_changed;
-    end
-  end
-
-  assign release_o = release_q;
-  assign region_clear_o = release_q | occ_changed;
+  gsk_sched_release u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .isolate_i      (isolate_i),
+      .ring_mask_i    (ring_mask_i),
+      .occasion_i     (occasion_i),
+      .occ_changed_o  (occ_changed),
+      .release_o      (release_o),
+      .region_clear_o (region_clear_o),
+      .ring_abort_i   (ring_abort_i),
+      .job_valid_i    (valid_q),
+      .job_region_i   (job_region),
+      .job_occasion_i (job_occasion),
+      .job_resolved_i (resolved),
+      .job_closing_i  (closing),
+      .held_valid_i   (held_valid_i),
+      .held_region_i  (held_region_i),
+      .held_occasion_i(held_occasion_i)
+  );
 
   // JOB COMPLETION
   // Each ring reports its jobs in acceptance order.
@@ -666,6 +620,11 @@ module gsk_sched_jobs
   cursor_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sel_fire |-> size_q[sel_job] < job_q[sel_job].num_sizes);
+
+  // A closing job with no candidate never takes a table entry.
+  alloc_cand_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o |-> cand_q[alloc_o.job] < job_q[alloc_o.job].num_cands);
 
   // The tracker never reports more jobs of a ring than the ring can hold here.
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_asserts

@@ -1,4 +1,5 @@
 rtl/sched/gsk_sched_pkg.sv
+rtl/sched/gsk_sched_release.sv
 rtl/sched/gsk_sched_jobs.sv
 rtl/sched/gsk_sched_cands.sv
 rtl/sched/gsk_sched_slots.sv

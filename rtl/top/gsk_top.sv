@@ -185,6 +185,7 @@ module gsk_top
   // one side only.
   logic clamp;
   logic engine_rst_n;
+  logic occasion_advance;
 
   // HOST INTERFACE
   dma_req_t dma_req[NumDmaClients];
@@ -208,6 +209,8 @@ module gsk_top
   logic [NumRings-1:0][RegionW-1:0] held_region;
   logic [NumRings-1:0][OccW-1:0] held_occasion;
   gsk_region_cfg_t [NumRegions-1:0] region_cfg;
+  logic [NumRegions-1:0][NumRings-1:0] region_ring_mask;
+  logic [NumRegions-1:0] region_overlap;
   logic [NumRegions-1:0] force_release;
   logic [NumRegions-1:0][OccW-1:0] occasion_packed;
   logic buffer_ready;
@@ -262,7 +265,10 @@ module gsk_top
       .held_occasion_o     (held_occasion),
       .engine_clamp_o      (clamp),
       .engine_rst_no       (engine_rst_n),
+      .occasion_advance_o  (occasion_advance),
       .region_cfg_o        (region_cfg),
+      .region_ring_mask_o  (region_ring_mask),
+      .region_overlap_o    (region_overlap),
       .force_release_o     (force_release),
       .occasion_i          (occasion_packed),
       .buffer_init_busy_i  (!buffer_ready),
@@ -358,11 +364,27 @@ module gsk_top
       .axi_rsp_i(axi_rsp)
   );
 
+  // OCCASION COUNTERS
+  // The counters live on the block reset. The engine reset moves every region on instead of
+  // clearing it, and the scheduler holds its releases while the clamp is up.
+  logic [      OccW-1:0] occasion      [NumRegions];
+  logic [   OccTagW-1:0] occasion_tag  [NumRegions];
+  logic [NumRegions-1:0] occasion_step;
+  logic [NumRegions-1:0] release_req;
+
+  gsk_occasions u_occasions (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .release_i (release_req),
+      .force_i   (force_release),
+      .advance_i (occasion_advance),
+      .step_o    (occasion_step),
+      .occasion_o(occasion)
+  );
+
   // LLR INGEST AND CANDIDATE BUFFER
   gsk_region_cfg_t                   region_cfg_list  [NumRegions];
-  logic            [       OccW-1:0] occasion         [NumRegions];
   logic            [   NumSlots-1:0] slot_valid;
-  logic            [ NumRegions-1:0] release_req;
   logic                              buf_req_valid;
   logic                              buf_req_ready;
   buf_req_t                          buf_req;
@@ -380,6 +402,7 @@ module gsk_top
   for (genvar r = 0; r < NumRegions; r++) begin : gen_region
     assign region_cfg_list[r] = region_cfg[r];
     assign occasion_packed[r] = occasion[r];
+    assign occasion_tag[r]    = occasion[r][OccTagW-1:0];
   end
 
   // The host keeps the event counters and logs the first beat's tuser, so the buffer's own
@@ -401,10 +424,10 @@ module gsk_top
       .s_axis_llr_tlast_i   (s_axis_llr_tlast),
       .s_axis_llr_tuser_i   (s_axis_llr_tuser),
       .region_cfg_i         (region_cfg_list),
-      .release_i            (release_req),
-      .force_release_i      (force_release),
+      .region_overlap_i     (region_overlap),
+      .occasion_tag_i       (occasion_tag),
+      .occasion_step_i      (occasion_step),
       .slot_valid_o         (slot_valid),
-      .occasion_o           (occasion),
       .buf_req_valid_i      (buf_req_valid),
       .buf_req_ready_o      (buf_req_ready),
       .buf_req_i            (buf_req),
@@ -570,6 +593,8 @@ module gsk_top
       .job_done_seq_o   (job_done.seq),
       .job_done_status_o(job_done_status),
       .region_cfg_i     (region_cfg_list),
+      .region_overlap_i (region_overlap),
+      .ring_mask_i      (region_ring_mask),
       .occasion_i       (occasion),
       .slot_valid_i     (slot_valid),
       .release_o        (release_req),
@@ -594,7 +619,9 @@ module gsk_top
       .rr_done_valid_i  (rr_done_valid),
       .rr_done_i        (rr_done),
       .flush_i          (flush),
+      .ring_abort_i     (ring_abort),
       .watchdog_i       (watchdog),
+      .isolate_i        (clamp),
       .job_active_o     (job_active),
       .job_tasks_o      (job_tasks),
       .job_seq_o        (job_seq),
@@ -757,6 +784,10 @@ module gsk_top
   clamp_holds_engine_ports_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clamp |-> !s_axis_llr_tready && (host_job_ready == '0));
+
+  // The release decided in the cycle of the advance meets the advanced counter and is dropped.
+  no_release_while_clamped_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clamp |-> release_req == '0);
 `endif
 
 endmodule

@@ -90,6 +90,7 @@ class Env:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         dut.rst_ni.value = 0
+        dut.engine_rst_ni.value = 1
         bases = 0
         counts = 0
         for r, (base, count) in enumerate(regions):
@@ -97,8 +98,10 @@ class Env:
             counts |= count << (8 * r)
         dut.region_base_i.value = bases
         dut.region_count_i.value = counts
+        dut.region_overlap_i.value = 0
         dut.release_i.value = 0
         dut.force_release_i.value = 0
+        dut.occasion_advance_i.value = 0
         dut.buf_req_valid_i.value = 0
         dut.buf_req_addr_i.value = 0
         dut.scrub_enable_i.value = 0
@@ -313,9 +316,11 @@ async def occasion_tags(dut):
     await check_slot(env, regions[0][0] + 3, other)
     assert env.events["stale"] == [1] * 6
 
-    # The 8-bit counters compare on their low four bits.
+    # The 8-bit counters compare on their low four bits. The scheduler never releases in the
+    # cycle after a step, so neither does this loop.
     for _ in range(17):
         await env.pulse(dut.release_i, 3)
+        await RisingEdge(dut.clk_i)
     await ClockCycles(dut.clk_i, 1)
     assert env.occasion(3) == 17
     wrapped = random_llrs(env.rng)
@@ -821,3 +826,73 @@ async def ecc_inject_bit_sweep(dut):
                 f"{label}: corrected {corrected}, uncorrectable {uncorrectable}"
         await env.pulse(dut.release_i, 0)
         occasion += 1
+
+
+@cocotb.test()
+async def overlap_cces_malformed(dut):
+    """A current CCE of a region flagged as overlapping is malformed, other regions are not
+    affected, and the region takes CCEs again once the flag clears."""
+    env = Env(dut, 15, pause=0.2)
+    regions = default_regions()
+    await env.start(regions)
+    dut.region_overlap_i.value = 1 << 2
+    await ClockCycles(dut.clk_i, 2)
+    refused = random_llrs(env.rng)
+    good = random_llrs(env.rng)
+    await env.source.send(make_frame(refused, 2, 3, 0))
+    await env.source.send(make_frame(good, 0, 3, 0))
+    await env.drain()
+    assert env.events["malformed"] == [(2, 3, REASON_RANGE)], env.events["malformed"]
+    assert env.valid_slots() == {regions[0][0] + 3}
+    assert int(dut.malformed_count_o.value) == 1 and not env.events["stale"]
+
+    dut.region_overlap_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    await env.source.send(make_frame(refused, 2, 3, 0))
+    await env.drain()
+    assert env.valid_slots() == {regions[0][0] + 3, regions[2][0] + 3}
+    assert len(env.events["malformed"]) == 1
+    await check_slot(env, regions[2][0] + 3, refused)
+    await check_slot(env, regions[0][0] + 3, good)
+
+
+@cocotb.test()
+async def engine_reset_advances(dut):
+    """The engine reset keeps the counters and the advance moves every region on by one, so a
+    late CCE of the lost occasion is stale and the next occasion is taken."""
+    env = Env(dut, 16)
+    regions = default_regions()
+    await env.start(regions)
+    for _ in range(19):
+        await env.pulse(dut.release_i, 0)
+        await RisingEdge(dut.clk_i)
+    await env.pulse(dut.release_i, 1)
+    await ClockCycles(dut.clk_i, 2)
+    before = [env.occasion(r) for r in range(4)]
+    assert before == [19, 1, 0, 0], before
+    lost = random_llrs(env.rng)
+    await env.source.send(make_frame(lost, 0, 5, before[0]))
+    await env.drain()
+    assert env.valid_slots() == {regions[0][0] + 5}
+
+    # The advance comes in the cycle before the clamp, and the reset two cycles later.
+    await env.pulse(dut.occasion_advance_i)
+    await ClockCycles(dut.clk_i, 2)
+    dut.engine_rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 6)
+    await ReadOnly()
+    assert int(dut.s_axis_llr_tready.value) == 0 and int(dut.slot_valid_o.value) == 0
+    await RisingEdge(dut.clk_i)
+    dut.engine_rst_ni.value = 1
+    await env.wait_ready()
+    after = [env.occasion(r) for r in range(4)]
+    assert after == [(o + 1) & 0xFF for o in before], (before, after)
+
+    fresh = random_llrs(env.rng)
+    await env.source.send(make_frame(lost, 0, 5, before[0]))
+    await env.source.send(make_frame(fresh, 0, 5, after[0]))
+    await env.drain()
+    assert env.events["stale"] == [0], env.events["stale"]
+    assert env.valid_slots() == {regions[0][0] + 5}
+    await check_slot(env, regions[0][0] + 5, fresh)
+

@@ -8,6 +8,7 @@ module tb_gsk_cand_buf
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            engine_rst_ni,
     input  logic                            s_axis_llr_tvalid,
     output logic                            s_axis_llr_tready,
     input  logic [  AxiDataW-1:0]           s_axis_llr_tdata,
@@ -16,8 +17,10 @@ module tb_gsk_cand_buf
     input  logic [  LlrUserW-1:0]           s_axis_llr_tuser,
     input  logic [NumRegions-1:0][CceW-1:0] region_base_i,
     input  logic [NumRegions-1:0][CceW-1:0] region_count_i,
+    input  logic [NumRegions-1:0]           region_overlap_i,
     input  logic [NumRegions-1:0]           release_i,
     input  logic [NumRegions-1:0]           force_release_i,
+    input  logic                            occasion_advance_i,
     output logic [     Slots-1:0]           slot_valid_o,
     output logic [NumRegions-1:0][OccW-1:0] occasion_o,
     input  logic                            buf_req_valid_i,
@@ -53,6 +56,8 @@ module tb_gsk_cand_buf
 
   gsk_region_cfg_t region_cfg[NumRegions];
   logic [OccW-1:0] occasion[NumRegions];
+  logic [OccTagW-1:0] occasion_tag[NumRegions];
+  logic [NumRegions-1:0] occasion_step;
   gsk_buf_rd_req_t buf_req;
   gsk_buf_rd_rsp_t buf_rsp;
   gsk_llr_user_t event_user;
@@ -63,7 +68,8 @@ module tb_gsk_cand_buf
       region_cfg[r].base_slot = region_base_i[r];
       region_cfg[r].cce_count = region_count_i[r];
     end
-    assign occasion_o[r] = occasion[r];
+    assign occasion_o[r]   = occasion[r];
+    assign occasion_tag[r] = occasion[r][OccTagW-1:0];
   end
 
   assign buf_req.addr = buf_req_addr_i;
@@ -71,11 +77,23 @@ module tb_gsk_cand_buf
   assign buf_rsp_uncorrectable_o = buf_rsp.uncorrectable;
   assign event_user_o = event_user;
 
+  // The counters sit on the block reset, as at the top level, and the buffer also on the
+  // engine reset.
+  gsk_occasions u_occasions (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .release_i (release_i),
+      .force_i   (force_release_i),
+      .advance_i (occasion_advance_i),
+      .step_o    (occasion_step),
+      .occasion_o(occasion)
+  );
+
   gsk_cand_buf #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
+      .rst_ni               (rst_ni && engine_rst_ni),
       .s_axis_llr_tvalid_i  (s_axis_llr_tvalid),
       .s_axis_llr_tready_o  (s_axis_llr_tready),
       .s_axis_llr_tdata_i   (s_axis_llr_tdata),
@@ -83,10 +101,10 @@ module tb_gsk_cand_buf
       .s_axis_llr_tlast_i   (s_axis_llr_tlast),
       .s_axis_llr_tuser_i   (s_axis_llr_tuser),
       .region_cfg_i         (region_cfg),
-      .release_i            (release_i),
-      .force_release_i      (force_release_i),
+      .region_overlap_i     (region_overlap_i),
+      .occasion_tag_i       (occasion_tag),
+      .occasion_step_i      (occasion_step),
       .slot_valid_o         (slot_valid_o),
-      .occasion_o           (occasion),
       .buf_req_valid_i      (buf_req_valid_i),
       .buf_req_ready_o      (buf_req_ready_o),
       .buf_req_i            (buf_req),

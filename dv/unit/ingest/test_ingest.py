@@ -16,7 +16,8 @@ BUILD = Path(os.environ.get("GSK_INGEST_BUILD", REPO / "build" / "dma_ingest" / 
 TESTS = ["well_formed_cces", "malformed_cces", "occasion_tags", "release_and_hold_off",
          "ecc_single_and_double", "scrub_under_full_traffic", "reset_mid_traffic",
          "random_mixed_traffic", "malformed_back_to_back", "stale_back_to_back",
-         "scrub_enable_and_interval", "scrub_races_stream_writes", "ecc_inject_bit_sweep"]
+         "scrub_enable_and_interval", "scrub_races_stream_writes", "ecc_inject_bit_sweep",
+         "overlap_cces_malformed", "engine_reset_advances"]
 
 
 def file_list(name):

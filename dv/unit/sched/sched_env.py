@@ -268,8 +268,13 @@ class Env:
             self.base = [0, 32, 48, 56]
             self.cce_count = [32, 16, 8, 8]
         self.occasion = [0] * NUM_REGIONS
+        self.ring_mask = [0] * NUM_REGIONS  # RING_MASK of each region, 0 after reset
+        self.overlap = 0  # OVERLAP flag of each region, one bit each
         self.slot_valid = 0
         self.flush = 0
+        self.ring_abort = 0  # RING_CTRL.ABORT level of each ring
+        self.isolate = 0
+        self.forces = {}  # cycle -> regions whose counter FORCE steps at the end of it
         self.watchdog = 0
         self.held = None  # (region, occasion) of a job accepted at the host
         self.rec_ready = lambda cycle: True
@@ -355,6 +360,8 @@ class Env:
         dut.cand_rec_ready_i.value = int(self.rec_ready_now)
         dut.job_done_ready_i.value = int(self.done_ready_now)
         dut.region_cfg_i.value = self.region_cfg_word()
+        dut.ring_mask_i.value = sum((m & 0b11) << (2 * r) for r, m in enumerate(self.ring_mask))
+        dut.region_overlap_i.value = self.overlap
         dut.occasion_i.value = sum((o & 0xFF) << (8 * r) for r, o in enumerate(self.occasion))
         dut.slot_valid_i.value = self.slot_valid
         ready = 0
@@ -380,6 +387,8 @@ class Env:
         else:
             dut.rr_scale_i.value = self.scale_rng.getrandbits(16)
         dut.flush_i.value = self.flush
+        dut.ring_abort_i.value = self.ring_abort
+        dut.isolate_i.value = self.isolate
         dut.watchdog_i.value = self.watchdog
         dut.held_valid_i.value = int(self.held is not None)
         dut.held_region_i.value = self.held[0] if self.held else 0
@@ -442,8 +451,9 @@ class Env:
             core.step()
         self.rr.step()
         self.planner.step()
-        # The ingest advances the occasion one cycle after the release pulse.
-        for region in self.pending_release:
+        # The counter shows a release or FORCE from the next cycle, and the two give one step
+        # when they meet in a cycle.
+        for region in set(self.pending_release) | self.forces.pop(self.cycle, set()):
             self.occasion[region] = (self.occasion[region] + 1) & 0xFF
             mask = ((1 << self.cce_count[region]) - 1) << self.base[region]
             self.slot_valid &= ~mask

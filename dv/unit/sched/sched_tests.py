@@ -290,19 +290,26 @@ async def urgent_first(dut):
 
 @cocotb.test()
 async def release_two_jobs(dut):
-    """The region is released once the flagged job and every other job of the occasion resolve."""
+    """The region is released once each ring's flagged job and every other job of the occasion
+    resolve."""
     env = await setup(dut)
     region = 1
+    env.ring_mask[region] = 0b11
     job_a = Job(ring=1, seq=1, cands=[Cand(0, 4), Cand(4, 4)], sizes=[20], region=region)
+    # Ring 1 closes occasion 0 with a job of no candidate, which resolves long before job A.
+    close_a = Job(ring=1, seq=2, cands=[], sizes=[20], region=region, last=True)
     job_b = Job(ring=0, seq=1, cands=[Cand(8, 2)], sizes=[20], region=region, last=True)
-    job_c = Job(ring=1, seq=2, cands=[Cand(0, 4)], sizes=[20], region=region, occasion=1,
+    job_c = Job(ring=1, seq=3, cands=[Cand(0, 4)], sizes=[20], region=region, occasion=1,
                 last=True)
+    close_c = Job(ring=0, seq=2, cands=[], sizes=[20], region=region, occasion=1, last=True)
     for cand in job_a.cands:
         env.outcomes[key(region, 0, cand, 20)] = Outcome(cycles=300)
     env.outcomes[key(region, 0, job_b.cands[0], 20)] = Outcome(cycles=30)
     env.set_valid(region, 0, 12)
     env.add_job(job_a)
+    env.add_job(close_a)
     env.add_job(job_b)
+    env.add_job(close_c)
     env.add_job(job_c)
     await env.run(3000, until=lambda: env.releases)
     assert env.releases and env.releases[0][1] == region, env.releases
@@ -315,10 +322,12 @@ async def release_two_jobs(dut):
     # New occasion in the stream
     await env.run(20)
     env.set_valid(region, 0, 4)
-    await env.run(3000, until=all_done(env, [job_a, job_b, job_c]))
+    await env.run(3000, until=all_done(env, [job_a, job_b, job_c, close_a, close_c]))
     await env.run(50)
     finish(env)
     assert [r for _, r in env.releases] == [region, region], env.releases
+    for job in (close_a, close_c):
+        assert env.done_of(job.ring, job.seq)[0][3] == JOB_OK and not env.records_of(job.ring, job.seq)
     loads = [req for req in env.rr.requests if req[3]["start"] == 0 and req[3]["aggregation"] == 4]
     assert sorted(req[3]["occasion"] for req in loads) == [0, 1], \
         "occasion 1 reused the occasion-0 channel slot"
@@ -529,6 +538,7 @@ async def random_traffic(dut):
                      slope_factor=draw.getrandbits(8), gate_factor=draw.getrandbits(8))
                 for _ in range(10)]
     for ring, region in ((0, 1), (1, 0)):
+        env.ring_mask[region] = 1 << ring
         count = env.cce_count[region]
         for seq in range(5):
             cands = []
@@ -600,6 +610,7 @@ async def release_with_records_held(dut):
     region = 1
     cands = [Cand(0, 4), Cand(4, 4), Cand(8, 4)]
     job = Job(ring=0, seq=3, cands=cands, sizes=[20], region=region, last=True)
+    env.ring_mask[region] = 0b01
     held = {"on": True}
     env.rec_ready = lambda cycle: not held["on"]
     env.set_valid(region, 0, 12)
@@ -634,6 +645,7 @@ async def cce_checks_rotate(dut):
                 Job(ring=1, seq=2, cands=[Cand(0, 4)], sizes=[20], region=1, last=True),
                 Job(ring=0, seq=1, cands=[Cand(0, 4)], sizes=[20], region=2, last=True)]
         for job in jobs:
+            env.ring_mask[job.region] = 1 << job.ring
             env.add_job(job)
         await env.run(100)
         assert len(env.job_accepts) == 3, f"round {free}: jobs accepted {env.job_accepts}"
@@ -656,3 +668,202 @@ async def cce_checks_rotate(dut):
             done = env.done_of(job.ring, job.seq)
             assert len(done) == 1 and done[0][3] == JOB_OK, (free, env.job_dones)
             assert sorted(env.records_of(job.ring, job.seq)) == [0], (free, env.records)
+
+
+def release_cycles(env, region):
+    return [cycle for cycle, r in env.releases if r == region]
+
+
+@cocotb.test()
+async def closing_per_ring(dut):
+    """With both rings in the mask, each ring's closing job is needed, and a closing job with no
+    candidate waits for its own occasion."""
+    env = await setup(dut)
+    region = 2
+    env.ring_mask[region] = 0b11
+    job_a = Job(ring=0, seq=1, cands=[Cand(0, 4)], sizes=[20], region=region, last=True)
+    close_d = Job(ring=0, seq=2, cands=[], sizes=[20], region=region, occasion=1, last=True)
+    job_b = Job(ring=1, seq=1, cands=[Cand(4, 4)], sizes=[20, 24], region=region)
+    close_c = Job(ring=1, seq=2, cands=[], sizes=[20], region=region, last=True)
+    close_e = Job(ring=1, seq=3, cands=[], sizes=[20], region=region, occasion=1, last=True)
+    env.set_valid(region, 0, 8)
+    env.add_job(job_a)
+    env.add_job(close_d)
+    env.add_job(job_b)
+    await env.run(3000, until=all_done(env, [job_a, job_b]))
+    assert env.done_of(0, 1) and env.done_of(1, 1), env.job_dones
+    await env.run(300)
+    assert not env.releases, f"released before ring 1 closed its part: {env.releases}"
+    assert not env.done_of(0, 2), "empty closing job of occasion 1 resolved in occasion 0"
+
+    env.add_job(close_c)
+    env.add_job(close_e)
+    await env.run(300, until=lambda: len(env.releases) >= 2)
+    await env.run(50)
+    finish(env)
+    accepted = {(job.ring, job.seq): cycle for cycle, job in env.job_accepts}
+    first, second = release_cycles(env, region)
+    assert first > accepted[(1, 2)], f"release at {first} before ring 1's closing job came"
+    assert env.done_of(0, 2)[0][0] > first, "occasion 1 closing job done before occasion 1"
+    assert second > env.done_of(0, 2)[0][0] - 2 and second > first, env.releases
+    assert env.occasion[region] == 2, env.occasion
+    for job in (close_c, close_d, close_e):
+        done = env.done_of(job.ring, job.seq)
+        assert len(done) == 1 and done[0][3] == JOB_OK, env.job_dones
+        assert not env.records_of(job.ring, job.seq), env.records
+    assert [len(env.records_of(0, 1)), len(env.records_of(1, 1))] == [1, 1], env.records
+
+
+@cocotb.test()
+async def abort_closes_ring(dut):
+    """An abort closes its ring's part of the current occasion, and of the next one when the
+    region is released during the abort, and no further."""
+    env = await setup(dut)
+    region = 3
+    env.ring_mask[region] = 0b11
+    job_f = Job(ring=1, seq=1, cands=[Cand(0, 4)], sizes=[20], region=region)
+    close_g = Job(ring=1, seq=2, cands=[], sizes=[20], region=region, last=True)
+    # Ring 0's job of occasion 0 waits for CCEs that never come, and its closing job is never
+    # posted.
+    waiting = Job(ring=0, seq=1, cands=[Cand(4, 4)], sizes=[20], region=region)
+    env.set_valid(region, 0, 4)
+    env.add_job(job_f)
+    env.add_job(close_g)
+    env.add_job(waiting)
+    await env.run(3000, until=all_done(env, [job_f, close_g]))
+    await env.run(300)
+    assert not env.releases and not env.done_of(0, 1), (env.releases, env.job_dones)
+
+    # The recovery controller flushes the ring one cycle after the abort level rises.
+    env.ring_abort = 0b01
+    await env.run(1)
+    env.flush = 0b01
+    await env.run(300, until=lambda: env.releases)
+    assert release_cycles(env, region), "abort did not close ring 0's part"
+    assert env.done_of(0, 1)[0][3] == JOB_ABORTED, env.job_dones
+    assert release_cycles(env, region)[0] > env.done_of(0, 1)[0][0] - 2, \
+        "released while the aborted job of the occasion still counted"
+    await env.run(20)
+    env.ring_abort = 0
+    env.flush = 0
+    await env.run(20)
+
+    # Released during the abort, so ring 0's part of occasion 1 is closed as well.
+    close_h = Job(ring=1, seq=3, cands=[], sizes=[20], region=region, occasion=1, last=True)
+    env.add_job(close_h)
+    await env.run(300, until=lambda: len(env.releases) >= 2)
+    assert len(release_cycles(env, region)) == 2, env.releases
+
+    # Occasion 2 began after the abort ended, so ring 0 must close it again.
+    close_i = Job(ring=1, seq=4, cands=[], sizes=[20], region=region, occasion=2, last=True)
+    env.add_job(close_i)
+    await env.run(400)
+    finish(env)
+    assert len(release_cycles(env, region)) == 2, env.releases
+    assert env.occasion[region] == 2, env.occasion
+    for job in (close_g, close_h, close_i):
+        assert env.done_of(job.ring, job.seq)[0][3] == JOB_OK, env.job_dones
+
+
+@cocotb.test()
+async def empty_closing_job(dut):
+    """A closing job with no candidate completes in ring order with no record, a stale one closes
+    nothing, and a region with an empty mask is never released."""
+    env = await setup(dut)
+    job_k = Job(ring=0, seq=1, cands=[Cand(0, 4), Cand(4, 4)], sizes=[20], region=0)
+    close_l = Job(ring=0, seq=2, cands=[], sizes=[20], region=0, last=True)
+    unmasked = Job(ring=1, seq=1, cands=[], sizes=[20], region=1, last=True)
+    env.ring_mask[0] = 0b01
+    for cand in job_k.cands:
+        env.outcomes[key(0, 0, cand, 20)] = Outcome(cycles=150)
+    env.set_valid(0, 0, 8)
+    env.add_job(job_k)
+    env.add_job(close_l)
+    env.add_job(unmasked)
+    await env.run(3000, until=lambda: env.releases)
+    last_result = max(cycle for cycle, _, _, _ in env.results)
+    assert release_cycles(env, 0) and release_cycles(env, 0)[0] > last_result, \
+        f"release {env.releases} before the last task result at {last_result}"
+    await env.run(50)
+    assert env.done_of(0, 1)[0][0] < env.done_of(0, 2)[0][0], "closing job done out of order"
+    assert env.done_of(0, 2)[0][3] == JOB_OK and not env.records_of(0, 2), env.records
+    assert env.done_of(1, 1)[0][3] == JOB_OK, env.job_dones
+
+    stale = Job(ring=0, seq=3, cands=[], sizes=[20], region=0, occasion=0, last=True)
+    env.add_job(stale)
+    await env.run(400)
+    finish(env)
+    assert env.done_of(0, 3)[0][3] == JOB_STALE, env.job_dones
+    assert [r for _, r in env.releases] == [0], env.releases
+    assert env.occasion == [1, 0, 0, 0], env.occasion
+
+
+@cocotb.test()
+async def force_meets_release(dut):
+    """A FORCE that steps the counter just before or with a release gives one step in all."""
+    region = 1
+    reference = None
+    for offset in (None, -3, -2, -1, 0):
+        env = await setup(dut, clock=offset is None)
+        env.ring_mask[region] = 0b01
+        job = Job(ring=0, seq=1, cands=[Cand(0, 4)], sizes=[20], region=region, last=True)
+        env.outcomes[key(region, 0, job.cands[0], 20)] = Outcome(cycles=40)
+        env.set_valid(region, 0, 4)
+        if offset is not None:
+            env.forces[reference + offset] = {region}
+        env.add_job(job)
+        await env.run(1000, until=all_done(env, [job]))
+        await env.run(100)
+        finish(env)
+        assert len(env.done_of(0, 1)) == 1, (offset, env.job_dones)
+        if offset is None:
+            assert len(env.releases) == 1, env.releases
+            reference = env.releases[0][0]
+        assert env.occasion[region] == 1, f"FORCE {offset} cycles from the release: {env.occasion}"
+        assert len(env.releases) == (1 if offset is None or offset == 0 else 0), \
+            (offset, env.releases)
+
+
+@cocotb.test()
+async def overlap_never_dispatched(dut):
+    """No task of a region flagged as overlapping is dispatched, and FORCE withdraws it."""
+    env = await setup(dut)
+    region = 2
+    env.ring_mask[region] = 0b10
+    env.overlap = 1 << region
+    job = Job(ring=1, seq=4, cands=[Cand(0, 4), Cand(4, 2)], sizes=[20], region=region,
+              last=True)
+    other = Job(ring=0, seq=1, cands=[Cand(0, 4)], sizes=[20], region=0)
+    env.set_valid(region, 0, 8)
+    env.set_valid(0, 0, 4)
+    env.add_job(job)
+    env.add_job(other)
+    await env.run(2000, until=all_done(env, [other]))
+    await env.run(300)
+    assert not any(run.key[0] == region for run in env.accepted), "overlapping region dispatched"
+    assert not env.rr.requests[1:] and not env.done_of(1, 4), (env.rr.requests, env.job_dones)
+    env.forces[env.cycle] = {region}
+    await env.run(1000, until=all_done(env, [job]))
+    finish(env)
+    records = env.records_of(1, 4)
+    assert sorted(records) == [0, 1], records
+    assert all(rec["status"] == CAND_WITHDRAWN for rec in records.values()), records
+    assert env.done_of(1, 4)[0][3] == JOB_OK and not env.releases, env.releases
+
+
+@cocotb.test()
+async def release_held_while_isolated(dut):
+    """No release is decided while the engine ports are isolated."""
+    env = await setup(dut)
+    region = 0
+    env.ring_mask[region] = 0b10
+    env.isolate = 1
+    job = Job(ring=1, seq=1, cands=[], sizes=[20], region=region, last=True)
+    env.add_job(job)
+    await env.run(300, until=all_done(env, [job]))
+    await env.run(100)
+    assert env.done_of(1, 1) and not env.releases, (env.job_dones, env.releases)
+    env.isolate = 0
+    await env.run(100, until=lambda: env.releases)
+    finish(env)
+    assert [r for _, r in env.releases] == [region], env.releases
