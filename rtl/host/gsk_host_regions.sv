@@ -246,7 +246,9 @@ module gsk_host_regions #(
         default: rd_data_o = '0;
       endcase
     end else if (rd_rings) begin
-      rd_data_o = {23'h0, region_overlap_q[rd_rings_region], 6'h0, ring_mask_q[rd_rings_region]};
+      // OVERLAP reads the flag a cycle ahead of its flop, so it follows the slot fields from
+      // the cycle after their write.
+      rd_data_o = {23'h0, overlap[rd_rings_region], 6'h0, ring_mask_q[rd_rings_region]};
     end
   end
 

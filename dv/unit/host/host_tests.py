@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from host_env import (BUILD, CPL_BASE, DESC_BASE, PAYLOAD_BASE, RESULT_BASE, SMALL, TABLE_BASE, H,
                       HostEnv, candidate_table, decode_descriptor, encode_descriptor, get,
@@ -1153,6 +1153,38 @@ async def region_rings_and_overlap(dut):
         (OK, 0), (OK, 0), (bad_region, 1), (OK, 0)], records
     dispatched = sorted(job["seq"] for job in env.sched.jobs)
     assert dispatched == [0, 3, 4, 5, 7], dispatched
+
+    # OVERLAP follows a slot write from the next cycle: write by hand, read in the cycle after
+    await write_slots(env, 1, 40, 4)
+    await check_overlap(env, [(0, 16), (40, 4), (16, 8), (32, 4)])
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_awaddr.value = region_reg(1, H["GSK_REGION_SLOTS"])
+    dut.s_axil_wdata.value = (8 << H["GSK_REGION_SLOTS_BASE_SLOT_SHIFT"]) | (
+        16 << H["GSK_REGION_SLOTS_CCE_COUNT_SHIFT"])
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    while True:
+        await ReadOnly()
+        taken = int(dut.s_axil_awready.value)
+        await FallingEdge(dut.clk_i)
+        if taken:
+            break
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    dut.s_axil_araddr.value = rings_reg(1)
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_arready.value) == 1, "read not taken in the cycle after the write"
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_arvalid.value = 0
+    assert int(dut.s_axil_rvalid.value) == 1, "read not taken in the cycle after the write"
+    value = int(dut.s_axil_rdata.value)
+    assert get(value, H["GSK_REGION_RINGS_OVERLAP_MASK"]) == 1, f"REGION_RINGS {value:#x}"
+    await ClockCycles(dut.clk_i, 2)
+    assert (int(dut.region_overlap_o.value) >> 1) & 1 == 1
 
 
 @cocotb.test()
