@@ -1,5 +1,5 @@
-from . import banks, blind, budget, coding, coreset, crc, decoder, encoder, planner, reference
-from . import stimulus, tables
+from . import banks, blind, budget, coding, coreset, crc, decoder, encoder, occasions, planner
+from . import reference, stimulus, tables
 from .blind import Candidate, CandidateRecord, DecodeJob, run_job
 from .coreset import Region
 from .decoder import DecodeResult, decode

@@ -57,6 +57,7 @@ class DecodeJob:
     base_factor: int = 0
     slope_factor: int = 0
     gate_factor: int = 0
+    last_of_occasion: bool = False  # a closing job may carry no candidate
 
     def valid_mask(self):
         if self.rnti_valid is None:
@@ -73,7 +74,8 @@ class DecodeJob:
     def descriptor_failures(self, list_max=MAX_PATHS, n_max_log2_max=10):
         """Every descriptor check that fails, as (name, word that INFO names)."""
         out = []
-        if not 1 <= len(self.candidates) <= CAND_MAX:
+        fewest = 0 if self.last_of_occasion else 1
+        if not fewest <= len(self.candidates) <= CAND_MAX:
             out.append(("BAD_CAND_COUNT", 1))
         if not 1 <= len(self.sizes) <= SIZE_MAX:
             out.append(("BAD_SIZE_COUNT", 1))

@@ -234,3 +234,9 @@ def test_build_limits():
     assert _job(list_size=8).check(list_max=4) == ("BAD_LIST_SIZE", 0x16, 2)
     assert _job(n_max_log2=10).check(n_max_log2_max=9) == ("BAD_N_MAX", 0x15, 2)
     assert _job(list_size=4, n_max_log2=10).check(list_max=4) is None
+
+
+def test_closing_job_may_carry_no_candidate():
+    assert _job(candidates=[], last_of_occasion=True).check() is None
+    assert _job(candidates=[]).check() == ("BAD_CAND_COUNT", 0x12, 1)
+    assert blind.run_job(_job(candidates=[], last_of_occasion=True), {}) == []
