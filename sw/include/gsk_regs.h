@@ -140,6 +140,9 @@
 #define GSK_RING_DESC_BASE_HI_RW_MASK 0x000000ffu
 #define GSK_RING_DESC_SIZE 0x08u
 #define GSK_RING_DESC_SIZE_RW_MASK 0x0000000fu
+/* Doorbell. Post each ring's decode jobs in the order in which the last CCEs of
+   their occasions arrive on the LLR stream, across regions as well as within one,
+   or a release can wait until REGION_RELEASE.FORCE. */
 #define GSK_RING_DESC_PROD 0x0cu
 #define GSK_RING_DESC_PROD_RW_MASK 0x00000fffu
 #define GSK_RING_DESC_CONS 0x10u
@@ -212,6 +215,15 @@
 #define GSK_REGION_RELEASE_FORCE_MASK 0x00000001u
 #define GSK_REGION_RELEASE_RESET 0x00000000u
 #define GSK_REGION_RELEASE_WO_MASK 0x00000001u
+
+/* Ring mask and overlap flag, one word per region after the region blocks */
+#define GSK_REGION_RINGS0 0x240u
+#define GSK_REGION_RINGS_STRIDE 0x4u
+#define GSK_REGION_RINGS_RING_MASK_SHIFT 0x0u
+#define GSK_REGION_RINGS_RING_MASK_MASK 0x00000003u
+#define GSK_REGION_RINGS_OVERLAP_MASK 0x00000100u
+#define GSK_REGION_RINGS_RESET 0x00000000u
+#define GSK_REGION_RINGS_RW_MASK 0x00000003u
 
 /* ENGINE SOFT RESET SEQUENCE, rising edges after the START write */
 #define GSK_SRST_EDGE_CLAMP 0x1u
@@ -380,6 +392,7 @@
 #define GSK_ERR_BAD_CCE_ALIGN 0x20u
 #define GSK_ERR_BAD_K_E 0x21u
 /* 0x22 is reserved and never raised. */
+#define GSK_ERR_BAD_RING 0x23u
 #define GSK_ERR_DESC_READ_ERROR 0x28u
 #define GSK_ERR_TABLE_READ_ERROR 0x29u
 #define GSK_ERR_PAYLOAD_READ_ERROR 0x2au
