@@ -142,7 +142,8 @@
 #define GSK_RING_DESC_SIZE_RW_MASK 0x0000000fu
 /* Doorbell. Post each ring's decode jobs in the order in which the last CCEs of
    their occasions arrive on the LLR stream, across regions as well as within one,
-   or a release can wait until REGION_RELEASE.FORCE. */
+   and a ring's closing job of an occasion after its other jobs of it, or a release
+   can wait until REGION_RELEASE.FORCE. */
 #define GSK_RING_DESC_PROD 0x0cu
 #define GSK_RING_DESC_PROD_RW_MASK 0x00000fffu
 #define GSK_RING_DESC_CONS 0x10u
@@ -213,8 +214,10 @@
 
 #define GSK_REGION_RELEASE 0xcu
 #define GSK_REGION_RELEASE_FORCE_MASK 0x00000001u
+#define GSK_REGION_RELEASE_OCCASION_SHIFT 0x8u
+#define GSK_REGION_RELEASE_OCCASION_MASK 0x0000ff00u
 #define GSK_REGION_RELEASE_RESET 0x00000000u
-#define GSK_REGION_RELEASE_WO_MASK 0x00000001u
+#define GSK_REGION_RELEASE_WO_MASK 0x0000ff01u
 
 /* Ring mask and overlap flag, one word per region after the region blocks */
 #define GSK_REGION_RINGS0 0x240u
