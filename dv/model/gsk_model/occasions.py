@@ -31,9 +31,9 @@ DROPPED = "dropped"  # resolved by a fatal stop, no record
 
 
 def older(occasion, counter, bits=OCCASION_BITS):
-    """True when the occasion is behind the counter (distance 1 to half the range)."""
-    distance = (counter - occasion) % (1 << bits)
-    return 0 < distance < (1 << (bits - 1))
+    """True when a job's occasion is behind the counter: occasion minus counter, modulo
+    256, is 128 to 255."""
+    return (occasion - counter) % (1 << bits) >= 1 << (bits - 1)
 
 
 def tag_class(tag, counter):
@@ -227,9 +227,11 @@ class Block:
         for index in range(NUM_REGIONS):
             self._advance(index, "engine reset")
 
-    def force(self, index):
-        """REGION_RELEASE.FORCE: the current occasion is released at once."""
-        self._release(index, "force")
+    def force(self, index, occasion):
+        """REGION_RELEASE with FORCE: the occasion is released at once if it is the current
+        one, and the write is ignored otherwise."""
+        if occasion % (1 << OCCASION_BITS) == self.regions[index].counter:
+            self._release(index, "force")
 
     # LLR STREAM
     def send(self, region, cce, tag):
@@ -272,7 +274,7 @@ class Block:
                 steps.append(lambda ring=ring: self._take(ring))
             for job in ring.active:
                 region = self.regions[job.region]
-                if job.occasion != region.counter:
+                if job.occasion != region.counter or self.overlap(job.region):
                     continue
                 for index, cces in enumerate(job.cces):
                     if job.candidates[index] is None and self._cces_valid(job.region, cces):
@@ -371,7 +373,7 @@ class Block:
         job.state = RESOLVED
         job.status = status
         region = self.regions[job.region]
-        if job.last and status == OK and job.occasion == region.counter:
+        if job.last and job.occasion == region.counter:
             region.closed.add(job.ring)
 
     def _end(self, job, status):
@@ -472,12 +474,12 @@ def last_cce_order(stream):
     return sorted(last, key=last.get)
 
 
-def rule_order(jobs_by_occasion, order, rng, rings=NUM_RINGS):
+def rule_order(jobs_by_occasion, order, rng, rings=NUM_RINGS, closes=lambda job: job.last):
     """Per-ring posting lists that follow the rule: each ring's jobs in the order of their
     occasions' last CCEs, a ring's closing job last among its jobs of the occasion.
 
-    jobs_by_occasion maps an occasion key to [(ring, job)]. Jobs of one occasion on one ring
-    are shuffled, except that the closing job stays last.
+    jobs_by_occasion maps an occasion key to [(ring, job)], and closes tells a closing job.
+    Jobs of one occasion on one ring are shuffled, except that the closing job stays last.
     """
     lists = {ring: [] for ring in range(rings)}
     for key in order:
@@ -485,8 +487,8 @@ def rule_order(jobs_by_occasion, order, rng, rings=NUM_RINGS):
         for ring, job in jobs_by_occasion.get(key, []):
             by_ring.setdefault(ring, []).append(job)
         for ring, jobs in by_ring.items():
-            closing = [job for job in jobs if job.last]
-            others = [job for job in jobs if not job.last]
+            closing = [job for job in jobs if closes(job)]
+            others = [job for job in jobs if not closes(job)]
             rng.shuffle(others)
             lists[ring] += others + closing
     return lists

@@ -210,7 +210,7 @@ def test_or3_full_completion_ring_holds_the_release():
 def test_or4_engine_reset_advances_every_region():
     block = _block({0: (0, 8), 1: (8, 4)})
     for _ in range(17):
-        block.force(0)
+        block.force(0, block.regions[0].counter)
     assert block.regions[0].counter == 17
     before = [block.post(URGENT, Job(0, 17, [(0, 1, 2, 3)], last=True)),
               block.post(NORMAL, Job(0, 17, [(4, 5, 6, 7)], last=True))]
@@ -272,7 +272,7 @@ def test_ring_outside_the_mask_rejected():
     assert empty_mask.status == BAD_RING
     assert table_error.status == BAD_RING
     assert descriptor_error.status == 0x16
-    block.force(1)
+    block.force(1, 0)
     assert block.regions[1].counter == 1
 
 
@@ -304,7 +304,7 @@ def test_empty_closing_job_of_a_newer_occasion_waits():
     later = block.post(URGENT, Job(0, 1, [], last=True))
     block.settle()
     assert later.state == occasions.ACTIVE and block.regions[0].counter == 0
-    block.force(0)
+    block.force(0, 0)
     block.settle()
     assert later.status == OK and block.regions[0].counter == 2
 
@@ -345,8 +345,8 @@ def test_crossed_occasions_hang_until_force():
     for ring in (URGENT, NORMAL):
         assert [job.state for job in jobs[ring]] == [occasions.ACTIVE, occasions.ACTIVE,
                                                     occasions.STAGE, occasions.POSTED]
-    block.force(0)
-    block.force(1)
+    block.force(0, 0)
+    block.force(1, 0)
     block.settle()
     assert not block.hung()
     for ring in (URGENT, NORMAL):
@@ -365,7 +365,7 @@ def test_force_withdraws_waiting_candidates():
     _send(block, [(0, 0, 0), (0, 1, 0)])
     block.settle()
     assert job.candidates == [OK, None]
-    block.force(0)
+    block.force(0, 0)
     block.settle()
     assert job.status == OK and job.candidates == [OK, WITHDRAWN]
     assert block.regions[0].counter == 1
@@ -378,6 +378,7 @@ def test_tag_classes():
     assert occasions.tag_class(9, 17) == "older"
     assert occasions.older(17, 18) and not occasions.older(18, 18)
     assert occasions.older(255, 0) and not occasions.older(0, 255)
+    assert occasions.older(128, 0) and not occasions.older(127, 0)
 
 
 def test_abort_window_closes_the_next_occasion():
@@ -431,3 +432,46 @@ def test_first_cce_order_can_hang():
         block.settle()
         hung += block.hung()
     assert hung > 0
+
+
+def test_force_names_its_occasion():
+    block = _block({0: (0, 4)})
+    job = block.post(URGENT, Job(0, 0, [(0,)], last=True))
+    block.settle()
+    block.force(0, 1)
+    assert block.regions[0].counter == 0 and job.state == occasions.ACTIVE
+    block.force(0, 0)
+    block.settle()
+    assert block.regions[0].counter == 1 and job.candidates == [WITHDRAWN]
+    block.force(0, 0)
+    assert block.regions[0].counter == 1
+
+
+def test_overlap_under_traffic_withdraws():
+    block = _block({0: (0, 8), 1: (8, 8)})
+    job = block.post(URGENT, Job(1, 0, [(0, 1)], last=True))
+    block.post(NORMAL, Job(1, 0, [], last=True))
+    block.settle()
+    assert job.state == occasions.ACTIVE
+    block.set_slots(1, 4, 8)
+    _send(block, [(1, 0, 0), (1, 1, 0)])
+    block.settle()
+    assert job.candidates == [None] and len(block.malformed_cces) == 2
+    block.force(1, 0)
+    block.settle()
+    assert job.status == OK and job.candidates == [WITHDRAWN]
+
+
+def test_closing_job_posted_late_counts_if_accepted_first():
+    block = _block({0: (0, 4)}, {0: 1})
+    closing = block.post(URGENT, Job(0, 0, [(0,)], last=True))
+    late = block.post(URGENT, Job(0, 0, [(1,)]))
+    block.settle()
+    assert late.state == occasions.ACTIVE
+    _send(block, [(0, c, 0) for c in range(4)])
+    block.settle()
+    assert closing.status == OK and late.status == OK and block.regions[0].counter == 1
+
+    after = block.post(URGENT, Job(0, 0, [(1,)]))
+    block.settle()
+    assert after.status == STALE_OCCASION
