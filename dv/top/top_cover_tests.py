@@ -2,7 +2,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from gsk_tb.top_env import check_job, occasion_llrs
+from gsk_tb.top_env import NORMAL, URGENT, check_job, occasion_llrs, ring_mask
 from top_encode_tests import ENCODE_LIMIT, EncodeTest
 from top_tests import LIMIT, RNTI, Candidate, Region, TopTest
 
@@ -32,7 +32,7 @@ class test_top_cover_fetch_abort(TopTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         llrs = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 8.0, 9)],
                              self.rng)
@@ -74,7 +74,7 @@ class test_top_cover_fatal_clear(TopTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(NORMAL)))[0]
         cands = [Candidate(0, 4)]
         llrs = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 8.0, 9)],
                              self.rng)

@@ -6,8 +6,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from gsk_tb import model
-from gsk_tb.top_env import (CheckJobsSequence, EncodeSpec, check_job, encode_descriptor,
-                            job_record, occasion_llrs)
+from gsk_tb.top_env import (NORMAL, URGENT, CheckJobsSequence, EncodeSpec, check_job,
+                            encode_descriptor, job_record, occasion_llrs, ring_mask)
 from top_tests import LIMIT, RNTI, TopTest
 
 from gsk_model import encoder
@@ -229,7 +229,7 @@ class test_top_encode_mixed(EncodeTest):
 
     async def body(self):
         bench = self.bench
-        setup = (await self.regions({0: Region(8)}))[0]
+        setup = (await self.regions({0: Region(8)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         llrs = occasion_llrs(setup.region, [(cands[1], self.payload(40), RNTI, 8.0, 9)],
                              self.rng)
@@ -272,7 +272,7 @@ class test_top_encode_loopback(EncodeTest):
         bench = self.bench
         region = Region(16, duration=2, interleaved=True, bundle_size=2, interleaver_size=2,
                         shift_index=3)
-        setup = (await self.regions({0: region}))[0]
+        setup = (await self.regions({0: region}, ring_mask(NORMAL)))[0]
         target = Candidate(4, 4)
         spec = self.encode_spec(40, target.e, mode=encoder.LOOPBACK, rnti=RNTI)
         self.post_encode(1, spec)

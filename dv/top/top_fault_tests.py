@@ -5,8 +5,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from gsk_tb import model
-from gsk_tb.top_env import (CheckJobsSequence, PostJobsSequence, check_job, find_cores,
-                            masked_record, occasion_llrs)
+from gsk_tb.top_env import (NORMAL, URGENT, CheckJobsSequence, PostJobsSequence, check_job,
+                            find_cores, masked_record, occasion_llrs, ring_mask)
 from top_tests import RNTI, TopTest
 
 Candidate = model.blind.Candidate
@@ -79,14 +79,20 @@ class FaultTest(TopTest):
         return False
 
     async def good_traffic(self, setups, region_index, occasion):
-        """One clean job on each ring that must complete normally and bit-exact."""
+        """Two clean jobs that must complete normally and bit-exact, one on each ring of the
+        region's mask, or both on its one ring."""
         setup = setups[region_index]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         llrs = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 6.0, 9),
                                             (cands[1], self.payload(40), RNTI, 6.0, 9)],
                              self.rng)
-        jobs = [(0, self.spec(setup, occasion, cands[:1], last_of_occasion=False)),
-                (1, self.spec(setup, occasion, cands[1:]))]
+        rings = [ring for ring in (URGENT, NORMAL) if (setup.rings >> ring) & 1]
+        if len(rings) == 2:
+            jobs = [(URGENT, self.spec(setup, occasion, cands[:1])),
+                    (NORMAL, self.spec(setup, occasion, cands[1:]))]
+        else:
+            jobs = [(rings[0], self.spec(setup, occasion, cands[:1], last_of_occasion=False)),
+                    (rings[0], self.spec(setup, occasion, cands[1:]))]
         await self.occasion(jobs, region_index, occasion, llrs)
 
     async def check_no_extra_records(self, label, cycles=1000):
@@ -108,7 +114,10 @@ class FaultTest(TopTest):
 # CANDIDATE BUFFER ECC
 @pyuvm.test()
 class test_top_fault_ecc_double_mid_decode(FaultTest):
-    """Double-bit error in a CCE written while a candidate decodes: LLR_ERROR, the rest exact."""
+    """Double-bit error in a CCE written while a candidate decodes: LLR_ERROR, the rest exact.
+
+    Both jobs are flagged LAST_OF_OCCASION, since each ring closes its own part.
+    """
 
     async def body(self):
         bench = self.bench
@@ -119,7 +128,7 @@ class test_top_fault_ecc_double_mid_decode(FaultTest):
         other = [Candidate(16, 8)]
         sent = [(cand, self.payload(40), RNTI, 6.0, 9) for cand in cands + other]
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        spec = self.spec(setup, 0, cands, last_of_occasion=False)
+        spec = self.spec(setup, 0, cands)
         beside = self.spec(setup, 0, other)
         spec.predict(llrs, errors={1: {0: self.status("LLR_ERROR")}})
         beside.predict(llrs)
@@ -181,7 +190,7 @@ class test_top_fault_ecc_inject_bit(FaultTest):
         code = bench.map.code
         dut = cocotb.top
         await bench.regs.write_fields("CTRL", SCRUB_ENABLE=0)
-        setups = await self.regions({0: Region(8)})
+        setups = await self.regions({0: Region(8)}, ring_mask(NORMAL))
         setup = setups[0]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         cases = [("data bit 37", "SINGLE", 37), ("check bit 100", "SINGLE", 100),
@@ -235,7 +244,11 @@ class test_top_fault_ecc_inject_bit(FaultTest):
 # STAGE-MEMORY PARITY
 @pyuvm.test()
 class test_top_fault_parity_retry(FaultTest):
-    """One parity error is retried on the other core, a second one gives PARITY_ERROR."""
+    """One parity error is retried on the other core, a second one gives PARITY_ERROR.
+
+    The region is carried by both rings, so the ring without a job of an occasion closes
+    its part with a job that has no candidate.
+    """
 
     async def body(self):
         bench = self.bench
@@ -251,10 +264,13 @@ class test_top_fault_parity_retry(FaultTest):
                                             for cand in cands], self.rng)
         spec = self.spec(setup, 0, cands)
         spec.predict(llrs)
+        closing = self.closing(setup, 0)
+        closing.predict(llrs)
         await bench.stream(0, 0, llrs)
         await bench.regs.write_fields("PARITY_INJECT", ARM=1, CORE_MASK=1)
-        await PostJobsSequence("post", bench, [(1, spec)]).start()
-        await CheckJobsSequence("check", bench, [(1, spec)], self.failures, LIMIT).start()
+        jobs = [(NORMAL, spec), (URGENT, closing)]
+        await PostJobsSequence("post", bench, jobs).start()
+        await CheckJobsSequence("check", bench, jobs, self.failures, LIMIT).start()
         entries = await self.drain_log()
         want = [dict(code=code("PARITY"), source=recovery, info=0)]
         seen = [{key: e[key] for key in ("code", "source", "info")} for e in entries]
@@ -268,7 +284,12 @@ class test_top_fault_parity_retry(FaultTest):
         llrs = occasion_llrs(setup.region, [(cand, self.payload(40), RNTI, 6.0, 9)], self.rng)
         spec = self.spec(setup, 1, [cand])
         spec.predict(llrs, errors={0: {0: self.status("PARITY_ERROR")}})
+        closing = self.closing(setup, 1)
+        closing.predict(llrs)
         await bench.stream(0, 1, llrs)
+        await PostJobsSequence("closing", bench, [(NORMAL, closing)]).start()
+        await CheckJobsSequence("closing", bench, [(NORMAL, closing)], self.failures,
+                                LIMIT).start()
         if self.build.num_cores > 1:
             # Every core takes one flip, so the retry on the other core fails too.
             await bench.regs.write_fields("PARITY_INJECT", ARM=1, CORE_MASK=all_cores)
@@ -314,7 +335,11 @@ class test_top_fault_parity_retry(FaultTest):
 # WATCHDOG
 @pyuvm.test()
 class test_top_fault_watchdog(FaultTest):
-    """A job past WATCHDOG_LIMIT ends with WATCHDOG; every job gets one record, in order."""
+    """A job past WATCHDOG_LIMIT ends with WATCHDOG; every job gets one record, in order.
+
+    The urgent job closes its ring's part of the occasion and the normal ring's last job
+    closes the other part.
+    """
 
     limit = 3000
 
@@ -332,7 +357,7 @@ class test_top_fault_watchdog(FaultTest):
                 (Candidate(8, 8), self.payload(40), RNTI, 6.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
         slow = self.spec(setup, 0, long_cands, sizes=(24, 40), last_of_occasion=False)
-        urgent = self.spec(setup, 0, [Candidate(16, 4)], last_of_occasion=False)
+        urgent = self.spec(setup, 0, [Candidate(16, 4)])
         last = self.spec(setup, 0, [Candidate(8, 8)])
         jobs = [(0, urgent), (1, slow), (1, last)]
         for _, spec in jobs:
@@ -404,7 +429,12 @@ class test_top_fault_watchdog(FaultTest):
 # ENGINE SOFT RESET
 @pyuvm.test()
 class test_top_fault_engine_reset_busy(FaultTest):
-    """Engine reset while every core decodes, a job posted during the sequence runs normally."""
+    """Engine reset while every core decodes, a job posted during the sequence runs normally.
+
+    The reset advances the region from occasion 0 to 1 (the counter no longer returns to
+    0), so the job posted during the sequence names occasion 1 and its LLRs carry tag 1.
+    The urgent ring closes its part of occasion 1 with a job that has no candidate.
+    """
 
     async def body(self):
         bench = self.bench
@@ -429,8 +459,10 @@ class test_top_fault_engine_reset_busy(FaultTest):
         await bench.regs.write_fields("ENGINE_RESET", START=1)
         ready = []
         watcher = cocotb.start_soon(self._watch_ready(ready))
-        late = self.spec(setup, 0, cands[1:3])
+        late = self.spec(setup, 1, cands[1:3])
         late.predict(llrs)
+        closing = self.closing(setup, 1)
+        closing.predict(llrs)
         await PostJobsSequence("post", bench, [(1, late)]).start()
         await bench.regs.write_fields("ECC_INJECT", SINGLE=1, BIT=5)
         for _ in range(200):
@@ -452,19 +484,21 @@ class test_top_fault_engine_reset_busy(FaultTest):
                     self.failures.append((f"ring {ring} seq {spec.seq} decoding at the reset",
                                           want, seen))
         await self.check_no_extra_records("after the engine reset", cycles=100)
-        await self.region_occasion(0, 0, "after the engine reset")
+        await self.region_occasion(0, 1, "after the engine reset")
         await bench.wait_buffer_init()
 
         # A request made during the sequence waits for the first stream word after it.
         pending = await bench.regs.read_field("ECC_INJECT", "SINGLE")
-        await bench.stream(0, 0, llrs)
+        await bench.stream(0, 1, llrs)
         taken = await bench.regs.read_field("ECC_INJECT", "SINGLE")
         if (pending, taken) != (1, 0):
             self.failures.append(("ECC_INJECT.SINGLE written during the engine reset",
                                   "1 after the zero fill, 0 after the stream", (pending, taken)))
-        await CheckJobsSequence("check", bench, [(1, late)], self.failures, LIMIT).start()
-        await self.region_occasion(0, 1, "after the job posted during the reset")
-        await self.good_traffic(setups, 0, 1)
+        await PostJobsSequence("closing", bench, [(0, closing)]).start()
+        await CheckJobsSequence("check", bench, [(1, late), (0, closing)], self.failures,
+                                LIMIT).start()
+        await self.region_occasion(0, 2, "after the job posted during the reset")
+        await self.good_traffic(setups, 0, 2)
 
     async def _watch_ready(self, out):
         dut = cocotb.top
@@ -481,7 +515,8 @@ class test_top_fault_release_race(FaultTest):
 
     async def body(self):
         bench = self.bench
-        setups = await self.regions({0: Region(8), 1: Region(32, base_slot=8)})
+        setups = await self.regions({0: Region(8), 1: Region(32, base_slot=8)},
+                                    ring_mask(NORMAL))
         short = [Candidate(0, 4)]
         held = [Candidate(4, 4)]
         long_cands = [Candidate(2 * i, 2) for i in range(16)]

@@ -6,7 +6,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
-from gsk_tb.top_env import check_job, decode_descriptor, occasion_llrs
+from gsk_tb.top_env import (NORMAL, URGENT, check_job, decode_descriptor, occasion_llrs,
+                            ring_mask)
 from top_tests import LIMIT, RNTI, TopTest, recommended
 
 Candidate = model.blind.Candidate
@@ -52,7 +53,7 @@ class test_top_limit_mixed_levels(LimitTest):
     crossing and noise elsewhere."""
 
     async def body(self):
-        setup = (await self.regions({0: Region(32)}))[0]
+        setup = (await self.regions({0: Region(32)}, ring_mask(NORMAL)))[0]
         sent = [(cand, self.payload(40), RNTI, es_n0, 9) for cand, es_n0 in MIXED_SENT]
         llrs = occasion_llrs(setup.region, sent, self.rng, noise_es_n0=-4.25)
         spec = self.spec(setup, 0, MIXED_CANDIDATES, **recommended())
@@ -71,7 +72,7 @@ class test_top_limit_n1024_clean(LimitTest):
     setting."""
 
     async def body(self):
-        setup = (await self.regions({0: Region(32)}))[0]
+        setup = (await self.regions({0: Region(32)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 16), Candidate(16, 16)]
         sent = [(cands[0], self.payload(140), RNTI, 30.0, 10),
                 (cands[1], self.payload(100), RNTI, 30.0, 10)]
@@ -96,7 +97,7 @@ class test_top_limit_word3_ends(LimitTest):
 
     async def body(self):
         bench = self.bench
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4), Candidate(8, 8)]
         sent = [(cands[0], self.payload(40), RNTI, -2.5, 9),
                 (cands[2], self.payload(40), RNTI, -5.0, 9)]
@@ -167,7 +168,7 @@ class test_top_limit_llr_scale(LimitTest):
     the model says, which follows the scale except for saturation and rounding."""
 
     async def body(self):
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4), Candidate(8, 8), Candidate(0, 8)]
         sent = [(cands[0], self.payload(40), RNTI, -3.0, 9),
                 (cands[2], self.payload(40), RNTI, -6.0, 9)]

@@ -1,7 +1,8 @@
 import pyuvm
 
 from gsk_tb import model
-from gsk_tb.top_env import CheckJobsSequence, PostJobsSequence, occasion_llrs
+from gsk_tb.top_env import (NORMAL, CheckJobsSequence, PostJobsSequence, occasion_llrs,
+                            ring_mask)
 from top_tests import LIMIT, RNTI, TopTest
 
 Candidate = model.blind.Candidate
@@ -15,7 +16,7 @@ class test_top_table_error_index(TopTest):
 
     async def body(self):
         bench = self.bench
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(NORMAL)))[0]
         tables = [
             ("K 124 above E 108 at candidate 2", [Candidate(0, 4), Candidate(4, 2),
                                                    Candidate(8, 1)], (40, 100)),

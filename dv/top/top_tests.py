@@ -11,10 +11,11 @@ from gsk_tb import model
 from gsk_tb.clock import power_on_reset, start_clock
 from gsk_tb.pkg import build as get_build
 from gsk_tb.runner import write_figures
-from gsk_tb.top_env import (CheckJobsSequence, DecodeSpec, EncodeSpec, PostJobsSequence,
-                            ProgramRegionsSequence, StreamOccasionSequence, TopBench,
-                            check_job, decode_descriptor, encode_descriptor, find_cores,
-                            masked_record, occasion_llrs)
+from gsk_tb.top_env import (BOTH_RINGS, NORMAL, URGENT, CheckJobsSequence, DecodeSpec,
+                            EncodeSpec, PostJobsSequence, ProgramRegionsSequence,
+                            StreamOccasionSequence, TopBench, check_job, decode_descriptor,
+                            encode_descriptor, find_cores, masked_record, occasion_llrs,
+                            ring_mask)
 
 Candidate = model.blind.Candidate
 Region = model.coreset.Region
@@ -41,6 +42,7 @@ class TopTest(uvm_test):
     """
 
     backpressure = True
+    ring_log2 = 4
 
     def build_phase(self):
         dut = cocotb.top
@@ -58,7 +60,7 @@ class TopTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         try:
-            await self.bench.bring_up()
+            await self.bench.bring_up(log2=self.ring_log2)
             await self.body()
         except Exception as error:  # noqa: BLE001 (recorded and raised in check_phase)
             self.failures.append((type(self).__name__, "test body completes", repr(error)))
@@ -96,11 +98,16 @@ class TopTest(uvm_test):
         return DecodeSpec(region, occasion, list(candidates), list(sizes), list(rnti),
                           tag=self.next_tag(), **kwargs)
 
+    def closing(self, region, occasion):
+        """A closing job with no candidate, for a ring of the mask that has no other job of
+        the occasion."""
+        return self.spec(region, occasion, [], last_of_occasion=True)
+
     def payload(self, a):
         return self.rng.integers(0, 2, a)
 
-    async def regions(self, regions):
-        await ProgramRegionsSequence("regions", self.bench, regions).start()
+    async def regions(self, regions, rings=BOTH_RINGS):
+        await ProgramRegionsSequence("regions", self.bench, regions, rings).start()
         return {index: self.bench.regions[index] for index in regions}
 
     async def occasion(self, jobs, region_index, occasion, cce_llrs):
@@ -121,7 +128,7 @@ class test_top_aggregation_levels(TopTest):
     """One candidate at each aggregation level, one occasion each."""
 
     async def body(self):
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(NORMAL)))[0]
         for occasion, level in enumerate((1, 2, 4, 8, 16)):
             a = 40 if level > 1 else 12
             cand = Candidate(0, level)
@@ -145,7 +152,7 @@ class test_top_coreset_mappings(TopTest):
                              interleaver_size=6, shift_index=3, base_slot=24),
                    3: Region(16, duration=2, interleaved=True, bundle_size=6,
                              interleaver_size=2, shift_index=1, base_slot=40)}
-        setups = await self.regions(regions)
+        setups = await self.regions(regions, ring_mask(URGENT))
         for index, setup in setups.items():
             cands = [Candidate(0, 2), Candidate(4, 4), Candidate(8, 4)]
             sent = [(cands[0], self.payload(40), RNTI, 6.0, 9), (cands[1], self.payload(40), RNTI,
@@ -159,7 +166,7 @@ class test_top_largest_n(TopTest):
     """The build's largest code: N=1,024 (n_max 10, AL16, A=140) or N=512."""
 
     async def body(self):
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT)))[0]
         n_max_log2 = self.build.n_max_log2
         plan = model.dci_plan(140, 1728, n_max_log2)
         if plan.n != self.build.n_max:
@@ -177,7 +184,7 @@ class test_top_list_sizes(TopTest):
     """Every list size up to the build's L, one occasion each."""
 
     async def body(self):
-        setup = (await self.regions({0: Region(8)}))[0]
+        setup = (await self.regions({0: Region(8)}, ring_mask(NORMAL)))[0]
         sizes = [s for s in (1, 2, 4, 8) if s <= self.build.num_paths]
         for occasion, size in enumerate(sizes):
             cands = [Candidate(0, 4), Candidate(4, 4)]
@@ -189,7 +196,11 @@ class test_top_list_sizes(TopTest):
 
 @pyuvm.test()
 class test_top_rntis(TopTest):
-    """Four RNTIs, a sparse RNTI mask, and payload sizes searched in order."""
+    """Four RNTIs, a sparse RNTI mask, and payload sizes searched in order.
+
+    The region is carried by both rings, so the ring without a job of an occasion closes its
+    part with a job that has no candidate.
+    """
 
     async def body(self):
         setup = (await self.regions({0: Region(16)}))[0]
@@ -200,10 +211,10 @@ class test_top_rntis(TopTest):
                 (cands[3], self.payload(40), 0x1111, 8.0, 9)]
         llrs = occasion_llrs(setup.region, sent, self.rng)
         spec = self.spec(setup, 0, cands, sizes=(24, 40), rnti=rntis, **recommended())
-        await self.occasion([(0, spec)], 0, 0, llrs)
+        await self.occasion([(URGENT, spec), (NORMAL, self.closing(setup, 0))], 0, 0, llrs)
         sparse = self.spec(setup, 1, cands, sizes=(40, 24), rnti=rntis, rnti_valid=0b1010)
         llrs = occasion_llrs(setup.region, sent, self.rng)
-        await self.occasion([(1, sparse)], 0, 1, llrs)
+        await self.occasion([(NORMAL, sparse), (URGENT, self.closing(setup, 1))], 0, 1, llrs)
 
 
 # ILLEGAL DESCRIPTORS
@@ -214,7 +225,7 @@ class test_top_illegal_descriptors(TopTest):
     async def body(self):
         bench = self.bench
         code = bench.map.code
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(NORMAL)))[0]
         cands = [Candidate(0, 4)]
         small = self.build.name == "small"
         cases = [
@@ -338,7 +349,7 @@ class test_top_malformed_cce(TopTest):
 
     async def body(self):
         bench = self.bench
-        setup = (await self.regions({0: Region(8)}))[0]
+        setup = (await self.regions({0: Region(8)}, ring_mask(URGENT)))[0]
         good_llrs = occasion_llrs(setup.region, [(Candidate(0, 4), self.payload(40), RNTI, 8.0,
                                                   9)], self.rng)
         junk = self.rng.integers(-100, 100, 108)
@@ -379,7 +390,7 @@ class test_top_stale_llrs(TopTest):
 
     async def body(self):
         bench = self.bench
-        setup = (await self.regions({0: Region(8)}))[0]
+        setup = (await self.regions({0: Region(8)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         first = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 8.0, 9)],
                               self.rng)
@@ -396,7 +407,11 @@ class test_top_stale_llrs(TopTest):
 
 @pyuvm.test()
 class test_top_back_to_back_occasions(TopTest):
-    """Two occasions on one CORESET, jobs on both rings, an equal-key candidate in each."""
+    """Two occasions on one CORESET, jobs on both rings, an equal-key candidate in each.
+
+    Each ring closes its own part of every occasion, so both jobs of an occasion are flagged
+    LAST_OF_OCCASION (one flag per occasion no longer releases a region of both rings).
+    """
 
     async def body(self):
         bench = self.bench
@@ -407,10 +422,8 @@ class test_top_back_to_back_occasions(TopTest):
             sent = [(shared, self.payload(40), RNTI, 8.0, 9),
                     (Candidate(8, 2), self.payload(40), RNTI, 8.0, 9)]
             llrs = occasion_llrs(setup.region, sent, self.rng)
-            urgent = self.spec(setup, occasion, [shared, Candidate(4, 4)],
-                               last_of_occasion=(occasion == 1))
-            normal = self.spec(setup, occasion, [shared, Candidate(8, 2), Candidate(12, 4)],
-                               last_of_occasion=(occasion == 0))
+            urgent = self.spec(setup, occasion, [shared, Candidate(4, 4)])
+            normal = self.spec(setup, occasion, [shared, Candidate(8, 2), Candidate(12, 4)])
             for spec in (urgent, normal):
                 spec.predict(llrs)
             occasions.append((llrs, [(0, urgent), (1, normal)]))
@@ -436,7 +449,7 @@ class test_top_scrub_under_traffic(TopTest):
         bench = self.bench
         await bench.regs.write_fields("CTRL", SCRUB_ENABLE=1)
         await bench.regs.write("SCRUB_INTERVAL", 1)
-        setup = (await self.regions({0: Region(32)}))[0]
+        setup = (await self.regions({0: Region(32)}, ring_mask(URGENT)))[0]
         stalls = []
         for occasion in range(4 if LONG else 2):
             llrs = occasion_llrs(setup.region, [(Candidate(0, 8), self.payload(40), RNTI, 6.0, 9),
@@ -473,7 +486,7 @@ class test_top_reset_mid_traffic(TopTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4), Candidate(8, 8)]
         llrs = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 6.0, 9)],
                              self.rng)
@@ -502,7 +515,7 @@ class test_top_reset_mid_traffic(TopTest):
         await bench.wait_buffer_init()
         for ring in (0, 1):
             await bench.setup_ring(ring)
-        setup = (await self.regions({0: Region(16)}))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(NORMAL)))[0]
         llrs = occasion_llrs(setup.region, [(cands[1], self.payload(40), RNTI, 6.0, 9)],
                              self.rng)
         await self.occasion([(1, self.spec(setup, 0, cands))], 0, 0, llrs)
@@ -531,6 +544,10 @@ class test_top_reset_mid_traffic(TopTest):
             seen = await bench.regs.read("OCCASION", region=region)
             if seen:
                 self.failures.append((f"region {region} occasion after rst_ni", 0, seen))
+            seen = await bench.regs.read("RINGS", region=region)
+            if seen != regmap.value("REGION_RINGS_RESET"):
+                self.failures.append((f"region {region} REGION_RINGS after rst_ni",
+                                      hex(regmap.value("REGION_RINGS_RESET")), hex(seen)))
 
 
 @pyuvm.test()
@@ -551,7 +568,7 @@ class test_top_first_cycle_access(TopTest):
             await bench.llr.send(bench.cce_frame(0, cce, 0, llrs[cce]))
         read = cocotb.start_soon(bench.regs.read("BUILD0"))
         write = cocotb.start_soon(bench.regs.write("IRQ_ENABLE", 0x3))
-        program = cocotb.start_soon(bench.setup_region(0, setup_region))
+        program = cocotb.start_soon(bench.setup_region(0, setup_region, ring_mask(URGENT)))
         early = []
         watcher = cocotb.start_soon(self._watch_early(early))
         await FallingEdge(dut.clk_i)
@@ -590,7 +607,12 @@ class test_top_first_cycle_access(TopTest):
 
 @pyuvm.test()
 class test_top_engine_reset(TopTest):
-    """Engine soft reset in mid-traffic: every accepted job gets exactly one record."""
+    """Engine soft reset in mid-traffic: every accepted job gets exactly one record.
+
+    The occasion counter stays out of the engine reset and advances by one at it, so the
+    next occasion is occasion 1 (the counter no longer returns to 0). Each ring closes its
+    own part of an occasion.
+    """
 
     async def body(self):
         bench = self.bench
@@ -600,7 +622,7 @@ class test_top_engine_reset(TopTest):
         cands = [Candidate(4 * i, 4) for i in range(8)]
         llrs = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 6.0, 9)],
                              self.rng)
-        jobs = [(0, self.spec(setup, 0, cands[:4], last_of_occasion=False)),
+        jobs = [(0, self.spec(setup, 0, cands[:4], last_of_occasion=True)),
                 (1, self.spec(setup, 0, cands[4:], last_of_occasion=False)),
                 (1, self.spec(setup, 0, cands, last_of_occasion=True))]
         for _, spec in jobs:
@@ -622,11 +644,13 @@ class test_top_engine_reset(TopTest):
         else:
             self.failures.append(("ENGINE_RESET.START", "busy clears", "still busy"))
         allowed = {0, code("ENGINE_RESET")}
+        reset_records = 0
         for ring in (0, 1):
             specs = [spec for r, spec in jobs if r == ring]
             records = await bench.collect(ring, len(specs), LIMIT)
             for spec, record in zip(specs, records):
                 label = f"ring {ring} seq {spec.seq} under engine reset"
+                reset_records += record["status"] == code("ENGINE_RESET")
                 if record["seq"] != spec.seq or record["status"] not in allowed:
                     self.failures.append((label, f"seq {spec.seq} status in {allowed}",
                                           f"seq {record['seq']} status {record['status']:#x}"))
@@ -640,11 +664,16 @@ class test_top_engine_reset(TopTest):
                                       f"CPL_PROD {prod}"))
         await bench.wait_buffer_init()
         occasion = await bench.regs.read("OCCASION", region=0)
-        if occasion != 0:
-            self.failures.append(("region 0 after engine reset", "occasion 0", occasion))
+        if not reset_records:
+            self.failures.append(("engine reset 50 cycles into the decode",
+                                  "an ENGINE_RESET record", "every job completed"))
+        elif occasion != 1:
+            self.failures.append(("region 0 after an engine reset in occasion 0",
+                                  "occasion 1", occasion))
         llrs = occasion_llrs(setup.region, [(cands[2], self.payload(40), RNTI, 6.0, 9)],
                              self.rng)
-        await self.occasion([(1, self.spec(setup, 0, cands[:3]))], 0, 0, llrs)
+        await self.occasion([(1, self.spec(setup, 1, cands[:3])), (0, self.closing(setup, 1))],
+                            0, 1, llrs)
 
 
 @pyuvm.test()
@@ -655,7 +684,8 @@ class test_top_ring_abort(TopTest):
         bench = self.bench
         dut = cocotb.top
         code = bench.map.code
-        setups = await self.regions({0: Region(32), 1: Region(16, base_slot=32)})
+        setups = await self.regions({0: Region(32), 1: Region(16, base_slot=32)},
+                                    {0: ring_mask(URGENT), 1: ring_mask(NORMAL)})
         urgent_cands = [Candidate(i, 1) for i in range(16)] + [Candidate(16, 8), Candidate(24, 8)]
         normal_cands = [Candidate(0, 4), Candidate(4, 4), Candidate(8, 8)]
         urgent_llrs = occasion_llrs(setups[0].region, [], self.rng)
@@ -715,7 +745,11 @@ class test_top_ring_abort(TopTest):
 # RECORD WRITE ERRORS
 @pyuvm.test()
 class test_top_record_write_errors(TopTest):
-    """SLVERR on a candidate record and on a job record."""
+    """SLVERR on a candidate record and on a job record.
+
+    The region is carried by both rings, so the normal ring closes occasion 0 with a job that
+    has no candidate before its own job of occasion 1.
+    """
 
     async def body(self):
         bench = self.bench
@@ -730,7 +764,11 @@ class test_top_record_write_errors(TopTest):
         bench.ram.fail_writes(spec.result_addr + 64, 64, times=1)
         bench.post(0, spec, decode_descriptor(bench.map, spec))
         await bench.doorbell(0)
+        closing = self.closing(setup, 0)
+        closing.predict(llrs)
+        await PostJobsSequence("closing", bench, [(1, closing)]).start()
         await bench.stream(0, 0, llrs)
+        await CheckJobsSequence("closing", bench, [(1, closing)], self.failures, LIMIT).start()
         record = (await bench.collect(0, 1, LIMIT))[0]
         expected = dict(seq=spec.seq, status=code("CAND_WRITE_ERROR"), failed_writes=1,
                         cand_records=1)
@@ -784,7 +822,7 @@ class test_top_latency(TopTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        setup = (await self.regions({0: Region(8)}))[0]
+        setup = (await self.regions({0: Region(8)}, ring_mask(URGENT)))[0]
         target = LATENCY_TARGET[self.build.name]
         latencies = []
         for occasion in range(3):
@@ -828,7 +866,7 @@ class test_top_busy_fraction(TopTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        setup = (await self.regions({0: Region(64)}))[0]
+        setup = (await self.regions({0: Region(64)}, ring_mask(URGENT)))[0]
         cands = ([Candidate(i, 1) for i in range(24)] + [Candidate(2 * i, 2) for i in range(16)]
                  + [Candidate(4 * i, 4) for i in range(12)] + [Candidate(8 * i, 8)
                                                                for i in range(8)]

@@ -3,7 +3,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
-from gsk_tb.top_env import CheckJobsSequence, PostJobsSequence, check_job, occasion_llrs
+from gsk_tb.top_env import (NORMAL, URGENT, CheckJobsSequence, PostJobsSequence, check_job,
+                            occasion_llrs, ring_mask)
 from top_tests import LIMIT, RNTI, TopTest
 
 Candidate = model.blind.Candidate
@@ -19,7 +20,8 @@ class test_top_urgent_overtakes(TopTest):
     async def body(self):
         bench = self.bench
         regs = bench.regs
-        setups = await self.regions({0: Region(8), 1: Region(16, base_slot=8)})
+        setups = await self.regions({0: Region(8), 1: Region(16, base_slot=8)},
+                                    {0: ring_mask(URGENT), 1: ring_mask(NORMAL)})
         urgent_cands = [Candidate(0, 4), Candidate(4, 4)]
         normal_cands = [Candidate(4 * i, 4) for i in range(4)]
         llrs_urgent = occasion_llrs(setups[0].region, [

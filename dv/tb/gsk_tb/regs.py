@@ -48,7 +48,9 @@ class RegisterMap:
 
     Global registers are GSK_<NAME>. Ring and region registers are offsets within their
     block, placed at GSK_RING0_BLOCK + r GSK_RING_STRIDE and GSK_REGION0_BLOCK + k
-    GSK_REGION_STRIDE. A field is GSK_<GROUP>_<FIELD>_MASK, in place.
+    GSK_REGION_STRIDE. A region register outside the block has its own array,
+    GSK_REGION_<NAME>0 + k GSK_REGION_<NAME>_STRIDE. A field is GSK_<GROUP>_<FIELD>_MASK,
+    in place.
     """
 
     def __init__(self, header=None):
@@ -63,6 +65,8 @@ class RegisterMap:
             return self.value("RING0_BLOCK") + ring * self.value("RING_STRIDE") + self.value(stem)
         if region is not None:
             stem = name if name.startswith("REGION_") else f"REGION_{name}"
+            if self.header.has(f"GSK_{stem}0"):
+                return self.value(f"{stem}0") + region * self.value(f"{stem}_STRIDE")
             return (self.value("REGION0_BLOCK") + region * self.value("REGION_STRIDE")
                     + self.value(stem))
         return self.value(name)

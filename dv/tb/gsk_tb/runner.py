@@ -216,10 +216,15 @@ def build(bench, build_name, toplevel, sources, defines=None):
 
 
 def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=None, seed=1,
-        reset_values=2):
-    """Run one cocotb test in its own folder; returns the figures the test wrote."""
+        reset_values=2, name=None):
+    """Run one cocotb test in its own folder; returns the figures the test wrote.
+
+    name tells apart runs of one testcase with different settings (a stimulus seed in
+    extra_env), for their folders and coverage data.
+    """
+    name = name or testcase
     runner, build_dir = build(bench, build_name, toplevel, sources)
-    test_dir = BUILD_ROOT / f"{bench}-{build_name}" / testcase
+    test_dir = BUILD_ROOT / f"{bench}-{build_name}" / name
     test_dir.mkdir(parents=True, exist_ok=True)
     figures = test_dir / "figures.json"
     if figures.exists():
@@ -237,10 +242,10 @@ def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=N
                     test_module=Path(test_module).stem,
                     testcase=testcase, build_dir=build_dir, test_dir=test_dir, extra_env=env,
                     seed=seed,
-                    plusargs=sim_plusargs(bench, build_name, testcase, seed, reset_values))
+                    plusargs=sim_plusargs(bench, build_name, name, seed, reset_values))
     finally:
         if figures.exists():
-            print(f"{bench} {build_name} {testcase}: {figures.read_text()}")
+            print(f"{bench} {build_name} {name}: {figures.read_text()}")
     return json.loads(figures.read_text()) if figures.exists() else {}
 
 

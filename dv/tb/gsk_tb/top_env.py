@@ -18,6 +18,13 @@ DESC_BYTES = 64
 RECORD_BYTES = 64
 LLR_PER_CCE = 108
 REG_SIZE_CODE = {2: 0, 3: 1, 6: 2}
+URGENT = 0
+NORMAL = 1
+BOTH_RINGS = 0b11
+
+
+def ring_mask(*rings):
+    return sum(1 << ring for ring in set(rings))
 
 
 # MEMORY WITH ERROR RESPONSES
@@ -76,6 +83,7 @@ def pause_pattern(seed, busy=0.3):
 class RegionSetup:
     index: int
     region: object  # gsk_model.coreset.Region
+    rings: int = BOTH_RINGS  # RING_MASK
 
     def slots_word(self, regmap):
         return regmap.encode("REGION_SLOTS", BASE_SLOT=self.region.base_slot,
@@ -131,7 +139,8 @@ class DecodeSpec:
                                      limit_enable=bool(self.limit_enable),
                                      base_factor=self.base_factor,
                                      slope_factor=self.slope_factor,
-                                     gate_factor=self.gate_factor)
+                                     gate_factor=self.gate_factor,
+                                     last_of_occasion=bool(self.last_of_occasion))
 
     def predict(self, cce_llrs, errors=None):
         """Model records; errors maps a candidate index to {size index: status} of failed tasks."""
@@ -225,10 +234,15 @@ class RingState:
     cpl_cons: int = 0
     next_seq: int = 0
     posted: list = field(default_factory=list)
+    cpl_log2: int = None  # the descriptor ring's size when None
 
     @property
     def size(self):
         return 1 << self.log2
+
+    @property
+    def cpl_size(self):
+        return 1 << (self.log2 if self.cpl_log2 is None else self.cpl_log2)
 
 
 class TopBench:
@@ -317,19 +331,20 @@ class TopBench:
                 return
         raise TimeoutError("candidate buffer zero fill did not end")
 
-    async def setup_ring(self, index, log2=4, irq=True):
+    async def setup_ring(self, index, log2=4, irq=True, cpl_log2=None):
+        cpl_log2 = log2 if cpl_log2 is None else cpl_log2
         desc = RING_AREA + 0x4000 * index
         cpl = desc + 0x2000
         self.ram.write(desc, bytes(DESC_BYTES << log2))
-        self.ram.write(cpl, bytes(RECORD_BYTES << log2))
-        ring = RingState(index, desc, cpl, log2)
+        self.ram.write(cpl, bytes(RECORD_BYTES << cpl_log2))
+        ring = RingState(index, desc, cpl, log2, cpl_log2=cpl_log2)
         regs = self.regs
         await regs.write("DESC_BASE_LO", desc & 0xFFFFFFFF, ring=index)
         await regs.write("DESC_BASE_HI", desc >> 32, ring=index)
         await regs.write("DESC_SIZE", log2, ring=index)
         await regs.write("CPL_BASE_LO", cpl & 0xFFFFFFFF, ring=index)
         await regs.write("CPL_BASE_HI", cpl >> 32, ring=index)
-        await regs.write("CPL_SIZE", log2, ring=index)
+        await regs.write("CPL_SIZE", cpl_log2, ring=index)
         await regs.write_fields("RING_CTRL", ring=index, ENABLE=1)
         if irq:
             enable = await regs.read("IRQ_ENABLE")
@@ -338,18 +353,19 @@ class TopBench:
         self.rings[index] = ring
         return ring
 
-    async def setup_region(self, index, region):
-        setup = RegionSetup(index, region)
+    async def setup_region(self, index, region, rings=BOTH_RINGS):
+        setup = RegionSetup(index, region, rings)
         await self.regs.write("SLOTS", setup.slots_word(self.map), region=index)
         await self.regs.write("MAP", setup.map_word(self.map), region=index)
+        await self.regs.write_fields("RINGS", region=index, RING_MASK=rings)
         self.regions[index] = setup
         return setup
 
-    async def bring_up(self, rings=(0, 1)):
+    async def bring_up(self, rings=(0, 1), log2=4):
         await self.reset()
         await self.wait_buffer_init()
         for index in rings:
-            await self.setup_ring(index)
+            await self.setup_ring(index, log2)
 
     # POSTING JOBS
     def place_decode(self, spec):
@@ -396,14 +412,23 @@ class TopBench:
 
     async def stream(self, region, occasion, cce_llrs, order=None, limit=200_000):
         """Sends the CCEs; fails when the port has not taken them all within limit cycles."""
-        for cce in order if order is not None else sorted(cce_llrs):
-            self.llr.send_nowait(self.cce_frame(region, cce, occasion, cce_llrs[cce]))
+        cces = order if order is not None else sorted(cce_llrs)
+        await self.stream_cces([(region, cce, occasion, cce_llrs[cce]) for cce in cces], limit)
+
+    def send_cces(self, items):
+        """Queues CCEs of any regions and occasions, (region, cce, occasion, llrs) each, in
+        stream order, without waiting."""
+        for region, cce, occasion, llrs in items:
+            self.llr.send_nowait(self.cce_frame(region, cce, occasion, llrs))
+
+    async def stream_cces(self, items, limit=200_000):
         beats = len(self.llr_beats)
+        self.send_cces(items)
         try:
             await with_timeout(self.llr.wait(), limit * CLOCK_PERIOD_NS, "ns")
         except SimTimeoutError as error:
             taken = len(self.llr_beats) - beats
-            raise TimeoutError(f"LLR stream stalled: {taken} of {7 * len(cce_llrs)} beats "
+            raise TimeoutError(f"LLR stream stalled: {taken} of {7 * len(items)} beats "
                                f"taken in {limit} cycles") from error
 
     # INTERRUPTS AND RECORDS
@@ -423,10 +448,10 @@ class TopBench:
         while len(records) < count:
             await self.wait_irq(ring_index, limit - waited)
             prod = await self.regs.read("CPL_PROD", ring=ring_index)
-            while ring.cpl_cons != prod % ring.size and len(records) < count:
-                address = ring.cpl_base + RECORD_BYTES * (ring.cpl_cons % ring.size)
+            while ring.cpl_cons != prod % ring.cpl_size and len(records) < count:
+                address = ring.cpl_base + RECORD_BYTES * (ring.cpl_cons % ring.cpl_size)
                 records.append(job_record(self.map, self.ram.read(address, RECORD_BYTES)))
-                ring.cpl_cons = (ring.cpl_cons + 1) % ring.size
+                ring.cpl_cons = (ring.cpl_cons + 1) % ring.cpl_size
             await self.regs.write("CPL_CONS", ring.cpl_cons, ring=ring_index)
             waited += 1
         return records
@@ -467,13 +492,19 @@ class BenchSequence(uvm_sequence):
 
 
 class ProgramRegionsSequence(BenchSequence):
-    def __init__(self, name, bench, regions):
+    """Region registers; rings is one RING_MASK for all, or a mask per region index."""
+
+    def __init__(self, name, bench, regions, rings=BOTH_RINGS):
         super().__init__(name, bench)
         self.regions = regions
+        self.rings = rings
 
     async def body(self):
         for index, region in self.regions.items():
-            await self.bench.setup_region(index, region)
+            rings = self.rings
+            if isinstance(rings, dict):
+                rings = rings.get(index, BOTH_RINGS)
+            await self.bench.setup_region(index, region, rings)
 
 
 class PostJobsSequence(BenchSequence):
