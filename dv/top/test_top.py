@@ -122,9 +122,7 @@ def test_top_urgent(build):
 
 
 RING_TESTS = [
-    pytest.param("test_top_ring_crossed_occasions", marks=pytest.mark.xfail(
-        strict=True, reason="R1: jobs of a region's next occasion fill both rings' slots and "
-        "each ring's closing job waits in its stage, so neither region is released")),
+    "test_top_ring_crossed_occasions",
     "test_top_ring_stage_holds_release",
 ]
 
@@ -134,6 +132,38 @@ RING_TESTS = [
 def test_top_ring(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_ring_tests.py", testcase)
+
+
+OCCASION_TESTS = [
+    "test_top_occasion_or1_stream",
+    "test_top_occasion_abort_closing_ring",
+    "test_top_occasion_split_full_cpl",
+    "test_top_occasion_engine_reset",
+    "test_top_region_overlap",
+    "test_top_occasion_empty_closing_job",
+]
+POSTING_SEEDS = range(1, 11)
+
+
+@pytest.mark.parametrize("testcase", OCCASION_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_occasion(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_occasion_tests.py", testcase)
+
+
+def posting_cases():
+    for build in ("large", "small"):
+        for seed in POSTING_SEEDS:
+            yield pytest.param(build, seed, id=f"{build}-seed{seed}")
+
+
+@pytest.mark.parametrize("build,seed", list(posting_cases()))
+def test_top_occasion_posting_rule(build, seed):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_occasion_tests.py",
+               "test_top_occasion_posting_rule", extra_env={"GSK_OCCASION_SEED": str(seed)},
+               name=f"test_top_occasion_posting_rule-seed{seed}")
 
 
 COVER_TESTS = [
