@@ -248,6 +248,7 @@ class OccasionTest(TopTest):
                                       "none"))
 
     async def require_counters(self, label):
+        self.block.settle()
         want = [region.counter for region in self.block.regions]
         seen = await self.counters(range(occasions.NUM_REGIONS))
         if seen != want:
@@ -478,6 +479,10 @@ class test_top_occasion_split_full_cpl(OccasionTest):
         if state != dict(occasion=0, desc_cons=9):
             self.failures.append(("urgent closing job resolved, normal ring's A0 job not "
                                   "accepted", "A0 held (REGION_OCCASION 0, DESC_CONS 9)", state))
+        self.block.settle()
+        if self.model_jobs[id(split[1])].state != occasions.POSTED:
+            self.failures.append(("occasion model", "the split job not accepted while the "
+                                  "completion ring is full", "accepted"))
 
         self.block.consume(NORMAL)
         await self.require_done("normal ring drained")
