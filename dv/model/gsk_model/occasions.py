@@ -11,7 +11,6 @@ ALL_RINGS = (1 << NUM_RINGS) - 1
 
 # Job and candidate statuses that occasions decide
 OK = 0x00
-ABORTED = 0x03
 WITHDRAWN = 0x05
 BAD_REGION = 0x11
 TABLE_CODES = range(0x1E, 0x22)
@@ -66,7 +65,6 @@ class Job:
     state: str = POSTED
     status: int = None
     candidates: list = None  # None while pending, else the candidate's status
-    accepted_at: int = None  # model step of acceptance
 
     def __post_init__(self):
         self.cces = [tuple(c) for c in self.cces]
@@ -76,13 +74,6 @@ class Job:
     def counts(self):
         """The job holds its occasion's release: accepted, valid and not yet resolved."""
         return self.state in (STAGE, ACTIVE)
-
-    @property
-    def decoded(self):
-        return [status == OK for status in self.candidates]
-
-    def outcome(self):
-        return self.status, list(self.candidates)
 
 
 @dataclass
@@ -98,10 +89,6 @@ class RegionState:
     def slots(self):
         return set(range(self.base_slot, self.base_slot + self.cce_count))
 
-    @property
-    def tag(self):
-        return self.counter % (1 << TAG_BITS)
-
 
 @dataclass
 class RingState:
@@ -116,7 +103,6 @@ class RingState:
     records: list = field(default_factory=list)  # jobs in record order
     fail_record_seq: int = None
     fatal: bool = False
-    aborted: bool = False
     aborting: bool = False  # ABORT reads 1, after an abort or a fatal stop
 
 
@@ -141,7 +127,6 @@ class Block:
         self.malformed_cces = []
         self.releases = []  # (region, occasion, cause)
         self.jobs = []
-        self.step = 0
         self.rng = rng
 
     # REGION REGISTERS
@@ -195,23 +180,15 @@ class Block:
         if ring.aborting:
             return
         ring.enabled = True
-        ring.aborted = False
         ring.fatal = False
-
-    def disable(self, ring_index):
-        self.rings[ring_index].enabled = False
 
     def fail_record_write(self, ring_index, seq):
         """The job record of this sequence number gets an error response."""
         self.rings[ring_index].fail_record_seq = seq
 
-    def consume(self, ring_index, count=None):
-        """The host frees completion entries (every written one when count is None)."""
-        ring = self.rings[ring_index]
-        if count is None:
-            ring.cpl_space = None
-        elif ring.cpl_space is not None:
-            ring.cpl_space += count
+    def consume(self, ring_index):
+        """The host reads every record from now on, so the completion ring never fills."""
+        self.rings[ring_index].cpl_space = None
 
     def set_cpl_space(self, ring_index, space):
         self.rings[ring_index].cpl_space = space
@@ -248,7 +225,6 @@ class Block:
                 return taken
             step = rng.choice(steps) if rng else steps[0]
             step()
-            self.step += 1
             taken += 1
         raise RuntimeError("occasion model did not settle")
 
@@ -291,9 +267,13 @@ class Block:
         return steps
 
     # STREAM STEPS
+    def _malformed(self, region_index, cce):
+        region = self.regions[region_index]
+        return region.cce_count == 0 or cce >= region.cce_count or self.overlap(region_index)
+
     def _cce_moves(self, region_index, cce, tag):
         region = self.regions[region_index]
-        if region.cce_count == 0 or cce >= region.cce_count:
+        if self._malformed(region_index, cce):
             return True
         kind = tag_class(tag, region.counter)
         if kind == "newer":
@@ -305,7 +285,7 @@ class Block:
     def _ingest(self):
         region_index, cce, tag = self.stream.popleft()
         region = self.regions[region_index]
-        if region.cce_count == 0 or cce >= region.cce_count or self.overlap(region_index):
+        if self._malformed(region_index, cce):
             self.malformed_cces.append((region_index, cce, tag))
         elif tag_class(tag, region.counter) == "older":
             self.stale_cces.append((region_index, cce, tag))
@@ -324,7 +304,6 @@ class Block:
         job = ring.posted.popleft()
         job.seq = ring.next_seq
         ring.next_seq = (ring.next_seq + 1) % (1 << 16)
-        job.accepted_at = self.step
         ring.accepted.append(job)
         if job.read_error:
             job.state = RESOLVED
@@ -385,8 +364,7 @@ class Block:
             ring.stage = None
         job.state = RESOLVED
         job.status = status
-        if status in (JOB_ABORTED, ENGINE_RESET, STALE_OCCASION):
-            job.candidates = []
+        job.candidates = []
 
     def _can_write(self, ring):
         if not ring.accepted or ring.accepted[0].state != RESOLVED:
@@ -423,7 +401,6 @@ class Block:
 
     def _abort_end(self, ring):
         ring.aborting = False
-        ring.aborted = not ring.fatal
 
     def _close_ring(self, ring_index):
         for region in self.regions:
@@ -433,8 +410,6 @@ class Block:
     # RELEASE
     def _release_due(self, index):
         region = self.regions[index]
-        if not self.region_legal(index):
-            return False
         mask = region.ring_mask
         if mask == 0:
             return False
