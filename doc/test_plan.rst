@@ -465,8 +465,9 @@ test only.
        and the next occasion decodes its own LLRs
      - DR3
    * - ``test_top_back_to_back_occasions``
-     - two occasions on one region, jobs on both rings, an equal-key
-       candidate with different payloads in each occasion
+     - two occasions on one region, jobs on both rings (each closing its
+       ring's part), an equal-key candidate with different payloads in each
+       occasion
      - DR3
    * - ``test_top_scrub_under_traffic``
      - SCRUB_INTERVAL 1 under a full LLR stream, no stall cycle allowed,
@@ -482,8 +483,8 @@ test only.
      -
    * - ``test_top_engine_reset``
      - ENGINE_RESET during decodes on both rings, exactly one record per
-       accepted job (OK or ENGINE_RESET), occasion counters back to 0, then a
-       clean job
+       accepted job (OK or ENGINE_RESET), the occasion counter advanced from 0
+       to 1, then a clean job in occasion 1
      - DR9
    * - ``test_top_ring_abort``
      - urgent-ring abort while every core holds its tasks, records in order
@@ -568,8 +569,9 @@ test only.
    * - ``test_top_fault_engine_reset_busy``
      - ENGINE_RESET while every core decodes: every job accepted before it
        reads ENGINE_RESET in order, ``s_axis_llr_tready`` low throughout the
-       sequence, a job posted during the sequence runs normally once the LLRs
-       are sent again, an ECC_INJECT request written during the sequence
+       sequence, the counter advanced from 0 to 1, a job of occasion 1 posted
+       during the sequence runs normally once the LLRs are sent again with tag
+       1, an ECC_INJECT request written during the sequence
        still pending after the zero fill and taken by the first stream word,
        then good traffic
      - R4
@@ -680,6 +682,131 @@ reads corrected (single) or uncorrectable (double) with the other six words
 clean, above it nothing is flipped, and every request gives one done pulse.
 
 Every fault test passes on both builds.
+
+Occasions and rings
+~~~~~~~~~~~~~~~~~~~
+
+The release of a region's occasion couples both rings and the LLR stream, so
+its outcomes are predicted by a model of its own (``gsk_model.occasions``),
+written from the Occasions and Release sections of the interface
+specification. It holds each ring's posted and accepted jobs, the dispatch
+stage, the two scheduler slots, 8 accepted jobs a ring, the completion ring's
+free entries, the region registers (slots, RING_MASK, OVERLAP), the occasion
+counters, valid bits and closing state, and the LLR stream with its hold-off.
+A test posts every job and sends every CCE to the block and to the model in
+the same order, and writes ABORT, FORCE and ENGINE_RESET to both. The model
+then takes every step it can until none is left, and what still waits waits
+for good. It decides each job's status and which candidates are decoded or
+WITHDRAWN, and the decoder model gives the candidate records. The model is
+untimed, so a test writes an event only when the block has come to rest or
+when the event cannot race with the block (two FORCE writes a few cycles
+apart, say).
+
+The model's own tests (``dv/model/tests/test_model_occasions.py``) post 200
+random scenarios by the rule with random orders of the model's steps and
+require no wait, show that posting by first CCE does hang for some of them
+and work through each review case below.
+
+A top-level occasion test fails when nothing moves on either ring or on the
+stream for 40,000 cycles (``GSK_HANG_WAIT``), and it then reports the ring
+indices, IN_FLIGHT, every REGION_OCCASION and the LLR beats taken.
+
+.. list-table:: Occasion tests
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_occasion_posting_rule``
+     - four 8-CCE regions (regions 0 and 1 on both rings, 2 and 3 on a
+       random mask), two or three occasions each, the CCEs of the regions
+       interleaved on the stream and each occasion's CCEs in random order.
+       One or two jobs on each ring of the mask, the last closing the ring's
+       part, posted by the last CCE of their occasions, the order between the
+       rings random. IN_FLIGHT must read 3 on each ring (both slots and the
+       stage) before the first CCE, and the rest of the jobs are posted while
+       the stream runs. No FORCE: every record is the model's, and every
+       counter ends at its number of occasions. Ten seeds a build, the seed
+       in the test id
+     - R1, OR1
+   * - ``test_top_occasion_or1_stream``
+     - OR1's stream (B0 CCE0, A0 CCE0, A0 CCE1, A1 CCE0, B0 CCE1) on the
+       normal ring with the jobs posted by last CCE (A0, A1, B0), no hang
+     - OR1
+   * - ``test_top_occasion_abort_closing_ring``
+     - the urgent ring is aborted while the descriptor of its A0 closing job
+       is held 3,000 cycles in memory, with the normal ring holding jobs of
+       A0, B0, A1 and B1: the descriptor is not accepted, every normal-ring
+       job completes and every CCE is taken, and A1 waits for the urgent ring.
+       After ENABLE the discarded descriptor ends STALE_OCCASION and an empty
+       closing job releases A1
+     - OR2
+   * - ``test_top_occasion_split_full_cpl``
+     - a one-entry completion ring on the normal ring, filled with nine
+       rejected jobs, so its 16-candidate A0 job is not accepted. The urgent
+       closing job of A0 completes and A0 must stay unreleased. Once the
+       normal ring is drained, all 16 candidates are decoded
+     - OR3
+   * - ``test_top_occasion_engine_reset``
+     - a FORCE naming another occasion (ignored), then FORCE to occasion 17.
+       ENGINE_RESET after three CCEs of occasion 17 (tag 1): both jobs end
+       ENGINE_RESET, every counter advances by one, the late CCEs are stale
+       (CNT_STALE_CCE), a job for occasion 17 ends STALE_OCCASION and
+       occasion 18 (tag 2) decodes
+     - OR4
+   * - ``test_top_region_overlap``
+     - region 1 written over slots 4 to 11 before region 0 at 0 to 7: OVERLAP
+       on region 1 only, the setting reads back as written, its job ends
+       BAD_REGION and its CCE is malformed, region 0 decodes. Moved to slots
+       8 to 15, region 1 decodes. A job on a ring outside RING_MASK ends
+       BAD_RING
+     - OR6
+   * - ``test_top_occasion_empty_closing_job``
+     - the urgent ring closes occasion 0 and the normal ring occasion 1 with
+       jobs of no candidate (the second waiting in its slot for its
+       occasion), each release waiting for the other ring, records with no
+       candidate record
+     - OR3
+   * - ``test_top_ring_crossed_occasions``
+     - each ring fills its slots with jobs of one region's next occasion and
+       then closes the other region's occasion, against the rule. After
+       60,000 cycles without progress (counters still 0, as in the model)
+       FORCE is written for both regions, and every job then has the model's
+       record in ring order
+     - R1
+   * - ``test_top_ring_stage_holds_release``
+     - a normal-ring closing job waiting in its stage holds the release after
+       the urgent closing job has completed
+     - R1
+
+These tests have been run only against the RTL that predates the change
+(the RTL of commit 16bb41c), which follows the single-flag rule, zeroes the
+counters at the engine reset and has no REGION_RINGS. There they fail as that
+RTL predicts (``-k "test_top_occasion or test_top_ring"``, small build 19
+runs, large build 17 runs):
+
+- jobs of one ring end STALE_OCCASION when the other ring's flagged job
+  releases the occasion first, in eight of ten posting seeds on the small
+  build and all ten on the large build, in the split test and in the abort
+  test;
+- jobs with no candidate end BAD_CAND_COUNT;
+- the engine reset returns the counter to 0, so occasion 18 is held off and
+  the test reports a hang;
+- the overlapping region is accepted, its CCE takes a slot of region 0 and
+  the stream hangs;
+- the crossed occasions wait as the model predicts, and after FORCE the empty
+  closing jobs end BAD_CAND_COUNT.
+
+``test_top_occasion_or1_stream`` (both builds),
+``test_top_ring_stage_holds_release``, ``test_top_ring_abort`` and two
+posting seeds (small build) pass on that RTL too. IN_FLIGHT read 3
+on both rings before the stream in every posting run. Of the existing tests
+changed for ring masks and per-ring closing jobs, all 37 small-build runs
+other than the occasion and ring tests were run: ``test_top_rntis``,
+``test_top_record_write_errors``, ``test_top_engine_reset``,
+``test_top_fault_parity_retry`` and ``test_top_fault_engine_reset_busy``
+fail on that RTL (empty closing jobs, the counter after the engine reset),
+and the other 32 pass. The large build of those was not run.
 
 Gate-level checks
 -----------------

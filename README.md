@@ -403,13 +403,13 @@ the other six cores during that run.
 
 ## Release status
 
-This tree is not release 1.0. Every feature is in RTL and tested at the top
-level, but these stand between it and the release:
+This tree is not release 1.0. These stand between it and the release:
 
+- the RTL of the occasion release across both rings, which the interface
+  specification, the model and the top-level tests already follow (known
+  issues);
 - the noise-only cycle target and the false-detection target of the early
   termination (known issues);
-- one known hang, the crossed occasions of two regions on both rings (design
-  review R1);
 - the layout runs: only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` pass
   `make pnr`;
 - timing at 575 MHz before placement, which the scheduler's candidate
@@ -444,13 +444,21 @@ level, but these stand between it and the release:
   every level) and the 500-candidate noise part have not been run at the
   recommended setting, so the absence of a floor above the crossing is not
   confirmed.
-- Posting each region in occasion order within each ring is not enough. When
-  both rings fill their slots with jobs of one region's next occasion and the
-  job that closes the other region's occasion waits behind them, both
-  releases wait for each other until REGION_RELEASE.FORCE is written (design
-  review R1, `test_top_ring_crossed_occasions` is an expected failure).
-- Within one ring, software must post the jobs of one region in occasion
-  order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
+- The RTL does not yet follow the occasion release of the interface
+  specification: REGION_RINGS (ring mask and overlap flag), a closing job
+  per ring that may carry no candidate, the abort and fatal stop closing a
+  ring's part, the engine reset advancing every counter, and FORCE naming
+  its occasion. Against the current RTL these top-level tests fail on the
+  small build, as the RTL's old rules predict: `test_top_occasion_posting_rule`
+  (seeds 2 to 8 and 10, and all ten on the large build),
+  `test_top_occasion_abort_closing_ring`,
+  `test_top_occasion_split_full_cpl`, `test_top_occasion_engine_reset`,
+  `test_top_region_overlap`, `test_top_occasion_empty_closing_job`,
+  `test_top_ring_crossed_occasions`, `test_top_rntis`,
+  `test_top_record_write_errors`, `test_top_engine_reset`,
+  `test_top_fault_parity_retry` and `test_top_fault_engine_reset_busy`. They
+  are not marked as expected failures, because the RTL change is made
+  together with them.
 - The design misses 575 MHz before placement on three groups of paths at
   f46f7ed: the path controller's limit headroom (-99.6 ps large and
   -84.6 ps small), the scheduler's candidate records (-42.8 ps large) and
