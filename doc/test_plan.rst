@@ -741,6 +741,18 @@ indices, IN_FLIGHT, every REGION_OCCASION and the LLR beats taken.
        After ENABLE the discarded descriptor ends STALE_OCCASION and an empty
        closing job releases A1
      - OR2
+   * - ``test_top_occasion_fatal_closing_ring``
+     - SLVERR on the urgent ring's B0 job record while its A0 closing job
+       waits for CCEs: the ring stops (FATAL, JOB_WRITE_ERROR with the
+       sequence number), neither job has a record, the normal ring's A0 and
+       A1 jobs complete and every CCE is taken. A1 waits for the urgent ring
+       until it is re-enabled and closes A1 with an empty job
+     - OR2
+   * - ``test_top_occasion_read_error_closing_job``
+     - SLVERR on the descriptor read of the urgent A0 closing job: its record
+       reads DESC_READ_ERROR, A0 waits after the normal ring's A0 job and
+       A1's CCEs are held until FORCE names A0, then the normal A1 job decodes
+     - OR2
    * - ``test_top_occasion_split_full_cpl``
      - a one-entry completion ring on the normal ring, filled with nine
        rejected jobs, so its 16-candidate A0 job is not accepted. The urgent
@@ -788,7 +800,8 @@ runs, large build 17 runs):
 - jobs of one ring end STALE_OCCASION when the other ring's flagged job
   releases the occasion first, in eight of ten posting seeds on the small
   build and all ten on the large build, in the split test and in the abort
-  test;
+  test, and the normal ring's flagged jobs release A0 without the urgent
+  ring in the fatal-stop and read-error tests (small build only);
 - jobs with no candidate end BAD_CAND_COUNT;
 - the engine reset returns the counter to 0, so occasion 18 is held off and
   the test reports a hang;

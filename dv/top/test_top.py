@@ -137,6 +137,8 @@ def test_top_ring(build, testcase):
 OCCASION_TESTS = [
     "test_top_occasion_or1_stream",
     "test_top_occasion_abort_closing_ring",
+    "test_top_occasion_fatal_closing_ring",
+    "test_top_occasion_read_error_closing_job",
     "test_top_occasion_split_full_cpl",
     "test_top_occasion_engine_reset",
     "test_top_region_overlap",

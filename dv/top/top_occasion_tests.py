@@ -25,7 +25,8 @@ SEED = int(os.environ.get("GSK_OCCASION_SEED", "1"))
 CODES = {"OK": occasions.OK, "WITHDRAWN": occasions.WITHDRAWN,
          "BAD_REGION": occasions.BAD_REGION, "BAD_RING": occasions.BAD_RING,
          "JOB_ABORTED": occasions.JOB_ABORTED, "ENGINE_RESET": occasions.ENGINE_RESET,
-         "STALE_OCCASION": occasions.STALE_OCCASION}
+         "STALE_OCCASION": occasions.STALE_OCCASION,
+         "DESC_READ_ERROR": occasions.DESC_READ_ERROR}
 
 
 class OccasionTest(TopTest):
@@ -68,8 +69,12 @@ class OccasionTest(TopTest):
         self.cce_llrs[(setup.index, occasion)] = llrs
         return llrs
 
-    def post(self, ring, spec):
-        """Writes the descriptor (no doorbell) and posts the job to the model."""
+    def post(self, ring, spec, read_error=False):
+        """Writes the descriptor (no doorbell) and posts the job to the model. With
+        read_error the descriptor read gets an error response."""
+        if read_error:
+            state = self.bench.rings[ring]
+            self.bench.ram.fail_reads(state.desc_base + 64 * (state.prod % state.size), 64)
         self.bench.post(ring, spec)
         rejection = spec.model_job().check(self.build.num_paths, self.build.n_max_log2)
         job = occasions.Job(spec.region.index, spec.occasion,
@@ -77,6 +82,7 @@ class OccasionTest(TopTest):
                              for c in spec.candidates],
                             last=bool(spec.last_of_occasion),
                             rejection=None if rejection is None else rejection.code,
+                            read_error=read_error,
                             label=f"ring {ring} seq {spec.seq} tag {spec.tag:#x}")
         spec.rejection_info = None if rejection is None else rejection.info
         self.block.post(ring, job)
@@ -154,6 +160,12 @@ class OccasionTest(TopTest):
             await bench.regs.write("CPL_CONS", state.cpl_cons, ring=ring)
         return new
 
+    def expected_records(self, ring):
+        """Posted jobs of the ring less those that a fatal stop leaves without a record."""
+        self.block.settle()
+        return sum(self.model_jobs[id(spec)].state != occasions.DROPPED
+                   for spec in self.posted[ring])
+
     async def drain(self, rings=RINGS, wait=HANG_WAIT):
         """Reads the rings' records as they arrive until every posted job of those rings has
         one (True), or nothing moves for wait cycles (False: a hang)."""
@@ -163,7 +175,7 @@ class OccasionTest(TopTest):
             moved = 0
             for ring in rings:
                 moved += await self.read_records(ring)
-            if all(len(self.records[r]) >= len(self.posted[r]) for r in rings):
+            if all(len(self.records[r]) >= self.expected_records(r) for r in rings):
                 return True
             if len(self.bench.llr_beats) != beats:
                 beats = len(self.bench.llr_beats)
@@ -212,6 +224,10 @@ class OccasionTest(TopTest):
                 spec.expect_info = spec.rejection_info
             else:
                 spec.expect_info = 0
+            if job.status == occasions.DESC_READ_ERROR:
+                spec.expect_tag = 0
+                spec.expect_opcode = 0
+                spec.info_mask = 0
 
     def check(self, statuses_only=()):
         """Settles the model and compares every record read so far with it, in ring order.
@@ -219,7 +235,8 @@ class OccasionTest(TopTest):
         candidate records may be partly written."""
         self.block.settle()
         for ring in RINGS:
-            specs = self.posted[ring]
+            specs = [spec for spec in self.posted[ring]
+                     if self.model_jobs[id(spec)].state != occasions.DROPPED]
             records = self.records[ring]
             for index in range(self.checked[ring], len(records)):
                 if index >= len(specs):
@@ -440,6 +457,97 @@ class test_top_occasion_abort_closing_ring(OccasionTest):
         await self.require_done("urgent ring re-enabled")
         self.check()
         await self.require_counters("after the urgent ring closes A1")
+
+
+@pyuvm.test()
+class test_top_occasion_fatal_closing_ring(OccasionTest):
+    """OR2 by a fatal stop: the urgent ring stops on a failed job-record write while its
+    closing job of A0 waits for CCEs.
+
+    The record of the urgent ring's B0 job gets SLVERR, so the ring stops and its A0
+    closing job leaves without a record. The stop closes the urgent ring's part of A0, and
+    the normal ring's jobs of A0 and A1 complete once A0's CCEs are sent. A1 then waits for
+    the stopped ring until it is re-enabled and closes A1 with a job of no candidate.
+    """
+
+    async def body(self):
+        bench = self.bench
+        regs = bench.regs
+        setups = await self.program({0: Region(8), 1: Region(4, base_slot=8)})
+        region_a, region_b = setups[0], setups[1]
+        self.transmit(region_b, 0, [Candidate(0, 4)])
+        for occasion in (0, 1):
+            self.transmit(region_a, occasion, [Candidate(0, 4)])
+        failing = self.spec(region_b, 0, [Candidate(0, 4)])
+        ring = bench.rings[URGENT]
+        bench.ram.fail_writes(ring.cpl_base + 64 * ring.cpl_cons, 64, times=1)
+        self.block.fail_record_write(URGENT, ring.next_seq)
+        await self.post_all([(NORMAL, self.closing(region_b, 0)),
+                             (URGENT, failing), (URGENT, self.spec(region_a, 0, [Candidate(0, 4)])),
+                             (NORMAL, self.spec(region_a, 0, [Candidate(4, 4)])),
+                             (NORMAL, self.spec(region_a, 1, [Candidate(0, 4)]))])
+        self.send(self.items(1, 0))
+        stopped = await self.wait_register(
+            lambda: regs.read_field("RING_STATUS", "FATAL", ring=URGENT), 1, limit=40_000)
+        control = await self.wait_register(lambda: regs.read("RING_CTRL", ring=URGENT), 0)
+        if stopped != 1 or control != 0:
+            self.failures.append(("SLVERR on the urgent B0 job record",
+                                  "FATAL 1, then ENABLE and ABORT 0",
+                                  f"FATAL {stopped}, RING_CTRL {control}"))
+        log = await regs.read("ERRLOG_CODE")
+        seen = (bench.map.decode("ERRLOG_CODE", log, "CODE"),
+                bench.map.decode("ERRLOG_CODE", log, "SEQ"))
+        if seen != (bench.map.code("JOB_WRITE_ERROR"), failing.seq):
+            self.failures.append(("fatal stop", f"JOB_WRITE_ERROR for seq {failing.seq}",
+                                  seen))
+        self.block.settle()
+
+        self.send(self.items(0, 0) + self.items(0, 1))
+        await self.require_done("normal ring after the urgent fatal stop", rings=(NORMAL,))
+        if not await self.stream_taken(HANG_WAIT):
+            self.failures.append(("stream after the fatal stop", "every CCE taken",
+                                  await self.snapshot()))
+        self.check()
+        await self.require_counters("urgent ring stopped")
+
+        await regs.write_fields("RING_CTRL", ring=URGENT, ENABLE=1)
+        self.block.enable(URGENT)
+        await self.post_all([(URGENT, self.closing(region_a, 1))])
+        await self.require_done("urgent ring re-enabled")
+        self.check()
+        await self.require_counters("after the urgent ring closes A1")
+
+
+@pyuvm.test()
+class test_top_occasion_read_error_closing_job(OccasionTest):
+    """A read error on the urgent ring's closing job of A0 is recovered by FORCE.
+
+    The job ends DESC_READ_ERROR and leaves the urgent part of A0 open, so A0 waits after
+    the normal ring's A0 job has its record, and A1's CCEs are held. Once nothing has moved
+    for the hang limit, FORCE names A0, and the normal ring's A1 job decodes.
+    """
+
+    async def body(self):
+        setup = (await self.program({0: Region(8)}))[0]
+        for occasion in (0, 1):
+            self.transmit(setup, occasion, [Candidate(0, 4)])
+        self.post(URGENT, self.spec(setup, 0, [Candidate(0, 4)]), read_error=True)
+        await self.bench.doorbell(URGENT)
+        await self.post_all([(NORMAL, self.spec(setup, 0, [Candidate(4, 4)])),
+                             (NORMAL, self.spec(setup, 1, [Candidate(0, 4)]))])
+        self.send(self.items(0, 0) + self.items(0, 1))
+        if await self.drain():
+            self.failures.append(("closing job with a descriptor read error",
+                                  "A0 waits for FORCE", "every job completed"))
+        self.check()
+        await self.require_counters("closing job lost to a read error")
+
+        await self.force(0, 0)
+        await self.require_done("after FORCE of A0", rings=(NORMAL,))
+        await self.post_all([(URGENT, self.closing(setup, 1))])
+        await self.require_done("urgent ring closes A1")
+        self.check()
+        await self.require_counters("after A1")
 
 
 @pyuvm.test()

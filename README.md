@@ -451,7 +451,8 @@ This tree is not release 1.0. These stand between it and the release:
   its occasion. Against the current RTL these top-level tests fail on the
   small build, as the RTL's old rules predict: `test_top_occasion_posting_rule`
   (seeds 2 to 8 and 10, and all ten on the large build),
-  `test_top_occasion_abort_closing_ring`,
+  `test_top_occasion_abort_closing_ring`, `test_top_occasion_fatal_closing_ring`,
+  `test_top_occasion_read_error_closing_job`,
   `test_top_occasion_split_full_cpl`, `test_top_occasion_engine_reset`,
   `test_top_region_overlap`, `test_top_occasion_empty_closing_job`,
   `test_top_ring_crossed_occasions`, `test_top_rntis`,
