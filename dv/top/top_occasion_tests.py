@@ -626,6 +626,12 @@ class test_top_occasion_engine_reset(OccasionTest):
         before = [(URGENT, self.spec(setup, 17, [Candidate(0, 4)])),
                   (NORMAL, self.spec(setup, 17, [Candidate(4, 4)]))]
         await self.post_all(before)
+        for ring in RINGS:
+            accepted = await self.wait_register(
+                lambda ring=ring: bench.regs.read("DESC_CONS", ring=ring), 1)
+            if accepted != 1:
+                self.failures.append((f"ring {ring} job of occasion 17", "accepted before the "
+                                      "reset (DESC_CONS 1)", accepted))
         self.send(self.items(0, 17, range(3)))
         if not await self.stream_taken(20_000):
             self.failures.append(("CCEs 0 to 2 of occasion 17", "taken", "held"))
