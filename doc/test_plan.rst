@@ -745,8 +745,8 @@ indices, IN_FLIGHT, every REGION_OCCASION and the LLR beats taken.
      - SLVERR on the urgent ring's B0 job record while its A0 closing job
        waits for CCEs: the ring stops (FATAL, JOB_WRITE_ERROR with the
        sequence number), neither job has a record, the normal ring's A0 and
-       A1 jobs complete and every CCE is taken. A1 waits for the urgent ring
-       until it is re-enabled and closes A1 with an empty job
+       A1 jobs complete and every CCE is taken. A1 waits for the stopped ring
+       until its bit of A's RING_MASK is cleared
      - OR2
    * - ``test_top_occasion_read_error_closing_job``
      - SLVERR on the descriptor read of the urgent A0 closing job: its record

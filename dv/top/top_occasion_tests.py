@@ -467,7 +467,7 @@ class test_top_occasion_fatal_closing_ring(OccasionTest):
     The record of the urgent ring's B0 job gets SLVERR, so the ring stops and its A0
     closing job leaves without a record. The stop closes the urgent ring's part of A0, and
     the normal ring's jobs of A0 and A1 complete once A0's CCEs are sent. A1 then waits for
-    the stopped ring until it is re-enabled and closes A1 with a job of no candidate.
+    the stopped ring, and clearing the urgent ring's bit of A's RING_MASK releases it.
     """
 
     async def body(self):
@@ -510,12 +510,10 @@ class test_top_occasion_fatal_closing_ring(OccasionTest):
         self.check()
         await self.require_counters("urgent ring stopped")
 
-        await regs.write_fields("RING_CTRL", ring=URGENT, ENABLE=1)
-        self.block.enable(URGENT)
-        await self.post_all([(URGENT, self.closing(region_a, 1))])
-        await self.require_done("urgent ring re-enabled")
-        self.check()
-        await self.require_counters("after the urgent ring closes A1")
+        await regs.write_fields("RINGS", region=0, RING_MASK=ring_mask(NORMAL))
+        self.block.set_ring_mask(0, ring_mask(NORMAL))
+        await ClockCycles(cocotb.top.clk_i, 100)
+        await self.require_counters("urgent bit of A's RING_MASK cleared")
 
 
 @pyuvm.test()
