@@ -705,7 +705,10 @@ apart, say).
 The model's own tests (``dv/model/tests/test_model_occasions.py``) post 200
 random scenarios by the rule with random orders of the model's steps and
 require no wait, show that posting by first CCE does hang for some of them
-and work through each review case below.
+and work through each review case below. The crossed, split and abort cases
+must give one outcome under 100 random orders of the model's steps, since
+the top-level tests write their events only once the block has come to
+rest.
 
 A top-level occasion test fails when nothing moves on either ring or on the
 stream for 40,000 cycles (``GSK_HANG_WAIT``), and it then reports the ring

@@ -475,3 +475,61 @@ def test_closing_job_posted_late_counts_if_accepted_first():
     after = block.post(URGENT, Job(0, 0, [(1,)]))
     block.settle()
     assert after.status == STALE_OCCASION
+
+
+# ONE OUTCOME WHATEVER THE ORDER OF STEPS
+def _outcome(block):
+    jobs = [(job.ring, job.seq, job.state, job.status, tuple(job.candidates))
+            for job in block.jobs]
+    return jobs, [region.counter for region in block.regions]
+
+
+def _crossed(rng):
+    block, _ = crossed_scenario()
+    block.settle(rng)
+    held = _outcome(block)
+    block.force(0, 0)
+    block.force(1, 0)
+    block.settle(rng)
+    return held, _outcome(block)
+
+
+def _split_full_cpl(rng):
+    block = _block({0: (0, 16), 1: (16, 4)}, {0: ALL_RINGS, 1: 2})
+    block.set_cpl_space(NORMAL, 1)
+    for _ in range(9):
+        block.post(NORMAL, Job(1, 0, [(0,)], rejection=0x16))
+    block.post(NORMAL, Job(0, 0, [(c,) for c in range(16)], last=True))
+    block.post(URGENT, Job(0, 0, [(12, 13, 14, 15)], last=True))
+    _send(block, [(0, c, 0) for c in range(16)])
+    block.settle(rng)
+    held = _outcome(block)
+    block.consume(NORMAL)
+    block.settle(rng)
+    return held, _outcome(block)
+
+
+def _abort_closing_ring(rng):
+    block = _block({0: (0, 8), 1: (8, 8)}, {0: ALL_RINGS, 1: 2})
+    block.post(URGENT, Job(0, 0, [(0, 1, 2, 3)], last=True))
+    for occasion in (0, 1):
+        for region in (0, 1):
+            block.post(NORMAL, Job(region, occasion, [(0, 1, 2, 3), (4, 5, 6, 7)], last=True))
+    block.abort(URGENT)
+    block.settle(rng)
+    _send(block, [(r, c, o) for o in (0, 1) for r in (0, 1) for c in range(8)])
+    block.settle(rng)
+    held = _outcome(block)
+    block.enable(URGENT)
+    block.post(URGENT, Job(0, 1, [], last=True))
+    block.settle(rng)
+    return held, _outcome(block)
+
+
+@pytest.mark.parametrize("scenario", [_crossed, _split_full_cpl, _abort_closing_ring])
+def test_review_scenarios_have_one_outcome(scenario):
+    """The top-level tests write their events once the block has come to rest, so the
+    model's outcome must not depend on the order of the steps in between."""
+    fixed = scenario(None)
+    for seed in range(100):
+        assert scenario(random.Random(seed)) == fixed, seed
