@@ -797,14 +797,14 @@ indices, IN_FLIGHT, every REGION_OCCASION and the LLR beats taken.
 These tests have been run only against the RTL that predates the change
 (the RTL of commit 16bb41c), which follows the single-flag rule, zeroes the
 counters at the engine reset and has no REGION_RINGS. There they fail as that
-RTL predicts (``-k "test_top_occasion or test_top_ring"``, small build 19
-runs, large build 17 runs):
+RTL predicts (``-k "test_top_occasion or test_top_ring"``, every occasion
+test on both builds, and the ring tests on the small build):
 
 - jobs of one ring end STALE_OCCASION when the other ring's flagged job
   releases the occasion first, in eight of ten posting seeds on the small
   build and all ten on the large build, in the split test and in the abort
   test, and the normal ring's flagged jobs release A0 without the urgent
-  ring in the fatal-stop and read-error tests (small build only);
+  ring in the fatal-stop and read-error tests;
 - jobs with no candidate end BAD_CAND_COUNT;
 - the engine reset returns the counter to 0, so occasion 18 is held off and
   the test reports a hang;
