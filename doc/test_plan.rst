@@ -822,7 +822,9 @@ other than the occasion and ring tests were run: ``test_top_rntis``,
 ``test_top_record_write_errors``, ``test_top_engine_reset``,
 ``test_top_fault_parity_retry`` and ``test_top_fault_engine_reset_busy``
 fail on that RTL (empty closing jobs, the counter after the engine reset),
-and the other 32 pass. The large build of those was not run.
+and the other 32 pass. On the large build only those five,
+``test_top_back_to_back_occasions`` and ``test_top_ring_stage_holds_release``
+were run, with the same outcome (the five fail, the two pass).
 
 Gate-level checks
 -----------------
