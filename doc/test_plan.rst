@@ -945,3 +945,72 @@ as one of the flattened module.
 No test was removed to shorten the run. The rate-recovery, planner, scheduler
 and recovery-controller tests were split into smaller items on one shared
 build each, with every case and check kept.
+
+Review tests of the occasion release
+------------------------------------
+
+These tests cover the failing cases RV1 to RV7 of the review of the occasion
+release specification. They use the occasion tests' bench and model (see
+Occasions and rings), so every job and every CCE goes to the block and to the
+model in the same order, and every record is compared with the model's. The
+model has no watchdog, so the RV1 test adds one to it. A job whose watchdog
+fires keeps its slot with every open task at TIMEOUT and resolves with
+WATCHDOG once its occasion is current. Its job record and its candidate
+records are then compared whole.
+
+.. list-table:: Review tests of the occasion release
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_occasion_closing_job_errors``
+     - one region on both rings. The urgent ring's closing job of occasions
+       0, 1 and 2 ends TABLE_READ_ERROR, BAD_LIST_SIZE and DESC_READ_ERROR
+       while the normal ring's job decodes. Each time the counter must stay,
+       CCE 0 of the next occasion must be held off, and FORCE naming the
+       occasion, written once every job has its record, must release it with
+       no further record. Then, with WATCHDOG_LIMIT 10,000, the urgent ring
+       closes occasion 3 with an empty job and posts a closing job of
+       occasion 4 with two candidates, which times out while newer. Its
+       WATCHDOG record (every candidate TIMEOUT) must wait for occasion 3's
+       release, occasion 4 must then wait for the normal ring only and be
+       released without FORCE
+     - RV1
+   * - ``test_top_occasion_job_after_closing_job``
+     - the normal ring closes occasion 0, and the urgent ring posts an empty
+       closing job and then a job with two candidates whose descriptor is
+       held 1,500 cycles a beat in memory. The second job must end
+       STALE_OCCASION although every CCE of occasion 0 was written. The same
+       jobs posted in the rule's order in occasion 1 decode
+     - RV2
+   * - ``test_top_region_overlap_under_traffic``
+     - a region 1 job (slots 8 to 15) waits in its slot when region 0 is
+       written over the same slots. OVERLAP must read 0 and 1, region 0's
+       jobs decode a PDCCH on the CCEs that the waiting job names, and the
+       waiting job must decode nothing and read WITHDRAWN after FORCE
+     - RV3
+   * - ``test_top_occasion_counter_wrap``
+     - FORCE brings the counter to 250, then occasions 250 to 260 run on both
+       rings with each occasion's jobs posted while the one before is
+       current. No STALE_OCCASION, every record the model's, the counter
+       ends at 5
+     - RV4
+   * - ``test_top_occasion_skipped_by_demapper``
+     - stream A0, B0 CCEs 0 to 3, A2, B0 CCEs 4 to 7 with no CCE of A1. Each
+       ring posts A0, its empty closing job of A1, B0 and A2 before the
+       stream starts. No FORCE, no job left waiting
+     - RV5
+   * - ``test_top_force_race``
+     - counter at 7 by FORCE, backpressure off. FORCE naming k is written 0,
+       1 and 3 cycles after the first beat of occasion k + 1 is taken (the
+       release of k), for k = 7, 8 and 9. The counter must read k + 1, and
+       the jobs of k + 1, already in their slots, decode as the model says
+     - RV6
+   * - ``test_top_ring_mask_recovery``
+     - the urgent ring disabled, the normal ring's jobs of occasions 0 and 1
+       posted. Occasion 0 must be held with occasion 1's CCEs off the stream.
+       Clearing RING_MASK bit 0 must release it, and occasion 1 follows on
+       the normal ring alone. Bit 0 is then set again, the urgent ring
+       enabled, and occasion 2 decodes on both rings
+     - RV7

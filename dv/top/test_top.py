@@ -178,3 +178,21 @@ COVER_TESTS = [
 def test_top_cover(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_cover_tests.py", testcase)
+
+
+REVIEW_TESTS = [
+    "test_top_occasion_closing_job_errors",
+    "test_top_occasion_job_after_closing_job",
+    "test_top_region_overlap_under_traffic",
+    "test_top_occasion_counter_wrap",
+    "test_top_occasion_skipped_by_demapper",
+    "test_top_force_race",
+    "test_top_ring_mask_recovery",
+]
+
+
+@pytest.mark.parametrize("testcase", REVIEW_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_occasion_review(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_occasion_review_tests.py", testcase)
