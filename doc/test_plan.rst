@@ -1003,10 +1003,12 @@ records are then compared whole.
        stream starts. No FORCE, no job left waiting
      - RV5
    * - ``test_top_force_race``
-     - counter at 7 by FORCE, backpressure off. FORCE naming k is written 0,
-       1 and 3 cycles after the first beat of occasion k + 1 is taken (the
-       release of k), for k = 7, 8 and 9. The counter must read k + 1, and
-       the jobs of k + 1, already in their slots, decode as the model says
+     - counter at 7 by FORCE. REGION_OCCASION is read back to back until it
+       reads k + 1, and FORCE naming k is written 0, 1 and 3 cycles later,
+       for k = 7, 8 and 9. The counter must read k + 1, and the jobs of
+       k + 1, already in their slots with their CCEs queued, decode as the
+       model says. No beat of k + 1 may be taken before a read that still
+       returns k
      - RV6
    * - ``test_top_ring_mask_recovery``
      - the urgent ring disabled, the normal ring's jobs of occasions 0 and 1

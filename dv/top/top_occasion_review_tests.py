@@ -1,6 +1,6 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
 from gsk_tb.top_env import BOTH_RINGS, DESC_BYTES, NORMAL, URGENT, masked_record, ring_mask
@@ -107,17 +107,34 @@ class ReviewTest(OccasionTest):
         if not await self.stream_taken(cycles):
             self.failures.append((label, "every CCE taken", await self.snapshot()))
 
-    async def first_beat(self, region, occasion, start):
-        """Waits for the first taken beat of a region's occasion after beat index start."""
+    async def wait_release(self, region, occasion, start, limit=HANG_WAIT):
+        """Reads REGION_OCCASION back to back until it leaves occasion; returns the new value.
+
+        A beat of the next occasion taken before a read that still returns occasion was
+        taken while that occasion was current, which the stream must hold off.
+        """
         bench = self.bench
-        tag = occasion & 0xF
-        while True:
-            for _, tuser, _ in bench.llr_beats[start:]:
-                if (bench.map.decode("LLR_TUSER", tuser, "REGION") == region
-                        and bench.map.decode("LLR_TUSER", tuser, "OCCASION") == tag):
-                    return
-            start = len(bench.llr_beats)
-            await FallingEdge(cocotb.top.clk_i)
+        tag = (occasion + 1) & 0xF
+        reported = False
+        end = bench.cycle + limit
+        while bench.cycle < end:
+            issued = bench.cycle
+            counter = await bench.regs.read("OCCASION", region=region)
+            if counter != occasion & 0xFF:
+                return counter
+            early = [cycle for cycle, tuser, _ in bench.llr_beats[start:]
+                     if cycle < issued
+                     and bench.map.decode("LLR_TUSER", tuser, "REGION") == region
+                     and bench.map.decode("LLR_TUSER", tuser, "OCCASION") == tag]
+            if early and not reported:
+                reported = True
+                self.failures.append((
+                    f"region {region} CCEs of occasion {occasion + 1} queued behind {occasion}",
+                    f"held off (tready low) until the release of {occasion}",
+                    f"{len(early)} beats taken from cycle {early[0]}, REGION_OCCASION still "
+                    f"{occasion} at cycle {issued}"))
+        raise TimeoutError(f"region {region} occasion {occasion} not released in {limit} "
+                           f"cycles: {await self.snapshot()}")
 
     # RECORDS
     def check(self, statuses_only=()):
@@ -426,14 +443,13 @@ class test_top_occasion_skipped_by_demapper(ReviewTest):
 class test_top_force_race(ReviewTest):
     """RV6: FORCE naming occasion k written just after k's normal release.
 
-    The release is seen as the first beat of occasion k + 1 taken from the stream, with
-    backpressure off so the CCE waits at the port. FORCE naming k follows 0, 1 and 3
-    cycles later for k = 7, 8 and 9. The counter must then read k + 1, and the jobs of
-    k + 1, already waiting in their slots, must decode as the model says rather than read
-    WITHDRAWN.
+    REGION_OCCASION is read back to back until it reads k + 1, and FORCE naming k follows
+    0, 1 and 3 cycles later for k = 7, 8 and 9, a few cycles after the release with the
+    read's latency. The counter must then read k + 1, and the jobs of k + 1, already
+    waiting in their slots with their CCEs queued on the stream, must decode as the model
+    says rather than read WITHDRAWN. No beat of k + 1 may be taken while k is current.
     """
 
-    backpressure = False
     first = 7
     delays = (0, 1, 3)
 
@@ -451,11 +467,11 @@ class test_top_force_race(ReviewTest):
                                                                    Candidate(4, 2)]))]
 
         await self.post_all(jobs[self.first] + jobs[self.first + 1])
+        start = len(self.bench.llr_beats)
         self.send(self.items(0, self.first) + self.items(0, self.first + 1))
         for index, delay in enumerate(self.delays):
             occasion = self.first + index
-            start = len(self.bench.llr_beats)
-            await self.first_beat(0, occasion + 1, start)
+            await self.wait_release(0, occasion, start)
             if delay:
                 await ClockCycles(cocotb.top.clk_i, delay)
             await self.force(0, occasion)
@@ -465,6 +481,7 @@ class test_top_force_race(ReviewTest):
                                       f"REGION_OCCASION {occasion + 1}", counter))
             if occasion + 2 <= last:
                 await self.post_all(jobs[occasion + 2])
+                start = len(self.bench.llr_beats)
                 self.send(self.items(0, occasion + 2))
         await self.require_done("occasions after the late FORCE writes")
         self.check()
