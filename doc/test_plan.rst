@@ -1096,10 +1096,11 @@ These tests cover the failing cases RV1 to RV7 of the review of the occasion
 release specification. They use the bench of the occasion tests and the
 occasion model (``gsk_model.occasions``), so every job and every CCE goes to
 the block and to the model in the same order, and every record is compared
-with the model's. The
-model has no watchdog, so the RV1 test adds one to it. A job whose watchdog
-fires keeps its slot with every open task at TIMEOUT and resolves with
-WATCHDOG once its occasion is current. Its job record and its candidate
+with the model's.
+
+The model has no watchdog, so the RV1 test adds one to it. A job whose
+watchdog fires keeps its slot with every open task at TIMEOUT and resolves
+with WATCHDOG once its occasion is current. Its job record and its candidate
 records are then compared whole.
 
 .. list-table:: Review tests of the occasion release

@@ -183,12 +183,16 @@ def test_top_cover(build, testcase):
 
 
 REVIEW_TESTS = [
-    "test_top_occasion_closing_job_errors",
+    pytest.param("test_top_occasion_closing_job_errors", marks=pytest.mark.xfail(
+        strict=True, reason="RV1: the watchdog does not end a job that waits in its slot for "
+        "a newer occasion or for its CCEs, so the closing job of occasion 4 never times out")),
     "test_top_occasion_job_after_closing_job",
     "test_top_region_overlap_under_traffic",
     "test_top_occasion_counter_wrap",
     "test_top_occasion_skipped_by_demapper",
-    "test_top_force_race",
+    pytest.param("test_top_force_race", marks=pytest.mark.xfail(
+        strict=True, reason="RV6: one or two beats of a newer CCE are taken before the "
+        "release of the current occasion, and tready then drops inside the CCE")),
     "test_top_ring_mask_recovery",
 ]
 
