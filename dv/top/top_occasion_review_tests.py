@@ -16,13 +16,16 @@ TABLE_READ_ERROR = 0x29
 DESC_HOLD = 1500  # cycles each beat of a held descriptor waits in memory
 
 
-class WatchdogBlock(occasions.Block):
-    """The occasion model with the per-job watchdog added.
+class ReviewBlock(occasions.Block):
+    """The occasion model with the per-job watchdog and a ring disabled by ENABLE.
 
     A job whose watchdog fired keeps its slot, and its tasks read TIMEOUT. It resolves
     only once its occasion is current, and then closes its ring's part like any closing
     job.
     """
+
+    def disable(self, ring_index):
+        self.rings[ring_index].enabled = False
 
     def watchdog(self, job):
         job.timed_out = True
@@ -37,7 +40,7 @@ class WatchdogBlock(occasions.Block):
 class ReviewTest(OccasionTest):
     def build_phase(self):
         super().build_phase()
-        self.block = WatchdogBlock(self.build.buf_words // 8)
+        self.block = ReviewBlock(self.build.buf_words // 8)
 
     async def run_phase(self):
         for name, value in (("WATCHDOG", WATCHDOG), ("TABLE_READ_ERROR", TABLE_READ_ERROR),
