@@ -22,6 +22,7 @@ EXTRA_RNTIS = [0x0001, 0x1234, 0xFFFE]
 SCALE = 4.0  # 8-bit LLR units per unit of exact LLR
 TARGET_BLER = 1e-2
 LEVELS = (1, 2, 4, 8, 16)
+BOOTSTRAP = 1000
 CACHE = REPO / "build" / "bler"
 
 
@@ -78,49 +79,92 @@ def recovered_of(plan, channel):
 
 
 # FALSE-DETECTION SURVEY
+BRANCH_CAP = 256  # live tail branches of one candidate before random thinning
+
+
 class TailSurvey(decoder.ListDecoder):
-    """Decoder whose CRC bits after the last fork count instead of kill.
+    """Decoder that follows every way a path can pass the CRC bits after the last fork.
 
     No path forks or clones after the last payload leaf, so from there on every path meets
-    its CRC bits and the limit on its own. A path reaching the end with the limit met is
-    weighed by the chance that random bits pass its tail, times the number of RNTIs left in
-    its mask when the tail starts (a union bound). A tail bit passes with probability 1/2,
-    or 1 when abs(lambda) is below the gate, since a mismatch there is taken through the
-    gate. The path keeps its hard decision and pays no gate cost in the tail, which can only
-    raise the estimate.
+    its CRC bits and the limit on its own. Each tail bit is taken as a fair coin against the
+    expected bit of one RNTI. A path goes on with its hard decision at half its weight, and
+    below the gate it also goes on with the other bit at half its weight and the gate cost,
+    as the core takes a mismatch there. Every branch decodes on and meets the limit on its
+    own. Branches alive at the end count their weight times the number of RNTIs in the mask
+    when the tail starts (a union bound over the RNTIs).
+
+    Past BRANCH_CAP branches each one is kept with probability BRANCH_CAP / count and its
+    weight divided by that, so the estimate stays unbiased.
     """
 
-    def __init__(self, *args, **kwargs):
+    def __init__(self, *args, seed=0, **kwargs):
         super().__init__(*args, **kwargs)
         last = max(bit.leaf for bit in self.plan.info if not bit.is_crc)
         self.tail = {bit.index for bit in self.plan.info if bit.is_crc and bit.leaf > last}
-        self.tail_mask = None
-        self.coins = np.zeros(self.size, dtype=np.int64)  # tail bits above the gate
+        self.rntis = None  # per branch, from the mask when the tail starts
+        self.branch_weight = np.ones(self.size)
         self.tail_flips = 0
+        self.thinned = 0
+        self.random = np.random.default_rng(seed)
+
+    def _branch(self, source):
+        self.size = len(source)
+        self._gather(source)
+        self.metric = self.metric[source]
+        self.active = self.active[source]
+        self.branch_weight = self.branch_weight[source]
+        self.rntis = self.rntis[source]
 
     def _crc_check(self, j, llr):
         if j not in self.tail:
             return super()._crc_check(j, llr)
-        if self.tail_mask is None:
-            self.tail_mask = self.mask.copy()
-        gated = np.abs(llr) < self.gate
-        self.coins += ~gated
-        self.tail_flips += int((self.active & gated).sum())
-        return decoder.hard(llr)
+        if self.rntis is None:
+            self.rntis = np.array([bin(int(m)).count("1") for m in self.mask])
+
+        # drop the dead, then one branch per way the bit can pass
+        live = np.flatnonzero(self.active)
+        gated = live[np.abs(llr[live]) < self.gate]
+        source = np.concatenate([live, gated])
+        taken = np.concatenate([decoder.hard(llr[live]), 1 - decoder.hard(llr[gated])])
+        cost = np.concatenate([np.zeros(len(live), dtype=np.int64), np.abs(llr[gated])])
+        self.tail_flips += len(gated)
+        self._branch(source)
+        self.branch_weight = self.branch_weight * 0.5
+        self.metric = np.minimum(self.metric + cost, decoder.METRIC_MAX)
+
+        # thin at random past the cap
+        if self.size > BRANCH_CAP:
+            keep = self.random.random(self.size) < BRANCH_CAP / self.size
+            self.branch_weight = np.where(keep, self.branch_weight * self.size / BRANCH_CAP, 0)
+            self.active &= keep
+            self.thinned += 1
+        return taken
 
     def weight(self):
         if not self.active.any():
             return 0.0
-        masks = self.mask if self.tail_mask is None else self.tail_mask
-        rntis = np.array([bin(int(m)).count("1") for m in masks])
-        return float((rntis * self.active * 2.0 ** -self.coins.astype(float)).sum())
+        rntis = self.rntis
+        if rntis is None:
+            rntis = np.array([bin(int(m)).count("1") for m in self.mask])
+        return float((rntis * self.active * self.branch_weight).sum())
+
+    def _result(self, et_index):
+        return et_index
 
 
-def survey(plan, llrs, list_size, rnti, setting):
+def survey(plan, llrs, list_size, rnti, setting, thinning_seed=0):
     dec = TailSurvey(plan, list_size, rnti, None, coding.llr_scale(llrs, plan.code),
-                     setting.limit, gate_factor=setting.gate_factor)
+                     setting.limit, gate_factor=setting.gate_factor, seed=thinning_seed)
     dec.run(llrs)
     return dec.weight()
+
+
+def tail_bound(list_size, rntis, a, level):
+    """L R 2^-t: every path alive at the end, t CRC bits after the last payload leaf."""
+    plan = plan_of(level, a)
+    last = max(bit.leaf for bit in plan.info if not bit.is_crc)
+    t = sum(bit.is_crc and bit.leaf > last for bit in plan.info)
+    return list_size * rntis * 2.0 ** -t
 
 
 def float_weight(list_size, rntis):
@@ -163,6 +207,17 @@ def noise_job(job):
             out.append((budget.cycle_fraction(plan, build, result.et_index), result.detected,
                         survey(plan, llrs, list_size, rnti, setting)))
     return out
+
+
+def false_job(job):
+    """Survey weight per list size, setting and RNTI count of one noise-only candidate."""
+    level, a, es_n0, frame, list_sizes, settings = job
+    rng = np.random.default_rng(seed("false", level, a, es_n0, frame))
+    plan = plan_of(level, a)
+    llrs = recovered_of(plan, stimulus.noise_llrs(plan.code.e, es_n0, rng))
+    return [survey(plan, llrs, list_size, rnti, setting, seed("thin", level, a, es_n0, frame))
+            for list_size in list_sizes for setting in settings
+            for rnti in ([RNTI], [RNTI] + EXTRA_RNTIS)]
 
 
 def clean_job(job):
@@ -294,6 +349,49 @@ def noise_summary(table, settings, log):
                     f"{sum(value['detections'] for value in per)}")
 
 
+def run_false(pool, settings, frames, levels, list_sizes, log):
+    """False-detection estimate of every setting against the first, candidates paired."""
+    cells = [(level, a) for level in levels for a in sizes_of(level)]
+    shape = (len(list_sizes), len(settings), 2)
+    weights = {}
+    for level, a in cells:
+        jobs = [(level, a, CROSSING[level], frame, list_sizes, settings) for frame in range(frames)]
+        rows = np.array(pool.map(false_job, jobs, chunksize=8)).reshape((frames,) + shape)
+        weights[(level, a)] = rows
+        log(f"false AL{level} A={a} N={plan_of(level, a).n} {CROSSING[level]:+.2f} dB, "
+            f"{frames} candidates, mean 1/4 RNTIs per L and setting: " + ", ".join(
+                f"L={list_size} {k} {rows[:, i, k, 0].mean():.2e}/{rows[:, i, k, 1].mean():.2e}"
+                for i, list_size in enumerate(list_sizes) for k in range(len(settings))))
+
+    # bootstrap over candidates, the same draw for every setting
+    rng = np.random.default_rng(seed("bootstrap"))
+    draws = [np.arange(frames)] + [rng.integers(0, frames, frames) for _ in range(BOOTSTRAP)]
+    table = {}
+    for i, list_size in enumerate(list_sizes):
+        for r, rntis in enumerate((1, 4)):
+            for group in [[cell] for cell in cells] + [cells]:
+                means = np.array([np.mean([weights[cell][draw, i, :, r].mean(axis=0)
+                                           for cell in group], axis=0) for draw in draws])
+                spread = means[1:].std(axis=0)
+                if len(group) > 1:
+                    name, bound = "mean over cells", ""
+                else:
+                    name = f"AL{group[0][0]} A={group[0][1]}"
+                    bound = f", tail bound {tail_bound(list_size, rntis, group[0][1], group[0][0]):.2e}"
+                for k in range(1, len(settings)):
+                    with np.errstate(divide="ignore", invalid="ignore"):
+                        ratios = means[:, k] / means[:, 0]
+                    low, high = np.percentile(ratios[1:], [5, 95])
+                    table[(list_size, rntis, name, k)] = (means[0, 0], means[0, k], ratios[0],
+                                                          low, high)
+                    log(f"false L={list_size} {rntis} RNTI(s) {name}: setting 0 "
+                        f"{means[0, 0]:.2e} (+-{spread[0]:.1e}), setting {k} {means[0, k]:.2e} "
+                        f"(+-{spread[k]:.1e}), ratio {ratios[0]:.2f} (5 to 95 % {low:.2f} to "
+                        f"{high:.2f}){bound}, floating point "
+                        f"{float_weight(list_size, rntis):.2e}")
+    return table
+
+
 def run_clean(pool, settings, frames, log):
     ok = True
     for setting in settings:
@@ -310,10 +408,12 @@ def run_clean(pool, settings, frames, log):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--parts", default="gap,floor,noise,clean")
+    parser.add_argument("--parts", default="gap,floor,noise,false,clean")
     parser.add_argument("--frames", type=int, default=2000, help="frames a point, gap part")
     parser.add_argument("--floor-frames", type=int, default=10000)
     parser.add_argument("--noise-frames", type=int, default=500)
+    parser.add_argument("--false-frames", type=int, default=2000, help="candidates a cell")
+    parser.add_argument("--false-levels", default="4")
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--levels", default="1,2,4,8,16")
     args = parser.parse_args()
@@ -337,6 +437,10 @@ def main():
         if "noise" in parts:
             table = run_noise(pool, settings, args.noise_frames, levels, NOISE_POINTS, (8, 4), log)
             noise_summary(table, settings, log)
+        if "false" in parts:
+            false_levels = [int(level) for level in args.false_levels.split(",") if level]
+            run_false(pool, [Setting(RECOMMENDED.base_factor, RECOMMENDED.slope_factor, 0),
+                             RECOMMENDED], args.false_frames, false_levels, (8, 4, 2), log)
         if "clean" in parts:
             run_clean(pool, settings, 20, log)
     print(f"run time {time.time() - start:.0f} s")

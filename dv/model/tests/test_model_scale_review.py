@@ -47,9 +47,6 @@ def test_hard_rule_same_noise_not_detected():
     assert not decoder.decode(plan, llrs, 8, RNTIS, limit=RECOMMENDED.limit, gate_factor=255).detected
 
 
-@pytest.mark.xfail(strict=True, reason="N2: the survey keeps the hard decision at a gated tail "
-                   "bit, so the paths that the gate takes through their tail decide differently "
-                   "and are missed (8.1e-4 against 3 of 40 counted at GATE_FACTOR 255)")
 def test_estimate_counts_gate_flips():
     # A limit that never kills keeps the gate on and lets the gate's detections through
     weights = []
