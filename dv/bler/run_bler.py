@@ -88,8 +88,9 @@ class TailSurvey(decoder.ListDecoder):
     No path forks or clones after the last payload leaf, so from there on every path meets
     its CRC bits and the limit on its own. Each tail bit is taken as a fair coin against the
     expected bit of one RNTI. A path goes on with its hard decision at half its weight, and
-    below the gate it also goes on with the other bit at half its weight and the gate cost,
-    as the core takes a mismatch there. Every branch decodes on and meets the limit on its
+    below the gate of that bit it also goes on with the other bit at half its weight and the
+    gate cost, as the core takes a mismatch there. The tail keeps the hard rule, so this
+    happens only in a decoder that gates the tail. Every branch decodes on and meets the limit on its
     own. Branches alive at the end count their weight times the number of RNTIs in the mask
     when the tail starts (a union bound over the RNTIs).
 
@@ -123,7 +124,7 @@ class TailSurvey(decoder.ListDecoder):
 
         # drop the dead, then one branch per way the bit can pass
         live = np.flatnonzero(self.active)
-        gated = live[np.abs(llr[live]) < self.gate]
+        gated = live[np.abs(llr[live]) < self.gate_at(j)]
         source = np.concatenate([live, gated])
         taken = np.concatenate([decoder.hard(llr[live]), 1 - decoder.hard(llr[gated])])
         cost = np.concatenate([np.zeros(len(live), dtype=np.int64), np.abs(llr[gated])])

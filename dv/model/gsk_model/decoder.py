@@ -117,6 +117,7 @@ class ListDecoder:
             self.limit_step = self.limit_rule.step(self.scale, plan.n_log2)
         self.gate = crc_gate(self.scale, int(gate_factor), plan.n_log2, list_size,
                               limit is not None)
+        self.tail_start = plan.tail_start
         self.rnti = [int(r) & 0xFFFF for r in rnti] + [0] * (4 - len(rnti))
         if rnti_valid is None:
             rnti_valid = (1 << len(rnti)) - 1
@@ -247,6 +248,10 @@ class ListDecoder:
             raise _Terminated(leaf)
         return bits
 
+    def gate_at(self, j):
+        """Gate at CRC bit p_j. The CRC bits after the last payload bit keep the hard rule."""
+        return self.gate if j < self.tail_start else 0
+
     def _crc_check(self, j, llr):
         """Gated CRC rule at CRC bit p_j. Returns the bit each path takes."""
         hd = hard(llr)
@@ -265,7 +270,7 @@ class ListDecoder:
             self.mask = np.where(agree, hd_mask, self.mask)
 
         # a mismatch below the gate takes the other bit, which every RNTI left expects
-        flip = ~agree & (magnitude < self.gate)
+        flip = ~agree & (magnitude < self.gate_at(j))
         self.crc_checks[j] += int(self.active.sum())
         np.add.at(self.crc_mismatches[j], np.minimum(magnitude, INT_MAX)[self.active & ~agree], 1)
         self.crc_kills[j] += int((self.active & ~(agree | flip)).sum())

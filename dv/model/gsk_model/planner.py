@@ -63,6 +63,12 @@ class Plan:
     def n_log2(self):
         return self.n.bit_length() - 1
 
+    @property
+    def tail_start(self):
+        """CRC index of the first CRC bit after the last payload bit, 24 when none follows."""
+        last = max((bit.leaf for bit in self.info if not bit.is_crc), default=-1)
+        return min((bit.index for bit in self.info if bit.is_crc and bit.leaf > last), default=24)
+
     def crc_leaves(self):
         """Leaf index of each CRC bit p_0..p_23."""
         out = [0] * 24

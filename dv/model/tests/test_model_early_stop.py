@@ -140,8 +140,9 @@ def test_gate_below_and_at_gate():
     assert dec.active.all() and dec.metric[0] == METRIC_MAX
 
 
-def test_gate_on_masked_bit():
+def test_masked_bit_keeps_hard_rule():
     plan = _plan()
+    assert plan.tail_start <= 8
     rnti = [0x8000, 0x0000]  # p_8 expects 1 and 0 with a zero CRC state
     dec = _gated(plan, 4, rnti=rnti, scale=4096, gate_factor=20)
     dec.crc[:] = 0
@@ -149,11 +150,33 @@ def test_gate_on_masked_bit():
     llr = np.array([3, -3, 3, 12])
     bits = dec.plain(np.zeros(4, dtype=np.int64), _crc_leaf(plan, 8), 8, llr)
 
-    # paths 0 and 1 flip and keep their masks, path 2 narrows, path 3 is above the gate
-    assert list(dec.active) == [True, True, True, False]
-    assert list(bits[:3]) == [1, 0, 0]
-    assert list(dec.mask[:3]) == [0b01, 0b10, 0b10]
-    assert list(dec.metric[:3]) == [3, 3, 0]
+    # paths 0 and 1 are below the gate and still killed, path 2 narrows
+    assert list(dec.active) == [False, False, True, False]
+    assert bits[2] == 0 and dec.mask[2] == 0b10 and dec.metric[2] == 0
+    assert dec.crc_kills[8] == 3 and dec.crc_flips[8] == 0
+
+
+@pytest.mark.parametrize("a,tail_start", [(12, 3), (40, 3), (98, 3), (99, 7), (140, 7)])
+def test_gate_stops_at_tail(a, tail_start):
+    plan = planner.dci_plan(a, 864)
+    assert plan.tail_start == tail_start
+    for j, flips in ((tail_start - 1, 1), (tail_start, 0)):
+        dec = _gated(plan, 2, rnti=[0x1234], scale=4096, gate_factor=20)
+        dec.crc[:] = 1 << (23 - j)  # p_j expects 1
+        dec.plain(np.zeros(2, dtype=np.int64), _crc_leaf(plan, j), j, np.array([9, -9]))
+        assert dec.gate == 10 and dec.crc_flips[j] == flips
+        assert list(dec.active) == [bool(flips), True]
+
+
+def test_tail_follows_last_payload_bit():
+    for a in range(12, 141):
+        for e in (108, 216, 432, 864, 1728):
+            if a + 24 > e:
+                continue
+            plan = planner.dci_plan(a, e, 10)
+            last = max(bit.leaf for bit in plan.info if not bit.is_crc)
+            tail = sorted(bit.index for bit in plan.info if bit.is_crc and bit.leaf > last)
+            assert tail == list(range(3 if a <= 98 else 7, 24))
 
 
 def test_gate_bit_enters_rep_codeword():

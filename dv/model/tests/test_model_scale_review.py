@@ -47,22 +47,47 @@ def test_hard_rule_same_noise_not_detected():
     assert not decoder.decode(plan, llrs, 8, RNTIS, limit=RECOMMENDED.limit, gate_factor=255).detected
 
 
+class GatedTail(ListDecoder):
+    """Decoder that also gates the CRC bits after the last payload bit."""
+
+    def gate_at(self, j):
+        return self.gate
+
+
+class GatedTailSurvey(TailSurvey):
+    def gate_at(self, j):
+        return self.gate
+
+
 def test_estimate_counts_gate_flips():
-    # A limit that never kills keeps the gate on and lets the gate's detections through
+    # A limit that never kills keeps the gate on and lets the gate's detections through. The
+    # gate is also applied to the tail, which the hardware never does, so that flips happen
+    # where the survey has to follow both outcomes.
     weights = []
     detections = 0
     for seed in range(7000, 7000 + NOISE_COUNT):
         plan, llrs = _noise(seed)
         scale = coding.llr_scale(llrs, plan.code)
-        detections += decoder.decode(plan, llrs, 8, RNTIS, limit=OPEN_LIMIT,
-                                     gate_factor=255).detected
-        survey = TailSurvey(plan, 8, RNTIS, None, scale, OPEN_LIMIT, gate_factor=255)
+        gated = GatedTail(plan, 8, RNTIS, None, scale, OPEN_LIMIT, gate_factor=255)
+        detections += gated.run(llrs).detected
+        survey = GatedTailSurvey(plan, 8, RNTIS, None, scale, OPEN_LIMIT, gate_factor=255)
         survey.run(llrs)
         weights.append(survey.weight())
 
     # three of the forty are reported, so an estimate that counts them is near 0.075
     assert detections >= 2
     assert np.mean(weights) >= 0.25 * detections / NOISE_COUNT
+
+
+def test_estimate_of_hard_tail():
+    # with the hard tail every path alive at the end weighs its RNTIs times 2^-21
+    for seed in range(7000, 7010):
+        plan, llrs = _noise(seed)
+        scale = coding.llr_scale(llrs, plan.code)
+        survey = TailSurvey(plan, 8, RNTIS, None, scale, OPEN_LIMIT, gate_factor=255)
+        survey.run(llrs)
+        assert survey.tail_flips == 0 and plan.tail_start == 3
+        assert survey.weight() == 4 * survey.active.sum() * 2.0 ** -21
 
 
 # WIDTHS AND SCALE
