@@ -90,9 +90,9 @@ class TailSurvey(decoder.ListDecoder):
     expected bit of one RNTI. A path goes on with its hard decision at half its weight, and
     below the gate of that bit it also goes on with the other bit at half its weight and the
     gate cost, as the core takes a mismatch there. The tail keeps the hard rule, so this
-    happens only in a decoder that gates the tail. Every branch decodes on and meets the limit on its
-    own. Branches alive at the end count their weight times the number of RNTIs in the mask
-    when the tail starts (a union bound over the RNTIs).
+    happens only in a decoder that gates the tail. Every branch decodes on and meets the
+    limit on its own. Branches alive at the end count their weight times the number of RNTIs
+    in the mask when the tail starts (a union bound over the RNTIs).
 
     Past BRANCH_CAP branches each one is kept with probability BRANCH_CAP / count and its
     weight divided by that, so the estimate stays unbiased.
@@ -356,7 +356,8 @@ def run_false(pool, settings, frames, levels, list_sizes, log):
     shape = (len(list_sizes), len(settings), 2)
     weights = {}
     for level, a in cells:
-        jobs = [(level, a, CROSSING[level], frame, list_sizes, settings) for frame in range(frames)]
+        jobs = [(level, a, CROSSING[level], frame, list_sizes, settings)
+                for frame in range(frames)]
         rows = np.array(pool.map(false_job, jobs, chunksize=8)).reshape((frames,) + shape)
         weights[(level, a)] = rows
         log(f"false AL{level} A={a} N={plan_of(level, a).n} {CROSSING[level]:+.2f} dB, "
@@ -377,8 +378,9 @@ def run_false(pool, settings, frames, levels, list_sizes, log):
                 if len(group) > 1:
                     name, bound = "mean over cells", ""
                 else:
-                    name = f"AL{group[0][0]} A={group[0][1]}"
-                    bound = f", tail bound {tail_bound(list_size, rntis, group[0][1], group[0][0]):.2e}"
+                    level, a = group[0]
+                    name = f"AL{level} A={a}"
+                    bound = f", tail bound {tail_bound(list_size, rntis, a, level):.2e}"
                 for k in range(1, len(settings)):
                     with np.errstate(divide="ignore", invalid="ignore"):
                         ratios = means[:, k] / means[:, 0]
