@@ -691,16 +691,19 @@ s_j (bit 23 - j of s) for j < 8. For j >= 8, RNTI r expects s_j XOR bit 15 -
 The gate of the task is 0 at L = 1 or with LIMIT_ENABLE clear, and otherwise
 min(127, (S x GATE_FACTOR) >> (log2 N + 4)). The core forms it with the
 limit's products when the task starts. The gate runs only beside the limit,
-because a noise path can pass every CRC bit through a wide gate, and only the
-limit then stops it.
+because a noise path can pass every gated CRC bit through a wide gate, and
+only the limit then stops it.
 
-- **j < 8.** If d equals s_j nothing changes. Otherwise, with abs(lambda)
-  below the gate, the path takes s_j and adds abs(lambda) (sat16), and at or
-  above the gate it is killed.
+The gate applies only before the tail, the CRC bits that follow the last
+payload bit in decoding order. The tail is p_3 to p_23 for A up to 98 and
+p_7 to p_23 for A from 99 to 140, whatever N and E, so only unmasked bits
+are ever gated.
+
+- **j < 8.** If d equals s_j nothing changes. Otherwise, before the tail and
+  with abs(lambda) below the gate, the path takes s_j and adds abs(lambda)
+  (sat16). In the tail, or at or above the gate, it is killed.
 - **j >= 8.** If some RNTI of the mask expects d, the mask keeps exactly
-  those RNTIs. Otherwise every RNTI left expects 1 - d, and the path takes
-  1 - d with its mask unchanged at the cost abs(lambda) below the gate, or is
-  killed at or above it.
+  those RNTIs. Otherwise the path is killed.
 
 The bit the path takes goes into the partial sums (and the REP codeword). A
 survivor's decided CRC bits therefore equal the CRC of its decided payload
@@ -711,10 +714,12 @@ there with the outcome of SC decoding with the CRC checked at the end.
 CRC bits are never forked. A fork at a CRC bit would let one fork of every
 parent match, so a noise-only candidate would pass all 24 checks. The gate
 is the bounded form of that. It spares a correct path whose decision at a
-CRC bit is wrong but weak, which is where the hard rule lost most frames
-against the floating-point decoder, and a noise path passes a CRC bit
-through it only when abs(lambda) is below the gate. GATE_FACTOR 0 is the
-hard rule.
+CRC bit is wrong but weak, and a noise path passes a CRC bit through it only
+when abs(lambda) is below the gate. Before the tail a later fork can still
+refill the list, but no path forks in the tail, so a gated tail bit passes
+both of its values and spends one of the t bits that are left for detection.
+We measured this (false detection below) and keep the tail on the hard rule.
+GATE_FACTOR 0 is the hard rule at every CRC bit.
 
 Early termination and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1001,29 +1006,161 @@ We chose the rule and the factors in these steps, all at an LLR scale of 4:
   noise-only target in every cell.
 
 The false-detection probability of a noise-only candidate is estimated by
-counting, for every noise-only candidate of a run, the paths that could
-report a payload. After the last payload leaf no path forks or clones, so
-each path meets its remaining CRC bits (the tail, t bits) and the limit on
-its own. The model decodes the candidate with every CRC bit before the tail,
-the gate and the limit applied as the hardware applies them, so a noise path
-that flips a CRC bit through the gate before the tail is carried on at its
-cost. In the tail it does not kill on a CRC mismatch and keeps its own hard
-decision at no cost. A tail bit whose abs(lambda) is below the gate counts as
-passed with probability 1, since a mismatch there is taken through the gate,
-and every other tail bit as a fair coin. A path that is alive at the end
-counts with weight m 2^-c, where m is the number of RNTIs in its mask when
-the tail starts and c the number of its tail bits at or above the gate. This
-takes a union bound over the RNTIs, and leaving out the cost of a tail flip
-can only raise the estimate. With GATE_FACTOR 0, c = t for every path. The estimate is the mean of the summed weights
-over the candidates, so every way a payload can pass counts (the CRC bits
-checked, the limit, and the RNTI masks). For K = 64 the tail has 21 bits (p_3
-to p_23), and for A = 140 it has 17. The floating-point CA-SCL checks all 24
-bits on its L final paths, so the same count gives L R 2^-24 for every
-candidate, 4.8e-7 with one RNTI and 1.9e-6 with four at L = 8. The fixed-point
-decoder meets that only if the limit leaves fewer than L 2^(t-24) paths alive
-at the end on average (one path for K = 64 at L = 8), which a limit that
-keeps correct paths does not do, and every gate flip doubles the weight of
-its path.
+following every way in which one of its paths can report a payload. After
+the last payload leaf no path forks or clones, so each path meets the tail
+(t CRC bits) and the limit on its own. The model decodes the candidate up to
+the tail with the CRC rule, the gate and the limit as the hardware applies
+them. In the tail every CRC bit is taken as a fair coin against the expected
+bit of one RNTI:
+
+- the path goes on with its hard decision at half its weight;
+- where the bit is gated, it also goes on with the other bit at half its
+  weight and pays abs(lambda), as the core takes a mismatch there;
+- every branch decodes on and meets the limit at each pass on its own.
+
+A branch alive at the end counts its weight times the number of RNTIs left
+in its mask when the tail starts (a union bound over the RNTIs), and the
+estimate is the mean of these sums over the candidates. A candidate with
+more than 256 live branches has them thinned at random, and the weight of a
+kept branch is divided by its chance of being kept, so the estimate stays
+unbiased. With the tail on the hard rule nothing branches, and a path that
+reaches the end weighs m 2^-t for m RNTIs. For K up to 122 (A up to 98) the
+tail has 21 bits (p_3 to p_23), and above that 17 (p_7 to p_23).
+
+Two bounds frame the figure. The floating-point CA-SCL checks all 24 CRC
+bits on its L final paths, which gives L R 2^-24 for R RNTIs. A decoder that
+kills at the interleaved CRC bits, as the requirements ask, has only the t
+tail bits left for detection after its last fork, so its figure is L R 2^-t
+when every path reaches the end, and lower by the share of paths that the
+limit stops first. The factor of up to 2^(24 - t) between the two (8 for
+A up to 98 and 128 above) is the cost of killing at the interleaved CRC
+bits. It is not a fault of the fixed-point arithmetic or of the limit. At
+L = 1 nothing refills, so the factor is 1.
+
+The gate may spend at most one bit of the CRC's detection strength. We
+require its figure at the recommended factors to be at most twice that of
+GATE_FACTOR 0 at the same limit, with one and four RNTIs, at L = 8, 4 and
+2. With the gate on every CRC bit it was not (table below, 3.0 to 3.4 times
+over the payload sizes and 3.5 to 3.7 times at A = 140), because every gated
+tail bit passes both of its values. The tail therefore keeps the hard rule
+(CRC rule above), and the gate before the tail costs 1.10, 1.13 and 1.25
+times at L = 8, 4 and 2 (1.31 at most in one cell). Four RNTIs give exactly
+four times the one-RNTI figures, since every CRC bit before the tail is one
+of p_0 to p_6, which the RNTI does not scramble.
+
+.. list-table:: False-detection estimate, one RNTI, AL4 at -4.25 dB (N = 512), 1,000 noise-only candidates a cell
+   :header-rows: 1
+
+   * - L
+     - A
+     - floating point, L 2^-24
+     - tail bound, L 2^-t
+     - GATE_FACTOR 0
+     - gate on every CRC bit
+     - recommended, tail on the hard rule
+   * - 8
+     - 40
+     - 4.8e-7
+     - 3.8e-6
+     - 3.9e-7
+     - 5.4e-7 (1.37)
+     - 4.2e-7 (1.07)
+   * - 8
+     - 84
+     - 4.8e-7
+     - 3.8e-6
+     - 3.5e-6
+     - 4.3e-6 (1.21)
+     - 3.6e-6 (1.01)
+   * - 8
+     - 140
+     - 4.8e-7
+     - 6.1e-5
+     - 3.6e-5
+     - 1.3e-4 (3.58)
+     - 3.9e-5 (1.11)
+   * - 8
+     - mean of 12, 40, 84, 140
+     -
+     -
+     - 9.9e-6
+     - 3.3e-5 (3.35)
+     - 1.1e-5 (1.10)
+   * - 4
+     - 40
+     - 2.4e-7
+     - 1.9e-6
+     - 1.9e-7
+     - 2.5e-7 (1.31)
+     - 2.0e-7 (1.07)
+   * - 4
+     - 84
+     - 2.4e-7
+     - 1.9e-6
+     - 1.3e-6
+     - 1.6e-6 (1.17)
+     - 1.4e-6 (1.01)
+   * - 4
+     - 140
+     - 2.4e-7
+     - 3.1e-5
+     - 9.6e-6
+     - 3.6e-5 (3.74)
+     - 1.1e-5 (1.14)
+   * - 4
+     - mean of 12, 40, 84, 140
+     -
+     -
+     - 2.8e-6
+     - 9.5e-6 (3.39)
+     - 3.1e-6 (1.13)
+   * - 2
+     - 40
+     - 1.2e-7
+     - 9.5e-7
+     - 5.5e-8
+     - 7.6e-8 (1.38)
+     - 6.0e-8 (1.10)
+   * - 2
+     - 84
+     - 1.2e-7
+     - 9.5e-7
+     - 3.4e-7
+     - 3.9e-7 (1.15)
+     - 3.6e-7 (1.03)
+   * - 2
+     - 140
+     - 1.2e-7
+     - 1.5e-5
+     - 1.4e-6
+     - 5.0e-6 (3.51)
+     - 1.9e-6 (1.31)
+   * - 2
+     - mean of 12, 40, 84, 140
+     -
+     -
+     - 4.6e-7
+     - 1.4e-6 (3.00)
+     - 5.7e-7 (1.25)
+
+The settings are (11, 56) with GATE_FACTOR 0 and 32, the ratio to GATE_FACTOR
+0 in parentheses. The column with the gate on every CRC bit was measured by
+``python3 dv/bler/run_bler.py --parts false --false-frames 1000 --workers 2``
+at e84ce7b (925 s), the others by the same command at 203578d (728 s), where
+the model keeps the tail on the hard rule. Both runs decode the same
+candidates, and their GATE_FACTOR 0 figures agree exactly. With A = 12 no
+path of the 1,000 candidates reached the end at any L, so every figure there
+is 0. The standard error of a figure, from 1,000 resamplings of the
+candidates, is 1 to 11 % of it, and the 5 to 95 % range of the recommended
+ratio over the payload sizes is 1.08 to 1.12 at L = 8, 1.09 to 1.16 at L = 4
+and 1.17 to 1.35 at L = 2 (1.20 to 1.45 for the highest cell).
+
+At L = 8 the recommended figure is 0.9, 7.5 and 83 times that of the
+floating-point CA-SCL at A = 40, 84 and 140 (0.8, 5.7 and 46 at L = 4, and
+0.5, 3.0 and 16 at L = 2). That factor is the cost of killing at the
+interleaved CRC bits, which the requirements ask for. It stays below
+2^(24 - t), and the limit lowers it where it stops noise paths before the
+end, most at A = 40.
 
 For budget purposes the model converts an ``et_index`` into a share of the
 decode cycles by charging every node up to the one that holds it with the
@@ -1033,7 +1170,7 @@ test measures the real cycles.
 Measured results
 ----------------
 
-``make bler`` runs ``dv/bler/run_bler.py``, which has four parts at the
+``make bler`` runs ``dv/bler/run_bler.py``, which has five parts at the
 recommended setting, all at fixed seeds and with at most four worker
 processes:
 
@@ -1052,6 +1189,12 @@ processes:
   with one and four RNTIs, at L = 8 with the large build's cycle budget and
   L = 4 with the small build's. It reports the budgeted cycles, the
   false detections counted and the estimate above, 500 candidates a cell.
+- ``false``: the estimate above at L = 8, 4 and 2 with one and four RNTIs,
+  for the recommended setting and for GATE_FACTOR 0 at the same limit, on
+  the same AL4 noise-only candidates at -4.25 dB with payload sizes 12, 40,
+  84 and 140, 2,000 candidates a cell (``--false-frames``). It gives each
+  figure with its spread over 1,000 resamplings of the candidates, and the
+  ratio of the two settings with its 5 to 95 % range.
 - ``clean``: noiseless AL8 and AL16 codewords with A = 84 and 140 at
   N_MAX 10 (N = 1,024), 20 each.
 
@@ -1176,10 +1319,10 @@ comes from the hard CRC rule, which kills a correct path whose decision at a
 CRC bit is wrong, where the floating-point decoder forks CRC bits and checks
 them at the end.
 
-The gate removes most of that loss. The recommended setting is (11, 56,
-32), the one of the scratch search with the lowest noise-only fraction whose
-error counts stayed at the floating-point decoder's. Its gap figures are
-below.
+With the gate on every CRC bit most of that loss was removed. The
+recommended setting is (11, 56, 32), the one of the scratch search with the
+lowest noise-only fraction whose error counts stayed at the floating-point
+decoder's. Its gap figures with the gate on every CRC bit are below.
 
 .. list-table:: ``python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting 11,56,32 --setting 12,58,32 --setting 13,61,32``, 2,000 frames a point
    :header-rows: 1
@@ -1210,6 +1353,39 @@ the crossing (5.80 % against 4.10 % at -7.75 dB), so its margin is smaller
 than that of (12, 58, 32), which costs about 0.06 more of a decode on
 noise-only candidates in the scratch search.
 
+These figures no longer hold, because the tail now keeps the hard rule
+(false detection above). The gap at the recommended setting with the tail on
+the hard rule is below.
+
+.. list-table:: ``python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting 11,56,32 --workers 2`` at 203578d, tail on the hard rule, 2,000 frames a point
+   :header-rows: 1
+
+   * - figure
+     - AL4
+     - AL8
+   * - BLER of the floating-point CA-SCL
+     - 3.50, 2.00, 0.90, 0.60, 0.20 %
+     - 3.10, 1.60, 0.90, 0.35, 0.15 %
+   * - BLER at (11, 56, 32)
+     - 5.25, 3.50, 2.35, 1.25, 0.70 %
+     - 6.90, 3.50, 2.65, 1.65, 1.00 %
+   * - Es/N0 at BLER 1e-2, floating point and fixed point
+     - -4.28 dB, -3.90 dB
+     - -7.30 dB, above -6.75 dB
+   * - gap (target at most 0.3 dB)
+     - 0.38 dB
+     - more than 0.55 dB
+
+The Es/N0 points are those of the tables above, and the run took about 17
+minutes on the shared machine with two workers. Both gaps miss the target.
+At AL8 the fixed-point BLER is still 1.00 % at -6.75 dB, the last point of
+the grid, so the script reports no crossing, and the gap was not measured
+beyond that bound. At AL4 the BLER is within three frames a point of the
+hard rule at (13, 61), so the gain of the gate came almost entirely from the
+tail, and the gate at p_0 to p_2 (A = 40) recovers little. At AL8 every point
+is above the hard rule at (13, 61), as the lower base and slope lose correct
+frames below the crossing (table above).
+
 The noise-only part and the false-detection estimate at the recommended
 setting come only from the scratch search (10 candidates in each of seven
 cells at L = 8). The mean budgeted cycles there were 0.66 (AL4, A = 40),
@@ -1218,14 +1394,15 @@ with A = 140 and N = 1,024), 0.83 (AL2 at +3.25 dB) and 0.77 (AL1), so the
 target of 0.60 is met at AL8 and AL16 with A = 40 and missed in the other
 cells. The model tests ``test_noise_cycles_al8`` and ``test_noise_cycles_al16``
 now pass at the recommended setting, and the AL4, AL1 and AL2 noise tests
-stay expected failures. The false-detection estimate with four RNTIs
-(flips counted as above) averaged 2.3e-5 over the seven cells, against
-1.9e-6 for the floating-point CA-SCL, so that target is missed by about 12
-times.
+stay expected failures. The false-detection estimate of that search kept
+the hard decision at a gated tail bit, so it undercounted, and the table
+under false detection above replaces it. These cycle figures were measured
+with the gate on every CRC bit.
 
 ``python3 dv/bler/run_bler.py --parts floor`` (10,000 frames a point, every
 level), the 500-candidate noise part and the sweep's noise and kills parts
-were not run at the recommended setting with the gate. At the machine's load
+were not run at the recommended setting with the gate, and the noise part
+was not run with the tail on the hard rule. At the machine's load
 during this work the floor part needs several hours and the noise part about
 an hour. ``python3 dv/bler/run_bler.py --parts clean`` detected all 20
 noiseless codewords of each of AL8 and AL16 with A = 84 and 140 at

@@ -702,9 +702,10 @@ rule's own review follows this table.
        ``test_list2_rep_crc_bit_small_lambda``
    * - E4, E5, L10
      - Held in counts (no false detection in the model runs at the
-       recommended setting), but the estimate of the architecture
-       specification (2.3e-5 with four RNTIs at L = 8) is above the
-       floating-point CA-SCL's 1.9e-6.
+       recommended setting). The estimate of the architecture specification
+       (4.3e-5 with four RNTIs at L = 8, mean of AL4 with A = 12 to 140) is
+       above the floating-point CA-SCL's 1.9e-6 by the cost of killing at
+       the interleaved CRC bits, which the specification states.
      - ``test_noise_candidate_at_recommended_values``,
        ``test_noise_candidate_in_mixed_job``,
        ``test_noise_false_detections_four_rntis``,
@@ -775,14 +776,21 @@ and AL4 with A = 40 at -4.25 dB unless a row says otherwise.
        8.7e-4 at GATE_FACTOR 32, 64, 128 and 255, against 1.9e-6 for the
        floating-point CA-SCL. This reopens E2.
      - serious
-     - Partly fixed. The gate is now 0 while LIMIT_ENABLE is clear, in the
-       model and in the path controller, so the detections without the limit
-       are gone. With the limit on, the estimate still rises with
-       GATE_FACTOR. Bounding the flips a path may take, or rejecting
-       GATE_FACTOR above a value whose estimate stays at the floating-point
-       CA-SCL's, is open.
+     - Fixed in the model and the specifications. The gate is 0 while
+       LIMIT_ENABLE is clear, so the detections without the limit are gone.
+       The gate may spend at most one bit of the CRC, that is, the corrected
+       estimate (N2) at the recommended setting may be at most twice that
+       of GATE_FACTOR 0 at the same limit. With the gate on every CRC bit
+       it was 3.35, 3.39 and 3.00 times at L = 8, 4 and 2, so the CRC bits
+       after the last payload bit now keep the hard rule, and it is 1.10,
+       1.13 and 1.25 times. The path controller still gates those bits
+       until its RTL follows.
      - ``test_gate_without_limit_noise_not_detected``,
-       ``test_hard_rule_same_noise_not_detected``
+       ``test_hard_rule_same_noise_not_detected``,
+       ``test_gate_stops_at_tail``, ``test_masked_bit_keeps_hard_rule``,
+       ``test_tail_follows_last_payload_bit``, ``python3
+       dv/bler/run_bler.py --parts false --false-frames 1000 --workers 2``
+       at e84ce7b and 203578d
    * - N2
      - The false-detection estimate weighs every tail bit 1/2 and ignores
        the gate. A tail bit whose abs(lambda) is below the gate passes
@@ -791,13 +799,16 @@ and AL4 with A = 40 at -4.25 dB unless a row says otherwise.
        1.5e-5 while 3 are counted (0.075). The survey of ``make bler`` also
        decodes without the gate.
      - serious
-     - Partly fixed. The survey now weighs a tail bit below the gate as 1
-       and decodes with the task's gate. It still keeps the hard decision at
-       such a bit, so a path that the gate takes through its tail decides
-       differently afterwards and is missed. With a limit that never kills
-       and GATE_FACTOR 255 the estimate is 8.1e-4 while 3 of 40 are
-       counted. Open.
-     - ``test_estimate_counts_gate_flips`` (expected failure)
+     - Fixed. The survey decodes with the task's gate and, at a gated tail
+       bit, follows both values at half the weight each, the flipped one
+       with its gate cost, every branch meeting the limit on its own. With
+       a limit that never kills and GATE_FACTOR 255 applied to the tail as
+       well, the estimate over the 40 candidates is 0.28 and 3 are counted
+       (0.075). The estimate is a union bound over paths and RNTIs, so it
+       lies above the count. Since the tail now keeps the hard rule, the
+       survey of the specified rule no longer branches.
+     - ``test_estimate_counts_gate_flips``, ``test_estimate_of_hard_tail``,
+       ``make bler`` (false part)
    * - N3
      - Cases that held. Shortening fills are exactly the positions left out
        of S at AL1 and AL2. At S = 63 N and factors of 255 start, step and

@@ -1066,21 +1066,31 @@ The decoder also computes once per task the CRC gate
 
 so GATE_FACTOR counts sixteenths of the mean recovered-LLR magnitude S / N.
 The product is 24 bits. The gate runs only beside the limit, because a noise
-path can pass every CRC bit through the gate, and the limit is what stops
-such a path.
+path can pass every gated CRC bit through the gate, and the limit is what
+stops such a path.
+
+The gate applies only at the CRC bits that come before the last payload bit
+in decoding order. These are p_0 to p_2 when A is at most 98 and p_0 to p_6
+when A is 99 to 140, for every N and E, since the input interleaver depends
+on K alone. The CRC bits after the last payload bit (p_3 or p_7 to p_23, the
+tail) keep the hard rule whatever GATE_FACTOR holds. No path forks after the
+last payload bit, so a gated tail bit would let both of its values through
+and spend one bit of the CRC's detection strength on every path that reaches
+the end.
 
 At CRC bit p_j a path with decision LLR lambda takes d = hd(lambda). For
 j < 8 it expects s_j. For j >= 8 every RNTI of its mask has its own expected
 bit. The path then goes on as follows:
 
 - **j < 8, d equals s_j.** Nothing changes.
-- **j < 8, d differs.** If abs(lambda) < gate the path takes s_j and adds
-  abs(lambda) to its metric (saturating at 16 bits). Otherwise it is killed.
+- **j < 8, d differs, before the tail.** If abs(lambda) < gate the path
+  takes s_j and adds abs(lambda) to its metric (saturating at 16 bits).
+  Otherwise it is killed.
+- **j < 8, d differs, in the tail.** The path is killed.
 - **j >= 8, some RNTI of the mask expects d.** The mask keeps exactly those
   RNTIs, and the metric is unchanged.
-- **j >= 8, no RNTI of the mask expects d.** Every RNTI left expects 1 - d.
-  If abs(lambda) < gate the path takes 1 - d with its mask unchanged and adds
-  abs(lambda). Otherwise it is killed.
+- **j >= 8, no RNTI of the mask expects d.** The path is killed. Every
+  masked bit is in the tail, so no path takes 1 - d with its mask unchanged.
 
 The bit the path takes goes into the partial sums and, at a REP node, into
 the node's codeword. The limit test of the pass follows the gate cost. With
@@ -1106,12 +1116,12 @@ decoding order is the ``et_index``), for every value the interface accepts.
      - 32
 
 At these values the limit ends near 0.26 S and the gate is twice the mean
-recovered-LLR magnitude. They meet the BLER gap target at AL4 and AL8 and
-miss the noise-only cycle target in several cells, and the false-detection
-estimate stays above the floating-point decoder's (the microarchitecture
-specification has the figures). No setting we tried meets both the BLER and
-the noise-only target, and these values are the ones that hold the BLER with
-the lowest noise-only cycles.
+recovered-LLR magnitude. They were chosen while the gate also acted on the
+tail. With the tail on the hard rule they miss the BLER gap target at AL4
+and AL8, and they miss the noise-only cycle target in several cells. The
+false-detection estimate is above the floating-point decoder's by the cost
+of killing at the interleaved CRC bits (the microarchitecture specification
+has the figures).
 LIMIT_ENABLE = 0 gives decoding with hard CRC kills only, whatever
 GATE_FACTOR holds.
 

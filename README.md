@@ -55,8 +55,9 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   against their expected values with RNTI masks, and an early-termination
   limit that scales with the sum of the candidate's recovered LLR magnitudes
   and rises along the decode (`BASE_FACTOR`, `SLOPE_FACTOR`), with a CRC gate
-  on the same scale beside it (`GATE_FACTOR`), one setting for every level,
-  code length and payload size.
+  on the same scale beside it (`GATE_FACTOR`) on the CRC bits before the
+  last payload bit, one setting for every level, code length and payload
+  size.
 - Polar encoder and rate matcher: CRC6 or CRC11 with parity-check bits and
   optional coded-bit interleaving for uplink control, CRC24C with RNTI
   scrambling and input interleaving for downlink loopback, N from 32 to N_MAX,
@@ -114,7 +115,7 @@ the CI run at commit b5cbc1a (see CI below), at the recommended setting
 | same, AL4 with A=100 | 0.897 / 0.916 | 0.864 / 0.877 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
 | AL4 noise-only with CRC kills only, one / four RNTIs (other levels in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
 | busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
-| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.14 / 0.22 dB | | at most 0.3 dB | `make bler` (gap part) |
+| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / more than 0.55 dB | | at most 0.3 dB | `make bler` (gap part) |
 | RTL line coverage after exclusions, both builds 99.8 % | 99.7 % | 99.6 % | at least 90 % | `make coverage` |
 | RTL branch coverage after exclusions, both builds 98.3 % | 98.0 % | 97.9 % | at least 90 % | `make coverage` |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` |
@@ -122,10 +123,13 @@ the CI run at commit b5cbc1a (see CI below), at the recommended setting
 The noise-fraction tests decode 24 noise-only candidates a row near each
 level's crossing, and the small build runs them at L=4. The gap row comes
 from `python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting
-11,56,32` (N=512, K=64, L=8, QPSK over AWGN, one RNTI, 2,000 frames a point,
-617 s), the first part of `make bler`. The same run with the gate off and
-the limit at (13, 61) gave 0.38 / 0.52 dB, which is why the gate is part of
-the rule. Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
+11,56,32 --workers 2` at 203578d (N=512, K=64, L=8, QPSK over AWGN, one
+RNTI, 2,000 frames a point), the first part of `make bler`, with the CRC
+gate kept out of the CRC bits after the last payload bit. At AL8 the
+fixed-point BLER is still 1.00 % at -6.75 dB, the last point of the grid,
+so only a bound is given. With the gate on every CRC bit the same run gave
+0.14 / 0.22 dB, and with the gate off and the limit at (13, 61) 0.38 /
+0.52 dB. The RTL rows above were measured with the gate on every CRC bit. Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
 all detected (`make bler`, clean part, 20 each). The other figures of the
 model (noise-only cycles over every level, payload size, N and LLR scale, and
 the false-detection estimate) are in the microarchitecture specification,
@@ -406,8 +410,10 @@ the other six cores during that run.
 This tree is not release 1.0. Every feature is in RTL and tested at the top
 level, but these stand between it and the release:
 
-- the noise-only cycle target and the false-detection target of the early
-  termination (known issues);
+- the noise-only cycle target, the BLER gap target and the false-detection
+  target of the early termination (known issues);
+- the path controller's CRC gate, which still acts on the CRC bits after the
+  last payload bit;
 - one known hang, the crossed occasions of two regions on both rings (design
   review R1);
 - the layout runs: only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` pass
@@ -429,17 +435,25 @@ level, but these stand between it and the release:
   noise late. Two settings were tried to the end: (13, 61) with the hard CRC
   rule, and (11, 56, 32) with the gate, which is the better of the two and is
   recommended.
-- The false-detection estimate misses the floating-point CA-SCL's. At the
-  recommended setting the estimate with four RNTIs at L=8 is 2.3e-5 (mean of
-  seven cells of the model search), against 1.9e-6. After the last payload
-  bit no path forks, so up to L paths are checked by the CRC tail only (21
-  bits for K=64), and the gate lets a weak tail bit through. No false
-  detection was counted at the recommended setting.
-- With the limit on, the false-detection estimate rises with GATE_FACTOR, and
-  no bound on the number of gated CRC bits per path is specified (design
-  review N1). The estimate itself undercounts with a wide gate, because the
-  survey keeps the hard decision at a gated tail bit (N2,
-  `test_estimate_counts_gate_flips` is an expected failure).
+- The BLER gap target is missed at the recommended setting since the CRC
+  gate was kept out of the CRC bits after the last payload bit: 0.38 dB at
+  AL4 and more than 0.55 dB at AL8 against 0.3 dB. With the gate on those
+  bits the gap was 0.14 / 0.22 dB, but the false-detection estimate was
+  3.0 to 3.4 times that of GATE_FACTOR 0 at L=8, 4 and 2, above the factor
+  of 2 that the architecture allows. No other rule or setting has been
+  tried since.
+- The path controller still applies the CRC gate at the CRC bits after the
+  last payload bit, which the interface specification no longer allows, so
+  the RTL disagrees with the model wherever a mismatch there falls below
+  the gate. The core and top-level tests have not been run against the
+  changed model, and the RTL figures above were measured before the change.
+- The false-detection estimate is above the floating-point CA-SCL's by up
+  to 2^(24-t), where t is the number of CRC bits after the last payload bit
+  (21 for A up to 98, 17 above). This is the cost of killing at the
+  interleaved CRC bits. At the recommended setting with one RNTI at L=8 it
+  is 4.2e-7, 3.6e-6 and 3.9e-5 for A=40, 84 and 140 (AL4), against 4.8e-7,
+  and four RNTIs give four times that. No false detection was counted at
+  the recommended setting.
 - The BLER floor check (`make bler`, floor part, 10,000 frames a point for
   every level) and the 500-candidate noise part have not been run at the
   recommended setting, so the absence of a floor above the crossing is not
