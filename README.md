@@ -445,7 +445,13 @@ level, but these stand between it and the release:
 - The path controller still applies the CRC gate at the CRC bits after the
   last payload bit, which the interface specification no longer allows, so
   the RTL disagrees with the model wherever a mismatch there falls below
-  the gate. The core and top-level tests have not been run against the
+  the gate. On the large build the path-manager tests `crc_gate` and
+  `random_passes` and the core tests `test_limit_ends` and
+  `test_noise_fraction_al16` fail for this reason (a path kept through a
+  tail bit that the model kills), while `test_crc_gate_boundary`,
+  `test_random_dci`, `test_noise_only`, `test_first_crc_kill_limited`,
+  `test_single_path_rule` and `test_noise_fraction_al8` pass. The other
+  core, top-level and small-build tests have not been run against the
   changed model, and the RTL figures above were measured before the change.
 - The false-detection estimate is above the floating-point CA-SCL's by up
   to 2^(24-t), where t is the number of CRC bits after the last payload bit
