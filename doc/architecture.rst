@@ -1013,10 +1013,10 @@ the tail with the CRC rule, the gate and the limit as the hardware applies
 them. In the tail every CRC bit is taken as a fair coin against the expected
 bit of one RNTI:
 
-- the path goes on with its hard decision at half its weight;
-- where the bit is gated, it also goes on with the other bit at half its
-  weight and pays abs(lambda), as the core takes a mismatch there;
-- every branch decodes on and meets the limit at each pass on its own.
+- The path goes on with its hard decision at half its weight.
+- Where the bit is gated, it also goes on with the other bit at half its
+  weight and pays abs(lambda), as the core takes a mismatch there.
+- Every branch decodes on and meets the limit at each pass on its own.
 
 A branch alive at the end counts its weight times the number of RNTIs left
 in its mask when the tail starts (a union bound over the RNTIs), and the
@@ -1154,6 +1154,12 @@ is 0. The standard error of a figure, from 1,000 resamplings of the
 candidates, is 1 to 11 % of it, and the 5 to 95 % range of the recommended
 ratio over the payload sizes is 1.08 to 1.12 at L = 8, 1.09 to 1.16 at L = 4
 and 1.17 to 1.35 at L = 2 (1.20 to 1.45 for the highest cell).
+
+The same command with ``--false-levels 16`` at 2a605a1 (AL16 at -10.25 dB,
+N = 512, 959 s) gave ratios of 1.06, 1.09 and 1.24 at L = 8, 4 and 2 (1.28
+at most, A = 140 at L = 2). Its figures for A = 84 and 140 are within 15 %
+of those of AL4, and at A = 40 almost no path reached the end (2.4e-9 at
+L = 8).
 
 At L = 8 the recommended figure is 0.9, 7.5 and 83 times that of the
 floating-point CA-SCL at A = 40, 84 and 140 (0.8, 5.7 and 46 at L = 4, and
