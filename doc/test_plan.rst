@@ -1163,3 +1163,15 @@ records are then compared whole.
        the normal ring alone. Bit 0 is then set again, the urgent ring
        enabled, and occasion 2 decodes on both rings
      - RV7
+
+With the RTL of the reviewed release, five of the seven tests pass on both
+builds and two are expected failures, on both builds:
+
+- ``test_top_occasion_closing_job_errors`` passes its three error cases, but
+  the watchdog never ends the closing job that waits for occasion 4. It
+  waits 20,000 cycles under a limit of 10,000 while newer, then 40,000 more
+  for its CCEs once current, and finally decodes with status OK.
+- ``test_top_force_race`` releases exactly one occasion per FORCE, but one or
+  two beats of CCE 0 of the next occasion are taken right after the current
+  occasion's last CCE, about 2,000 cycles before its release, and
+  ``s_axis_llr_tready`` then drops inside that CCE.
