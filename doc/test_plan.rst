@@ -1173,5 +1173,5 @@ builds and two are expected failures, on both builds:
   for its CCEs once current, and finally decodes with status OK.
 - ``test_top_force_race`` releases exactly one occasion per FORCE, but one or
   two beats of CCE 0 of the next occasion are taken right after the current
-  occasion's last CCE, about 2,000 cycles before its release, and
-  ``s_axis_llr_tready`` then drops inside that CCE.
+  occasion's last CCE, about 2,200 cycles before its release on the small
+  build, and ``s_axis_llr_tready`` then drops inside that CCE.

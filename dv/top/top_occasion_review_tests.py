@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
 from gsk_tb.top_env import BOTH_RINGS, DESC_BYTES, NORMAL, URGENT, masked_record, ring_mask
-from top_occasion_tests import HANG_WAIT, POLL, RINGS, OccasionTest
+from top_occasion_tests import HANG_WAIT, POLL, RINGS, WORDS_PER_SLOT, OccasionTest
 
 from gsk_model import occasions
 
@@ -40,7 +40,7 @@ class ReviewBlock(occasions.Block):
 class ReviewTest(OccasionTest):
     def build_phase(self):
         super().build_phase()
-        self.block = ReviewBlock(self.build.buf_words // 8)
+        self.block = ReviewBlock(self.build.buf_words // WORDS_PER_SLOT)
 
     async def run_phase(self):
         for name, value in (("WATCHDOG", WATCHDOG), ("TABLE_READ_ERROR", TABLE_READ_ERROR),
