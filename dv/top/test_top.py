@@ -183,9 +183,7 @@ def test_top_cover(build, testcase):
 
 
 REVIEW_TESTS = [
-    pytest.param("test_top_occasion_closing_job_errors", marks=pytest.mark.xfail(
-        strict=True, reason="RV1: the watchdog does not end a job that waits in its slot for "
-        "a newer occasion or for its CCEs, so the closing job of occasion 4 never times out")),
+    "test_top_occasion_closing_job_errors",
     "test_top_occasion_job_after_closing_job",
     "test_top_region_overlap_under_traffic",
     "test_top_occasion_counter_wrap",

@@ -3,38 +3,22 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from gsk_tb import model
-from gsk_tb.top_env import BOTH_RINGS, DESC_BYTES, NORMAL, URGENT, masked_record, ring_mask
+from gsk_tb.top_env import BOTH_RINGS, DESC_BYTES, NORMAL, URGENT, ring_mask
 from top_occasion_tests import HANG_WAIT, POLL, RINGS, WORDS_PER_SLOT, OccasionTest
 
 from gsk_model import occasions
 
 Candidate = model.blind.Candidate
 Region = model.coreset.Region
-TIMEOUT = model.blind.STATUS_TIMEOUT
-WATCHDOG = 0x32
 TABLE_READ_ERROR = 0x29
 DESC_HOLD = 1500  # cycles each beat of a held descriptor waits in memory
 
 
 class ReviewBlock(occasions.Block):
-    """The occasion model with the per-job watchdog and a ring disabled by ENABLE.
-
-    A job whose watchdog fired keeps its slot, and its tasks read TIMEOUT. It resolves
-    only once its occasion is current, and then closes its ring's part like any closing
-    job.
-    """
+    """The occasion model with a ring disabled by ENABLE."""
 
     def disable(self, ring_index):
         self.rings[ring_index].enabled = False
-
-    def watchdog(self, job):
-        job.timed_out = True
-        job.candidates = [TIMEOUT if status is None else status for status in job.candidates]
-
-    def _resolve(self, job, status):
-        if getattr(job, "timed_out", False):
-            status = WATCHDOG
-        super()._resolve(job, status)
 
 
 class ReviewTest(OccasionTest):
@@ -43,8 +27,7 @@ class ReviewTest(OccasionTest):
         self.block = ReviewBlock(self.build.buf_words // WORDS_PER_SLOT)
 
     async def run_phase(self):
-        for name, value in (("WATCHDOG", WATCHDOG), ("TABLE_READ_ERROR", TABLE_READ_ERROR),
-                            ("TIMEOUT", TIMEOUT)):
+        for name, value in (("TABLE_READ_ERROR", TABLE_READ_ERROR),):
             if self.bench.map.code(name) != value:
                 self.failures.append((f"code {name}", f"{value:#x} as in the tests",
                                       f"{self.bench.map.code(name):#x}"))
@@ -139,38 +122,6 @@ class ReviewTest(OccasionTest):
         raise TimeoutError(f"region {region} occasion {occasion} not released in {limit} "
                            f"cycles: {await self.snapshot()}")
 
-    # RECORDS
-    def check(self, statuses_only=()):
-        """As the base, with a WATCHDOG job's record and candidate records checked here."""
-        done = {ring: len(self.records[ring]) for ring in RINGS}
-        first = dict(self.checked)
-        super().check(tuple(statuses_only) + (WATCHDOG,))
-        for ring in RINGS:
-            for index in range(first[ring], min(done[ring], len(self.posted[ring]))):
-                spec = self.posted[ring][index]
-                if self.model_jobs[id(spec)].status == WATCHDOG:
-                    self.check_timed_out(spec, self.records[ring][index])
-
-    def check_timed_out(self, spec, record):
-        job = self.model_jobs[id(spec)]
-        label = f"{job.label} (watchdog)"
-        want = [model.blind.error_record(TIMEOUT) if status == TIMEOUT
-                else model.blind.decode_candidate(spec.model_job(), spec.candidates[index],
-                                                  self.cce_llrs[(spec.region.index,
-                                                                 spec.occasion)])
-                for index, status in enumerate(job.candidates)]
-        expected = dict(status=WATCHDOG, opcode=spec.opcode, failed_writes=0,
-                        cand_records=len(want), detected=sum(int(r.detected) for r in want),
-                        cand_errors=sum(int(r.status != 0) for r in want), info=0)
-        seen = {key: record[key] for key in expected}
-        if seen != expected:
-            self.failures.append((label, expected, seen))
-        for index, (record_want, data) in enumerate(zip(want, self.bench.candidate_records(spec))):
-            data = data if record_want.status else masked_record(data)
-            if data != record_want.to_bytes():
-                self.failures.append((f"{label} candidate {index}",
-                                      record_want.to_bytes().hex(), data.hex()))
-
 
 # CLOSING JOBS THAT END EARLY
 @pyuvm.test()
@@ -184,10 +135,11 @@ class test_top_occasion_closing_job_errors(ReviewTest):
     it with no further record.
 
     Then, under a watchdog limit of 10,000 cycles, the urgent ring closes occasion 3 with an
-    empty job and posts its closing job of occasion 4 with a candidate. The watchdog ends
-    that job while occasion 4 is newer, so its WATCHDOG record waits for the release of
-    occasion 3, its closing then counts for occasion 4, and occasion 4 is released by the
-    normal ring's job without FORCE.
+    empty job and posts its closing job of occasion 4 with candidates. That job holds no
+    task while occasion 4 is newer, so the watchdog never counts and the job has no record
+    after twice the limit. Occasion 3 is released by the normal ring's job, the urgent job
+    then decodes occasion 4, and its closing counts with the normal ring's job without
+    FORCE.
     """
 
     watchdog_limit = 10_000
@@ -240,7 +192,7 @@ class test_top_occasion_closing_job_errors(ReviewTest):
                     [(NORMAL, self.spec(setup, 2, [Candidate(0, 4), Candidate(4, 4)]))],
                     "closing job with DESC_READ_ERROR")
 
-        # Closing job timed out one occasion ahead
+        # Closing job one occasion ahead under the watchdog
         await self.set_watchdog(self.watchdog_limit)
         ahead = self.spec(setup, 4, [Candidate(0, 4), Candidate(4, 2)])
         await self.post_all([(URGENT, self.closing(setup, 3)), (URGENT, ahead)])
@@ -248,17 +200,16 @@ class test_top_occasion_closing_job_errors(ReviewTest):
                                 "empty closing job of occasion 3")
         await self.idle(2 * self.watchdog_limit)
         self.block.settle()
-        self.block.watchdog(self.model_jobs[id(ahead)])
         await self.read_records(URGENT)
         self.check()
-        await self.require_counters("occasion 4 job timed out while newer")
+        await self.require_counters("occasion 4 job waits untimed while newer")
 
         await self.post_all([(NORMAL, self.spec(setup, 3, [Candidate(0, 4), Candidate(4, 4)]))])
         self.send(self.items(0, 3, range(1, 8)))
-        await self.require_done("occasion 3 released, timed-out job resolves")
+        await self.require_done("occasion 3 released")
         await self.idle(2000)
         self.check()
-        await self.require_counters("occasion 4 closed by the urgent ring only")
+        await self.require_counters("occasion 4 waits for its CCEs")
 
         await self.post_all([(NORMAL, self.spec(setup, 4, [Candidate(0, 4)]))])
         self.send(self.items(0, 4))
