@@ -1463,6 +1463,10 @@ PATH_METRIC reads 0xFFFFFF as no path is active, and every other field is 0,
 including DETECTED, SIZE_INDEX, ET_INDEX and CYCLES. The error log names the
 buffer word or the core.
 
+The watchdog times a job only while it holds tasks queued or running
+(WATCHDOG_LIMIT). A job that waits in its scheduler slot for a newer occasion
+or for its CCEs, with no task issued, is therefore not timed out.
+
 When the watchdog ends a job, every task of the job that has not resolved
 ends with TIMEOUT, and the records not yet written are decided by the rule
 above. A candidate whose deciding size had resolved keeps its result, and
