@@ -960,15 +960,16 @@ interface specification.
        ends TABLE_READ_ERROR and never reaches the scheduler. The text named
        only a descriptor read error as leaving a ring's part open, so
        software waits for a release that never comes, and A6 CCE0 stalls
-       the stream for both rings. A closing job ended by the watchdog while
-       its occasion is still newer had the same gap.
+       the stream for both rings. Whether the watchdog times a closing job
+       that waits for a newer occasion was not stated either.
      - serious
      - A closing job closes its ring's part when it resolves in the
        scheduler while its occasion is current, whatever its status, and
        one whose tasks end early waits in its slot until its occasion is
        current. A closing job that never reaches the scheduler (validation
        error, TABLE_READ_ERROR, DESC_READ_ERROR) closes nothing, and
-       software recovers with FORCE, as Release states.
+       software recovers with FORCE, as Release states. The watchdog times
+       a job only while it holds tasks queued or running.
      - top ``test_top_occasion_closing_job_errors``
    * - RV2
      - Ring 1 has closed A5. Ring 0 posts its empty closing job of A5 and
