@@ -1831,11 +1831,15 @@ released occasion are not decoded and get WITHDRAWN, and jobs taken later
 for it end STALE_OCCASION.
 
 A ring abort or a fatal stop closes that ring's part of every region's
-current occasion from the write of ABORT, or the failed job-record write,
-until RING_CTRL.ABORT clears. A region released in that time has the ring's
-part of its next occasion closed too. The withdrawn jobs of the ring resolve,
-so the other ring's jobs and the LLR stream go on. A closing state set this
-way lasts until the region's release.
+current occasion when it starts, at the write of ABORT or at the failed
+job-record write. A region released while RING_CTRL.ABORT still reads 1 has
+the ring's part of its next occasion closed too, provided another ring of
+its mask is not aborting. A region whose mask holds only aborting rings is
+therefore released at most once by the abort, so its counter never runs
+ahead of the stream. After an engine soft reset during the abort, the abort
+closes the ring's part of the occasions then current once more. The
+withdrawn jobs of the ring resolve, so the other ring's jobs and the LLR
+stream go on. A closing state set this way lasts until the region's release.
 
 A closing job that never reaches the scheduler leaves its ring's part open.
 Software knows this from the job record: a validation error, TABLE_READ_ERROR
