@@ -937,7 +937,7 @@ At the ports this means the following:
   up only their own ring's fetch and dispatch. A ring that holds back its
   closing job of an occasion still holds that occasion's release, and with
   it the other ring's jobs of the region's newer occasions (see Release). An
-  abort closes the ring's part of every current occasion instead.
+  abort closes the ring's part of the occasions current when it starts.
 
 When the reader is idle and both rings can be read, the urgent ring goes
 first. The normal ring is read whenever the urgent ring is empty, disabled,
@@ -979,14 +979,16 @@ Writing RING_CTRL.ABORT = 1 does the following on that ring only:
 - Every accepted job of the ring whose job record has not yet been started
   gets a record with status JOB_ABORTED (0x30), in sequence order. A job
   whose record write has already started keeps its own status.
-- The ring's part of every region's current occasion is closed while ABORT
-  reads 1, as Release describes.
+- The ring's part of every region's current occasion is closed when the
+  abort starts, as Release describes.
 - When the last record is written, ENABLE and ABORT clear and ABORTED is
   set.
 
 Candidate records of an aborted job may be partly written and must be
-ignored. The other ring runs on, and the occasions current during the abort
-no longer wait for this ring's closing jobs. Software re-enables the ring by
+ignored. The other ring runs on, and the occasions current when the abort
+started no longer wait for this ring's closing jobs. Later occasions wait for
+the ring's closing jobs again, so software reposts them after re-enable.
+Software re-enables the ring by
 writing ENABLE = 1, which clears ABORTED and FATAL. Fetch then resumes at
 DESC_CONS, so descriptors posted but never accepted are run. A write of
 ENABLE = 1 while ABORT reads 1 is ignored. Writing ENABLE = 0 stops fetch
@@ -1001,7 +1003,8 @@ log gets JOB_WRITE_ERROR with the job's sequence number. The ring's later
 jobs are withdrawn like an abort, but their records are not written, since
 the completion ring can no longer be trusted. RING_CTRL.ABORT reads 1 until
 they are withdrawn, and RING_STATUS.ABORTED stays clear. The ring's part of
-every current occasion is closed as for an abort. Software reads the
+every current occasion is closed as for an abort, and a failed record write
+during the ring's own abort closes nothing more. Software reads the
 sequence number from the log, reprograms the completion ring and re-enables.
 Sequence numbers continue from NEXT_SEQ.
 
@@ -1832,14 +1835,16 @@ for it end STALE_OCCASION.
 
 A ring abort or a fatal stop closes that ring's part of every region's
 current occasion when it starts, at the write of ABORT or at the failed
-job-record write. A region released while RING_CTRL.ABORT still reads 1 has
-the ring's part of its next occasion closed too, provided another ring of
-its mask is not aborting. A region whose mask holds only aborting rings is
-therefore released at most once by the abort, so its counter never runs
-ahead of the stream. After an engine soft reset during the abort, the abort
-closes the ring's part of the occasions then current once more. The
-withdrawn jobs of the ring resolve, so the other ring's jobs and the LLR
-stream go on. A closing state set this way lasts until the region's release.
+job-record write, and of no later occasion. An abort that starts in the
+cycle of a release, a FORCE or the engine-reset advance closes the part of
+the occasion current after that step. An abort that starts while the engine
+soft reset holds the engine (edges 1 to 25) closes nothing. A later occasion
+waits for the ring's own closing job, which software posts again after
+re-enable, or for FORCE. So an abort advances a region's counter at most
+once, and the counter never runs ahead of the stream. The withdrawn jobs of
+the ring resolve, so the other ring's jobs of the closed occasions and the
+LLR stream go on. A closing state set this way lasts until the region's
+release.
 
 A closing job that never reaches the scheduler leaves its ring's part open.
 Software knows this from the job record: a validation error, TABLE_READ_ERROR
