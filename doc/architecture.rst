@@ -861,24 +861,27 @@ must not lose an occasion count.
 - ``gsk_occasions`` holds the 8-bit counters on ``rst_ni``. It adds one to a
   region for a release from the scheduler, a FORCE from the host or the
   engine-reset advance, merged into one step a cycle. The host's reset
-  sequencer gives the advance in the cycle before edge 1, and its clamp
-  masks the scheduler's release pulses from edge 1 on.
-- The host's region registers hold RING_MASK and compute the overlap and
-  legality flags on ``rst_ni``. The descriptor check takes the job's ring
-  with its region and raises BAD_RING.
-- ``gsk_sched_jobs`` keeps one closing bit per region and ring in the engine
-  domain. A bit is set when a resolved LAST_OF_OCCASION job of that ring
-  names the region's current occasion, and held set while the ring's abort
-  level is high. A release clears the region's bits. Losing them at the
-  engine reset is harmless, since the reset moves every region on.
+  sequencer gives the advance in the cycle before edge 1.
+- The host's region registers (``gsk_host_regions``) hold RING_MASK and
+  compute the overlap and legality flags on ``rst_ni``. The descriptor check
+  takes the job's ring with its region and raises BAD_RING.
+- ``gsk_sched_release``, inside ``gsk_sched_jobs``, keeps one closing bit per
+  region and ring in the engine domain. A bit is set when a resolved
+  LAST_OF_OCCASION job of that ring names the region's current occasion, and
+  by the start of the ring's abort. A release clears the region's bits.
+  Losing them at the engine reset is harmless, since the reset moves every
+  region on.
 - A region is released, one cycle after the condition, when every ring of
   its mask has its bit set and no job slot or host hold (reader or dispatch
   stage) has an unresolved job naming the current occasion. An empty mask
-  never releases.
+  never releases. The scheduler decides no release while the engine is
+  clamped, and drops one decided against an occasion that FORCE or the
+  advance has just ended.
 
 The slot valid bits stay in ``gsk_llr_ingest`` in the engine domain. The
-ingest reads the counters and treats a CCE of a region flagged as
-overlapping as malformed.
+ingest reads the counters, and a region flagged as overlapping has an empty
+slot range there, so its CCEs are treated as those of a region with no CCEs.
+The scheduler issues no task of an overlapping region.
 
 Cycle budget
 ------------
