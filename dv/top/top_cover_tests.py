@@ -27,12 +27,17 @@ async def wait_abort_end(bench, ring, failures, label):
 # ABORT DURING A DESCRIPTOR READ
 @pyuvm.test()
 class test_top_cover_fetch_abort(TopTest):
-    """Abort while a descriptor read waits on slow memory; re-enable runs the descriptor."""
+    """Abort while a descriptor read waits on slow memory; re-enable runs the descriptor.
+
+    The region is on both rings. The abort closes only the urgent ring's part of occasion 0,
+    so the occasion stays current for the descriptor run after re-enable (on the urgent ring
+    alone the abort would release it, and the job would end STALE_OCCASION).
+    """
 
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT)))[0]
+        setup = (await self.regions({0: Region(16)}, ring_mask(URGENT, NORMAL)))[0]
         cands = [Candidate(0, 4), Candidate(4, 4)]
         llrs = occasion_llrs(setup.region, [(cands[0], self.payload(40), RNTI, 8.0, 9)],
                              self.rng)

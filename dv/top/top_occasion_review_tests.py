@@ -206,7 +206,7 @@ class test_top_occasion_closing_job_errors(ReviewTest):
 
         await self.post_all([(NORMAL, self.spec(setup, 3, [Candidate(0, 4), Candidate(4, 4)]))])
         self.send(self.items(0, 3, range(1, 8)))
-        await self.require_done("occasion 3 released")
+        await self.require_done("occasion 3 released", rings=(NORMAL,))
         await self.idle(2000)
         self.check()
         await self.require_counters("occasion 4 waits for its CCEs")
