@@ -1105,7 +1105,11 @@ names. The ``test`` column holds pytest node ids, chosen as the cheapest test
 that kills the row, so a copy builds one testbench once. A row is found at its
 line number, or by its old text at the nearest line when other edits have
 moved it. A row whose old text is no longer in its file leaves the table, with
-its reason given in the commit that removes it.
+its reason given in the commit that removes it. Row 2 (the region write
+enable of ``gsk_host_regs``) left when the region registers moved into
+``gsk_host_regions``, and row 38 was drawn from the host files in its place
+(``mutants.py draw --unit host --count 1 --control 1``), so the table still
+holds 30 rows.
 
 A row counts as killed only when a test that it names fails. A copy that does
 not build, a node id that collects nothing, a crash before any test ran or a
