@@ -139,57 +139,84 @@ placement). The decoder core is synthesized once in its own run, the
 `gsk_top` run keeps both core instances as black boxes, and OpenSTA links the
 two netlists, so the paths through the core ports are timed as in a flat
 netlist. `make synth` does this for the large build, and
-`make synth GSK_SYN_BUILD=small` for the small one. The tree column gives the
-commit each row was measured on. Commit f46f7ed has the timing fixes of the
-prefix counter, the ingest and the encoder's CRC, and comes before the scaled
-limit and gate, the per-ring dispatch stage and the scrub pass counter. The
-decoder core and rate recovery have changed since, for the scaled limit and
-gate, so no row below times their current RTL except the one marked d932aed.
+`make synth GSK_SYN_BUILD=small` for the small one. We ran the three steps of
+the small build one by one (`make -C syn core`, `netlist` and `sta` with
+`GSK_SYN_BUILD=small`). The large core was not synthesized again in time, so
+the large `gsk_top` netlist was timed alone, with its cores as black boxes
+(`make -C syn sta GSK_SYN_BUILD=large CORE_NETLIST=`), and the paths through
+the core ports are not timed there. The tree column gives the commit each row
+was measured on. The core RTL is the same at 16bb41c and 78880e5.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
-| `gsk_top` | large | 2,981,851 | 245,849 | -99.6 ps | f46f7ed top, b2e1ecd core |
-| `gsk_top` | small | 523,574 | 58,304 | -84.6 ps | f46f7ed |
+| `gsk_top` without the cores | large | 364,771 | 43,266 | -59.0 ps | 78880e5 |
+| `gsk_top` | small | 531,691 | 59,609 | +102.2 ps | 78880e5 |
 | `gsk_core` | large | 1,328,232 | 102,004 | +120.1 ps | d932aed (scaled limit and gate) |
 | `gsk_core` | large | 1,316,273 | 101,964 | -99.6 ps | b2e1ecd |
-| `gsk_core` | small | 265,473 | 26,858 | -84.6 ps | f46f7ed |
+| `gsk_core` | small | 266,949 | 26,902 | +102.2 ps | 16bb41c |
+| `gsk_sched` | large | 54,225 | 9,312 | -228.0 ps, +26.4 ps between flops | 78880e5 |
+| `gsk_rate_recovery` | large | 94,597 | 10,012 | +186.4 ps | 447290a |
 | `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | before the CRC update and the prefix-counter change |
 | `gsk_enc` | small | 74,572 | 5,747 | +216.8 ps | 4fef2f5 |
 | `gsk_cand_buf` | large | 14,071 | 2,411 | +181.3 ps | f46f7ed |
 | `gsk_cand_buf` | small | 10,588 | 1,799 | +233.0 ps | f46f7ed |
-| `gsk_rate_recovery` | large | 85,815 | 9,896 | +159.5 ps | before the scale sum |
 | `gsk_host` | large | 31,721 | 5,025 | +234.5 ps | before the encoder, the CRC rule fields, the release counting and the per-ring dispatch stage |
 | `gsk_planner` | large | 49,654 | 5,875 | +705.1 ps | before the prefix-counter change |
 | `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps | unchanged since |
 
 Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
-macros among them. The counts of `gsk_top` include both cores. Run times and
-peak memory were taken with `/usr/bin/time -v` on a shared 8-core machine.
+macros among them. The small `gsk_top` counts include its core. A unit run
+gives each port a third of the period, and the timing run also reports the
+worst path between flops. The scheduler's unit run misses only on paths from
+its `occasion_i` port through the job cursors into the candidate table. In
+`gsk_top` that input comes from a flop of the ingest, and neither `gsk_top`
+run fails in the scheduler.
+
+Run times and peak memory were taken with `/usr/bin/time -v` on a shared
+8-core machine. The 78880e5 runs shared it with another core synthesis, the
+unit tests and a BLER sweep, at a load average of 12 to 18, so the small
+core took 32 minutes where it had taken 12.
 
 | run | large | small |
 |---|---|---|
-| `gsk_core` synthesis | 1 h 15 min, 4.4 GB | 12 min, 0.9 GB |
-| `gsk_top` synthesis without the cores | 23 min, 2.8 GB | 17 min, 2.5 GB |
-| timing of the linked netlists | 5 min, 10.5 GB | 1 min, 2.0 GB |
+| `gsk_core` synthesis | 1 h 15 min, 4.4 GB (b2e1ecd) | 32 min, 0.9 GB |
+| `gsk_top` synthesis without the cores | 36 min, 2.9 GB | 29 min, 2.5 GB |
+| timing of the linked netlists | 5 min, 10.5 GB (f46f7ed) | 2 min, 2.0 GB |
+| timing of `gsk_top` with the cores as black boxes | 1 min, 1.6 GB | |
+| `gsk_sched` synthesis | 4 min, 0.2 GB | |
+| `gsk_rate_recovery` synthesis | 10 min, 0.3 GB | |
 
 A flat large `gsk_top` run had not finished after 3 h 45 min at a peak of
 9.8 GB, because it synthesized the same core twice. The flat small run took
 52 minutes.
 
-On f46f7ed three groups of paths fail, none of them between the core and
-the rest of the design:
+Three groups of paths failed at f46f7ed. The path controller's limit
+headroom went with the scaled limit, which keeps the headroom in 1/256 metric
+units. The other two were fixed as follows:
 
-| start | end | large | small |
-|---|---|---|---|
-| `u_sequencer/node_size_log2_o` | `u_path_ctrl/head_q[23:26]` (limit headroom) | -99.6 ps | -84.6 ps |
-| `u_sched.u_dispatch/retry_valid_q[3]` | `u_sched.u_cands/rec_q` (candidate records) | -42.8 ps | met |
-| `u_rate_recovery.u_order/emit_index_q[1]` | `u_rate_recovery.u_order/emit_index_q[5]`, through `u_gather` | -14.7 ps | met |
+- The scheduler's candidate records (`u_sched.u_dispatch/retry_valid_q` to
+  `u_sched.u_cands/rec_q`, -42.8 ps large). Tasks from the job cursors now
+  wait in a two-entry buffer in the dispatch stage, so its issue ready comes
+  from a flop, and the buffered tasks are counted against the room. An
+  allocation in the candidate table marks the entry fresh and no longer
+  writes the wide record, so it drives no record enable. The buffer adds one
+  cycle between a job cursor and a core entry.
+- Rate recovery's output order (`u_rate_recovery.u_order/emit_index_q`
+  through `u_gather`, -14.7 ps large). The bundle order registers each run
+  before the gather sees it, which adds one cycle before the first run of a
+  candidate.
 
-The large core at d932aed, where the path controller forms its limit from
-the scale and keeps the headroom in 1/256 metric units, meets 575 MHz with
-+120.1 ps. Its worst path runs from the node unit's decided bits to the path
-controller's flip register. That run took 1 h 25 min at a peak of 4.3 GB on
-a machine shared with CI.
+The scale sum that rate recovery forms during its channel-slot copy is the
+worst path of its unit run (`u_stage/copy_row_q` to `u_stage/group_sum_q`,
++186.4 ps). In both small runs the worst path goes from the sequencer's node
+size to the sequencer's state (+102.2 ps).
+
+The large `gsk_top` without its cores fails on one group of paths, eight
+endpoints with a total of -262.3 ps. It starts at the host fetch's ring
+select (`u_host.u_fetch/ring_q`), which picks the descriptor words of one
+ring, and runs through the field checks (`u_check`) into `max_a_q`. The ring
+select reaches its loads through a chain of ten buffers (about 480 ps). The
+small run meets the same path with +113.4 ps.
 
 The large core by submodule at b2e1ecd, from the Yosys statistics of its
 hierarchical netlist (modules under 1,000 gates are counted in their parent):
@@ -267,7 +294,7 @@ laid out on their own. Synthesis flattened the scheduler's top module into
 | `gsk_err_ctrl` | whole, large | 1,400 (reduced) |
 | `gsk_dma` | whole, large | 7,974 |
 | `gsk_cand_buf` | whole, large, with its fakeram macros | 14,398 |
-| `gsk_rate_recovery` | whole, reduced | 22,754 (85,815 large) |
+| `gsk_rate_recovery` | whole, reduced | 22,754 (94,597 large) |
 | `gsk_planner` | whole, reduced | 24,440 (49,654 large) |
 | `gsk_host` | whole, large | 31,721 |
 | `gsk_sched` | by submodule, large: `gsk_sched_dispatch`, `gsk_sched_cands`, `gsk_sched_jobs` | 42,687 (reduced) |
@@ -412,9 +439,9 @@ level, but these stand between it and the release:
   review R1);
 - the layout runs: only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` pass
   `make pnr`;
-- timing at 575 MHz before placement, which the scheduler's candidate
-  records and rate recovery's output order miss, and which the whole design
-  has not been timed for since the scaled limit;
+- timing at 575 MHz before placement, which the host's descriptor check
+  misses in the large `gsk_top`, and of the large core, which has not been
+  timed since d932aed;
 - the gate-level decode in Icarus from X.
 
 ## Known issues
@@ -451,14 +478,11 @@ level, but these stand between it and the release:
   review R1, `test_top_ring_crossed_occasions` is an expected failure).
 - Within one ring, software must post the jobs of one region in occasion
   order. Otherwise the release waits until REGION_RELEASE.FORCE is written.
-- The design misses 575 MHz before placement on three groups of paths at
-  f46f7ed: the path controller's limit headroom (-99.6 ps large and
-  -84.6 ps small), the scheduler's candidate records (-42.8 ps large) and
-  rate recovery's output order (-14.7 ps large). The large core with the
-  scaled limit and gate (d932aed) meets 575 MHz with +120.1 ps, so the
-  first group is gone there, but the small core, rate recovery and the two
-  `gsk_top` runs have not been synthesized again since. The scale sum that
-  rate recovery now forms during its copy has not been timed.
+- The large `gsk_top` at 78880e5, timed with its cores as black boxes,
+  misses 575 MHz before placement by 59.0 ps on the host fetch's descriptor
+  check (`u_host.u_fetch/ring_q` to `max_a_q`). The large core has not been
+  synthesized since d932aed, so the large design has not been timed whole
+  with the scheduler and rate-recovery fixes.
 - Only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` (reduced) pass
   `make pnr`. `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
   global routing, `gsk_rate_recovery` (reduced) was stopped in detailed
