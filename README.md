@@ -168,9 +168,9 @@ Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
 macros among them. The small `gsk_top` counts include its core. A unit run
 gives each port a third of the period, and the timing run also reports the
 worst path between flops. The scheduler's unit run misses only on paths from
-its `occasion_i` port through the job cursors into the candidate table. In
-`gsk_top` that input comes from a flop of the ingest, and neither `gsk_top`
-run fails in the scheduler.
+its input ports, the worst from `occasion_i` through the job cursors into the
+candidate table. In `gsk_top` these ports are driven from inside the design,
+and neither `gsk_top` run has a failing path in the scheduler.
 
 Run times and peak memory were taken with `/usr/bin/time -v` on a shared
 8-core machine. The 78880e5 runs shared it with another core synthesis, the
