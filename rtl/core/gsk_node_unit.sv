@@ -198,8 +198,14 @@ module gsk_node_unit #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (capture && small_sum) begin
+  // The sums are reset although the first write of a node does not depend on them. In the
+  // netlist that write still reads the old sum through two gates that cancel, so an unknown
+  // sum would stay unknown and reach the fork metrics.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_neg_q <= '0;
+      sum_pos_q <= '0;
+    end else if (capture && small_sum) begin
       sum_neg_q <= small_neg;
       sum_pos_q <= small_pos;
     end else if (fold_valid_q && fold_alpha_q && !small_sum) begin
