@@ -106,18 +106,22 @@ pnr-check-%:
 # GATE LEVEL
 # The netlist is gsk_top at the reduced configuration, synthesized by the flow.
 GL_WORK    := $(abspath $(BUILD))/gl
+# The top keeps its core as a black box, so the core's own netlist is simulated with it.
 GL_NETLIST := $(GL_WORK)/syn/results/asap7/gsk_top_reduced/base/1_2_yosys.v
+GL_CORE    := $(abspath $(BUILD))/syn/gsk_core_reduced/results/asap7/gsk_core_reduced/base/1_2_yosys.v
+GL_ENV     := GSK_GL_NETLIST=$(GL_NETLIST) GSK_GL_CORE_NETLIST=$(GL_CORE)
 
 gl: gl-sim gl-x
 
 $(GL_NETLIST): $(shell cat $(FLIST)) syn/config.mk
-	$(MAKE) -C syn synth GSK_SYN_TOP=gsk_top GSK_SYN_BUILD=reduced WORK=$(GL_WORK)/syn
+	$(MAKE) -C syn synth GSK_SYN_TOP=gsk_top GSK_SYN_BUILD=reduced WORK=$(GL_WORK)/syn \
+	  SYN_HOME=$(abspath $(BUILD))/syn
 
 gl-sim: $(GL_NETLIST)
-	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/gl_runs.py -k "decode"
+	$(GL_ENV) $(PYTEST) dv/gl/gl_runs.py -k "decode"
 
 gl-x: $(GL_NETLIST)
-	GSK_GL_NETLIST=$(GL_NETLIST) $(PYTEST) dv/gl/gl_runs.py -k "from_x"
+	$(GL_ENV) $(PYTEST) dv/gl/gl_runs.py -k "from_x"
 
 clean:
 	rm -rf $(BUILD)

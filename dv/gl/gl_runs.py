@@ -19,11 +19,15 @@ FLOPS = sorted(HERE.glob("DFF*.sv"))
 SEED = 1
 
 
-def netlist():
-    path = os.environ.get("GSK_GL_NETLIST")
-    if not path or not Path(path).exists():
-        pytest.fail(f"no netlist at GSK_GL_NETLIST={path!r} (make gl builds it)")
-    return Path(path)
+def netlists():
+    """The netlist of gsk_top and that of its decoder core, which the top keeps as a black box."""
+    paths = []
+    for variable in ("GSK_GL_CORE_NETLIST", "GSK_GL_NETLIST"):
+        path = os.environ.get(variable)
+        if not path or not Path(path).exists():
+            pytest.fail(f"no netlist at {variable}={path!r} (make gl builds it)")
+        paths.append(Path(path))
+    return paths
 
 
 def cell_models(simulator):
@@ -70,7 +74,7 @@ VERILATOR_PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
 
 
 def test_decode_netlist():
-    sources = cell_models("verilator") + MACROS + [netlist()]
+    sources = cell_models("verilator") + MACROS + netlists()
     run_cocotb(runner.TestbenchVerilator(), BUILD_ROOT / "verilator-netlist" / "sim", sources,
                "test_gl_decode", VERILATOR_ARGS, VERILATOR_PLUSARGS)
 
@@ -85,7 +89,7 @@ def test_decode_rtl():
 
 
 def test_from_x_netlist():
-    sources = cell_models("icarus") + MACROS + [netlist()]
+    sources = cell_models("icarus") + MACROS + netlists()
     run_cocotb(Icarus(), BUILD_ROOT / "icarus-netlist" / "sim", sources, "test_gl_from_x",
                [], [])
 
@@ -94,5 +98,5 @@ def test_from_x_netlist():
                    "when the first LLR beat is offered, and the bench stops on it")
 def test_decode_netlist_icarus():
     """The decode test on the netlist in Icarus, from unknown state."""
-    sources = cell_models("icarus") + MACROS + [netlist()]
+    sources = cell_models("icarus") + MACROS + netlists()
     run_cocotb(Icarus(), BUILD_ROOT / "icarus-netlist" / "sim", sources, "test_gl_decode", [], [])
