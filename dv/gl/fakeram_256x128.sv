@@ -11,9 +11,10 @@ module fakeram_256x128 (
   logic [127:0] mem[256];
 
   // An unknown enable, write enable or address spoils the read data, and on a possible
-  // write every word, so that a gate-level run from X shows it.
+  // write every word, so that a gate-level run from X shows it. Each input is tested on its
+  // own, because Icarus 13 reports some concatenations of known bits as unknown.
   always_ff @(posedge clk) begin
-    if (ce_in !== 1'b0 && $isunknown({ce_in, we_in, addr_in})) begin
+    if (ce_in !== 1'b0 && ($isunknown(ce_in) || $isunknown(we_in) || $isunknown(addr_in))) begin
       rd_out <= 'x;
       if (we_in !== 1'b0) begin
         for (int i = 0; i < 256; i++) mem[i] <= 'x;
