@@ -86,8 +86,8 @@ class test_gl_decode(GateLevelTest):
 
 @pyuvm.test()
 class test_gl_from_x(GateLevelTest):
-    """From unknown state: control outputs known after reset, through register accesses
-    and the first descriptor and candidate-table fetches."""
+    """From unknown state: control outputs known after reset, through register accesses,
+    the first descriptor and candidate-table fetches and the candidate's LLR stream."""
 
     backpressure = False
     fetch_limit = 20_000
@@ -102,7 +102,7 @@ class test_gl_from_x(GateLevelTest):
         dut = cocotb.top
         await self.check_build()
         setup = (await self.regions({0: Region(16)}))[0]
-        spec, _ = self.al1_job(setup, 0)
+        spec, llrs = self.al1_job(setup, 0)
         self.bench.post(1, spec)
         await self.bench.doorbell(1)
 
@@ -114,10 +114,24 @@ class test_gl_from_x(GateLevelTest):
         else:
             self.failures.append(("one decode job posted", "candidate table read",
                                   f"reads at {[hex(a) for a in self.reads]}"))
+
+        # Every CCE must be taken whole and counted neither malformed nor stale.
+        await self.bench.stream(0, 0, llrs, limit=self.fetch_limit)
+        beats = self.bench.llr_beats
+        ends = sum(last for _, _, last in beats)
+        if len(beats) != 7 * len(llrs) or ends != len(llrs):
+            self.failures.append((f"{len(llrs)} CCEs streamed", f"{7 * len(llrs)} beats and "
+                                  f"{len(llrs)} tlast taken", f"{len(beats)} beats, {ends} tlast"))
         for _ in range(200):
             await FallingEdge(dut.clk_i)
+        malformed = await self.bench.regs.read("CNT_MALFORMED_CCE")
+        stale = await self.bench.regs.read("CNT_STALE_CCE")
+        if (malformed, stale) != (0, 0):
+            self.failures.append(("well-formed CCEs of the current occasion",
+                                  "CNT_MALFORMED_CCE 0, CNT_STALE_CCE 0", f"{malformed}, {stale}"))
         status = await self.bench.regs.read("STATUS")
-        self.figures.update(cycles_checked=self.checked, reads=len(self.reads), status=status)
+        self.figures.update(cycles_checked=self.checked, reads=len(self.reads), status=status,
+                            beats=len(beats), cces=ends)
         if self.checked == 0:
             self.failures.append(("reset released", "outputs checked", "no cycle checked"))
 
