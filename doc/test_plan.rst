@@ -700,16 +700,77 @@ so that the run from X shows it.
   reference, on the RTL at the same configuration. In Verilator the two flop
   cells of the netlist come from models in ``dv/gl``, because Verilator
   updates the platform's sequential UDPs before other flops sample the same
-  edge. It also runs on the netlist in Icarus from X, where it is an expected
-  failure for now (``s_axis_llr_tready`` turns unknown at the first LLR
-  beat).
+  edge. It also runs on the netlist in Icarus from X.
 - ``test_gl_from_x`` runs the netlist in Icarus with every flop and memory
   unknown. From the release of reset on, every valid, ready and interrupt
   output must be known in every cycle, and the AXI control fields, response
   codes and read data must be known while their valid is asserted. The check
   covers bring-up, the BUILD reads, one posted decode job, its descriptor
-  fetch and the candidate-table read that follows, and 200 more cycles. The
-  test fails if the table is not read within 20,000 cycles.
+  fetch, the candidate-table read that follows, the candidate's LLR stream
+  and 200 more cycles. Every CCE must be taken whole (7 beats, one tlast),
+  and CNT_MALFORMED_CCE and CNT_STALE_CCE must read 0 afterwards. The test
+  fails if the table is not read, or the stream not taken, within 20,000
+  cycles.
+
+``gsk_top`` keeps its core as a black box, so both runs take the core's own
+netlist as well.
+
+Unknown values traced from X
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two unknown values stopped the decode in Icarus from X. We traced each one
+with a VCD of the run and the connectivity of the netlist, from the port back
+to the first flop or macro output that was never known.
+
+The first one reached ``s_axis_llr_tready`` at 523 ns (253 cycles after
+reset), while the occasion was still streamed and rate recovery had started
+to read the candidate:
+
+- ``s_axis_llr_tready`` and the ready flop of the ingest input slice;
+- the ready flop of the ingest write slice, through ``hold``;
+- ``wr_ready_o`` of the array's write FIFO, whose count follows the port
+  arbiter's grant;
+- ``buf_req_valid`` from the gather slice in ``gsk_top``, which the arbiter
+  weighs against the stream write;
+- ``buf_req_valid_o`` and ``state_q`` of the rate-recovery gather, through
+  ``take``, which reads ``buf_rsp_i.uncorrectable`` with
+  ``buf_rsp_valid_i`` high;
+- ``rsp_uncorrectable_q`` and ``read_word_q2`` of ``gsk_cand_mem``;
+- ``rd_out`` of the ``fakeram_256x128`` model, unknown from the start.
+
+This was neither an RTL defect nor pessimism of the cell models. Icarus 13
+returns 1 from ``$isunknown`` for some concatenations of known bits (a 1-bit
+and an 8-bit signal, for example), so the macro model treated every access as
+one with an unknown address and spoiled the array and the read data. The
+models of ``dv/gl`` now test each input on its own. The flop models of
+``dv/gl`` did not change this, which is why the failure looked like X
+propagation.
+
+With the model fixed, ``m_axi_awvalid`` turned unknown at 909 ns (446
+cycles after reset), when the core returned its first result:
+
+- ``m_axi_awvalid`` and the AW slice of ``gsk_dma_wr``, through
+  ``split_valid_q``;
+- ``wr_cmd_valid_o`` and ``engine_busy_q`` of the host's job tracker;
+- ``cand_rec_valid_o`` of the scheduler's candidate records, from the
+  dispatcher's result;
+- ``result_valid_o`` of the core, through the result FIFO count,
+  ``valid_o`` and ``order_valid_q`` of the path selection and ``state_q``
+  of the sequencer;
+- ``rsp_active_o[0]`` of the path controller and ``survive_o`` and
+  ``before_q`` of the sorter;
+- bit 15 of path 1 in the path controller's ``fork_metric_q`` and
+  ``base_q``;
+- bit 15 of path 1 in ``sum_pos_q`` of ``gsk_node_unit``, unknown from the
+  start.
+
+This was pessimism of the gate models. In the RTL the first write of a node
+(``fold_first_q``) does not read the old sum, and ``sum_pos_q`` is known
+after it. In the netlist that bit is ``NOR(AOI21(a, b, q), OA211(c, d, q,
+e))``, which with the first-write inputs is ``NOR(!q, q)``: 0 for a known
+``q`` and unknown for an unknown one. Bits 0 to 14 and path 0 became known at
+the first write, bit 15 of path 1 never did. ``sum_neg_q`` and ``sum_pos_q``
+are now reset.
 
 The reduced configuration accepts N up to 128, so only AL1 candidates can be
 decoded at gate level.

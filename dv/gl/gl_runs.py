@@ -94,8 +94,6 @@ def test_from_x_netlist():
                [], [])
 
 
-@pytest.mark.xfail(strict=True, reason="from X, s_axis_llr_tready of the netlist turns unknown "
-                   "when the first LLR beat is offered, and the bench stops on it")
 def test_decode_netlist_icarus():
     """The decode test on the netlist in Icarus, from unknown state."""
     sources = cell_models("icarus") + MACROS + netlists()

@@ -325,22 +325,23 @@ pnr-gsk_enc_front` and `make pnr-gsk_step_engine`. `make pnr` runs them all.
 `make gl` synthesizes `gsk_top` at the reduced configuration with the flow's
 synthesis (`build/gl`) and runs the cocotb tests of `dv/gl` on it. The
 small `gsk_top` (525,793 cells) is too large to simulate at gate level here,
-while the reduced one has 259,388 cells. Its synthesis took 33 minutes with a
-peak of 2.5 GB. At the slow corner before placement it misses 575 MHz by
-79.3 ps, from the sequencer's node size to the path controller's `head_q`.
-This path crosses from `gsk_sequencer` to `gsk_path_ctrl`, so the
-submodule layouts of the core do not time it, and the reduced build is not a
-product build. The fakeram macros have
-behavioural models in `dv/gl` (`fakeram_256x128`, `fakeregfile_128x64`, the
-two that the reduced build uses), which spoil their contents when an enable
-or address is unknown.
+while the reduced one has 266,069 cells with its core. The top keeps the
+core as a black box, so the core is synthesized in its own run and both
+netlists are simulated together. At 16bb41c the core took 6.5 minutes and
+the top 56 minutes with a peak of 2.4 GB, beside other work. At the slow
+corner before placement the reduced build misses 575 MHz by 137.8 ps, on
+seven endpoints of rate recovery's output order (`emit_index_q`,
+`symbol_q`), and the reduced build is not a product build. The fakeram
+macros have behavioural models in `dv/gl` (`fakeram_256x128`,
+`fakeregfile_128x64`, the two that the reduced build uses), which spoil
+their contents when an enable or address is unknown.
 
 | test | simulator | what it checks | result |
 |---|---|---|---|
 | `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass |
 | `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass |
-| `test_gl_decode` | Icarus, netlist from X | same | expected failure (known issues) |
-| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up and the first fetches (427 cycles checked) | pass |
+| `test_gl_decode` | Icarus, netlist from X | same | pass |
+| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (550 cycles checked, 16 CCEs taken) | pass |
 
 `test_gl_decode` reuses the top-level bench of `dv/top`: it brings the block
 up, reads BUILD0 and BUILD1 against the reduced configuration, and decodes
@@ -352,18 +353,25 @@ every flop and memory unknown (`*RVT*.v` and `empty.v` of the platform's cell
 models), releases reset, and checks at every cycle that each valid, ready and
 interrupt output is known, and that the AXI control fields, the response
 codes and the read data are known while their valid is asserted, through the
-bring-up register accesses, the BUILD reads, one descriptor fetch and the
-candidate-table read that follows it. The same monitor, given `m_axi_wdata`
-as well, fails at the ninth cycle after reset, so it does see unknown values
-in this netlist.
+bring-up register accesses, the BUILD reads, one descriptor fetch, the
+candidate-table read that follows it and the candidate's LLR stream. Every
+CCE must be taken whole, and neither the malformed nor the stale counter may
+move. The same monitor, given `m_axi_wdata` as well, fails at the ninth
+cycle after reset, so it does see unknown values in this netlist.
 
-The Icarus run of `test_gl_decode` starts from X as well. It fails at cycle
-220, when the first LLR beat is offered: `s_axis_llr_tready` turns unknown
-and the bench cannot read it. The same happens with the flop models below in
-place of the platform's, so it is X propagation and not a simulator race.
-Whether a flop of the ingest path is left unset by reset and zero fill, or
-the gate models are pessimistic, has not been found yet. The test stays in
-as an expected failure.
+The Icarus run of `test_gl_decode` starts from X as well. Two unknown values
+stopped it, and the test plan (Gate-level checks) gives the chain of each.
+`s_axis_llr_tready` turned unknown because Icarus 13 misreads `$isunknown` on
+some concatenations of known bits, so the macro models spoiled every access.
+The models now test each input on its own. Behind it, `m_axi_awvalid` turned
+unknown from bit 15 of a penalty sum in `gsk_node_unit`, which the RTL
+overwrites at the first write of a node but the netlist keeps through two
+gates that cancel. The sums are now reset (e4eb77d). Both Icarus runs passed
+at 130504f, in 7.4 and 6.7 minutes, with the top netlist of 16bb41c and the
+core netlist of e4eb77d. The top netlist does not change with that commit,
+because it keeps the core as a black box, but `make gl` will synthesize it
+again, since its sources are newer. `test_gl_decode` on the RTL was not run
+again.
 
 In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
 from models in `dv/gl`, and every other cell from the platform. Verilator
@@ -373,9 +381,10 @@ of the old one, and `test_gl_decode` on the netlist ended after 300 cycles
 with an LLR error on the candidate, where the RTL detects it. Icarus keeps
 the platform's models, as the check from X asks. With the flop models the
 netlist detects the candidate with the model's records and ends at the same
-simulated time as the RTL (1,735 ns). That build and run took 24 minutes
-with a peak of 5.0 GB, with `GSK_CXX_OPT=-O0 GSK_BUILD_JOBS=3` on the shared
-machine (`make gl` compiles at -O1 with two jobs unless these are set).
+simulated time as the RTL (1,735 ns). With the macro models of 38d8b05 and
+the netlists of 16bb41c, that build and run passed in 54 minutes with a peak
+of 5.1 GB, with `GSK_CXX_OPT=-O0 GSK_BUILD_JOBS=2` on the shared machine
+(`make gl` compiles at -O1 with two jobs unless these are set).
 
 ### Proofs, mutants and CI
 
@@ -414,8 +423,7 @@ level, but these stand between it and the release:
   `make pnr`;
 - timing at 575 MHz before placement, which the scheduler's candidate
   records and rate recovery's output order miss, and which the whole design
-  has not been timed for since the scaled limit;
-- the gate-level decode in Icarus from X.
+  has not been timed for since the scaled limit.
 
 ## Known issues
 
@@ -469,15 +477,10 @@ level, but these stand between it and the release:
   384 ps (`gsk_cand_buf`, slow corner). Output paths of the larger units are
   timed too tight and input hold too loose until the latency follows each
   unit's own tree.
-- In Icarus from X, `s_axis_llr_tready` of the reduced `gsk_top` netlist
-  turns unknown when the first LLR beat is offered after reset
-  (`dv/gl/gl_runs.py::test_decode_netlist_icarus`, an expected failure). The
-  cause has not been analysed. The from-X check of `make gl`, which streams no
-  LLRs, passes. In Verilator the netlist passes only with the models of its
-  two flop cells in `dv/gl`, because the platform's sequential UDPs race.
-- The reduced configuration misses 575 MHz by 79.3 ps on the same path from
-  the sequencer to the path controller, which the submodule layouts of the
-  core do not time.
+- In Verilator the gate-level netlist passes only with the models of its two
+  flop cells in `dv/gl`, because the platform's sequential UDPs race.
+- The reduced configuration misses 575 MHz by 137.8 ps before placement on
+  rate recovery's output order (16bb41c).
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
   with the block. Responses that arrive after the reset are not defined by the
   specification.
