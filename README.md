@@ -370,8 +370,10 @@ gates that cancel. The sums are now reset (e4eb77d). Both Icarus runs passed
 at 130504f, in 7.4 and 6.7 minutes, with the top netlist of 16bb41c and the
 core netlist of e4eb77d. The top netlist does not change with that commit,
 because it keeps the core as a black box, but `make gl` will synthesize it
-again, since its sources are newer. `test_gl_decode` on the RTL was not run
-again.
+again, since its sources are newer. After the reset the core and datapath
+unit tests passed on both builds at e4eb77d (48 passed, 8 expected
+failures, `pytest -n 2 dv/unit/core dv/unit/datapath`). The top-level tests
+and `test_gl_decode` on the RTL were not run again.
 
 In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
 from models in `dv/gl`, and every other cell from the platform. Verilator
