@@ -699,6 +699,13 @@ payload bit in decoding order. The tail is p_3 to p_23 for A up to 98 and
 p_7 to p_23 for A from 99 to 140, whatever N and E, so only unmasked bits
 are ever gated.
 
+The path controller finds the tail by counting, not from a table. It counts
+the payload passes of the task and clears its gate register after the A-th,
+which is the last payload bit for every K and plan. The gate compare of the
+CRC stage therefore still starts at flops. The clear takes effect two cycles
+after that pass is accepted, well before the next CRC pass, which waits for
+the fork response.
+
 - **j < 8.** If d equals s_j nothing changes. Otherwise, before the tail and
   with abs(lambda) below the gate, the path takes s_j and adds abs(lambda)
   (sat16). In the tail, or at or above the gate, it is killed.

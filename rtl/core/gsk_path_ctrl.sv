@@ -15,7 +15,7 @@ module gsk_path_ctrl #(
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                       start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tag, slots, K and A of the task belong to the datapath and the core.
+    // Tag, slots and K of the task belong to the datapath and the core.
     input  gsk_pkg::gsk_task_t                                         start_task_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         [DciCrcLen-1:0]               start_crc_init_i,
@@ -148,9 +148,42 @@ module gsk_path_ctrl #(
     end
     if (setup_q[1]) begin
       start_q <= base_product_q;
-      step_q <= StepW'(slope_product_q >> n_log2_q);
-      gate_q  <= !limit_on_q ? '0 :
-                 (gate_wide > ProductW'(CrcGateMax)) ? CrcGateW'(CrcGateMax) : CrcGateW'(gate_wide);
+      step_q  <= StepW'(slope_product_q >> n_log2_q);
+    end
+  end
+
+  // CRC GATE AND TAIL
+  // No path forks after the A-th payload bit, so the CRC bits from there on keep the hard
+  // rule. The gate register itself is cleared after that bit's pass, which keeps the gate
+  // compare of the CRC stage at the flops.
+  logic [AW-1:0] payload_end_q;  // A
+  logic [AW-1:0] payload_count_q;  // payload bits decided
+  logic          payload_last;
+  logic          tail;
+
+  assign payload_last = fork_start_q && payload_count_q + AW'(1) == payload_end_q;
+  assign tail         = payload_count_q == payload_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_end_q   <= '0;
+      payload_count_q <= '0;
+    end else if (start_i) begin
+      payload_end_q   <= start_task_i.a;
+      payload_count_q <= '0;
+    end else if (fork_start_q) begin
+      payload_count_q <= payload_count_q + AW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= '0;
+    end else if (setup_q[1]) begin
+      gate_q <= (!limit_on_q || tail) ? '0 :
+                (gate_wide > ProductW'(CrcGateMax)) ? CrcGateW'(CrcGateMax) : CrcGateW'(gate_wide);
+    end else if (payload_last) begin
+      gate_q <= '0;
     end
   end
 
@@ -281,7 +314,7 @@ module gsk_path_ctrl #(
   assign headroom_low  = head_q[MetricW-1:0];
 
   function automatic logic within_limit(logic [SumW-1:0] sum, logic all, logic none,
-                                            metric_t headroom);
+                                        metric_t headroom);
     return all || (!none && sum <= SumW'(headroom));
   endfunction
 
@@ -725,7 +758,7 @@ module gsk_path_ctrl #(
       longint'(start_q) == longint'(scale_q) * longint'(base_factor_q) &&
       longint'(step_q) == (longint'(scale_q) * longint'(slope_factor_q)) >> n_log2_q);
   gate_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && limit_on_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && limit_on_q && !tail |->
       longint'(gate_q) == gate_formula);
   no_pass_in_setup_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |-> setup_done_q);
@@ -746,6 +779,15 @@ module gsk_path_ctrl #(
   crc_flip_cost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
       kind_q == PassCrc |-> !crc_flip_bad);
+  payload_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && pass_kind_i == PassInfo
+      |-> !tail);
+  crc_tail_gate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plain_start_q && kind_q == PassCrc &&
+      tail |-> gate_q == '0);
+  crc_tail_hard_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
+      kind_q == PassCrc && tail |-> ((apply_bit ^ hd_q) & apply_active) == '0);
   limit_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && step_fits |->
       pick_limit >= limit_q);

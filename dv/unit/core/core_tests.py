@@ -502,6 +502,68 @@ class test_crc_gate_boundary(CoreTest):
         await self.run_items(items)
 
 
+class GatedTailDecoder(model.decoder.ListDecoder):
+    """The model with the gate also on the tail, used only to pick inputs on which the two
+    rules give different records."""
+
+    def gate_at(self, j):
+        return self.gate
+
+
+@pyuvm.test()
+class test_crc_gate_tail(CoreTest):
+    """At GATE_FACTOR 255 and L = 2, inputs with a mismatch taken through the gate at the last
+    CRC bit before the tail, and inputs whose record changes if the tail were gated, for
+    A = 12, 98, 99 and 140."""
+
+    cover = {"gate_on", "limit_on", "list2", "outcome_detected"}
+
+    async def body(self):
+        rng = np.random.default_rng(1818)
+        items = []
+        kinds = {"before": 0, "tail": 0}
+        for a, es_n0 in ((12, -3.0), (98, -3.0), (99, -3.0), (140, -1.0)):
+            plan = model.dci_plan(a, TARGET_E)
+            tail = plan.tail_start
+            if tail != (3 if a <= 98 else 7):
+                raise AssertionError(f"A={a}: tail starts at p_{tail}")
+            found = set()
+            for _ in range(150):
+                payload = rng.integers(0, 2, a)
+                channel = model.qpsk_llrs(model.dci_codeword(payload, RNTI, TARGET_E), es_n0,
+                                          rng)
+                recovered = [int(v) for v in model.recover(channel, plan)]
+                scale = model.coding.llr_scale(recovered, plan.code)
+                hard_tail = decode(plan, recovered, 2, (RNTI,), limit=OPEN_LIMIT,
+                                   gate_factor=255)
+                gated = GatedTailDecoder(plan, 2, [RNTI], None, scale, OPEN_LIMIT,
+                                         gate_factor=255).run(recovered)
+                kind = None
+                if "before" not in found and hard_tail.crc_flips[tail - 1]:
+                    kind = "before"
+                elif "tail" not in found and visible(hard_tail) != visible(gated):
+                    kind = "tail"
+                if kind is None:
+                    continue
+                found.add(kind)
+                kinds[kind] += 1
+                where = (f"gated mismatch at p_{tail - 1}" if kind == "before" else
+                         f"record changed by a gated tail from p_{tail}")
+                label = f"A={a} {where}, S {scale}"
+                items.append(self.task(label, plan, recovered, 2, rnti=(RNTI,),
+                                       limit=OPEN_LIMIT, gate_factor=255))
+                self.notes.append(f"{label}: model detected {hard_tail.detected}, with the tail "
+                                  f"gated {gated.detected}")
+                if len(found) == 2:
+                    break
+            if not found:
+                raise AssertionError(f"A={a}: no input shows the gate before or in the tail")
+        if min(kinds.values()) < 2:
+            raise AssertionError(f"too few inputs of each kind: {kinds}")
+        self.figures["inputs"] = kinds
+        await self.run_items(items)
+
+
 @pyuvm.test()
 class test_single_path_rule(CoreTest):
     """L = 1 with the limit on and a nonzero GATE_FACTOR decides as plain SC with the CRC

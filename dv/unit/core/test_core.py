@@ -19,6 +19,7 @@ TESTS = [
     "test_first_crc_kill",
     "test_first_crc_kill_limited",
     "test_crc_gate_boundary",
+    "test_crc_gate_tail",
     "test_single_path_rule",
     "test_limit_ends",
     "test_equal_fork_metrics",
@@ -41,13 +42,13 @@ TESTS = [
 # one and four RNTIs. Keyed by (build, test).
 NOISE_MISS = {
     ("large", "test_noise_fraction"): "AL4 A=40, 0.706 and 0.674",
-    ("small", "test_noise_fraction"): "AL4 A=40, 0.672 and 0.665",
-    ("large", "test_noise_fraction_al1"): "AL1 A=40, 0.756 and 0.745",
-    ("small", "test_noise_fraction_al1"): "AL1 A=40, 0.755 and 0.726",
+    ("small", "test_noise_fraction"): "AL4 A=40, 0.672 and 0.664",
+    ("large", "test_noise_fraction_al1"): "AL1 A=40, 0.747 and 0.727",
+    ("small", "test_noise_fraction_al1"): "AL1 A=40, 0.749 and 0.714",
     ("large", "test_noise_fraction_al2"): "AL2 A=40, 0.740 and 0.745",
-    ("small", "test_noise_fraction_al2"): "AL2 A=40, 0.673 and 0.718",
-    ("large", "test_noise_fraction_a100"): "AL4 A=100, 0.897 and 0.916",
-    ("small", "test_noise_fraction_a100"): "AL4 A=100, 0.864 and 0.877",
+    ("small", "test_noise_fraction_al2"): "AL2 A=40, 0.672 and 0.715",
+    ("large", "test_noise_fraction_a100"): "AL4 A=100, 0.894 and 0.914",
+    ("small", "test_noise_fraction_a100"): "AL4 A=100, 0.863 and 0.876",
 }
 KNOWN_FAILING = {key: ("noise-only candidates at the recommended setting stop later than 0.60 "
                        f"of a full decode ({figure} with one and four RNTIs)")

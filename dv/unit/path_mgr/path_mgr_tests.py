@@ -53,7 +53,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in ("start_i", "cancel_i", "pass_valid_i", "final_i", "alloc_valid_i"):
             getattr(dut, name).value = 0
-        for name in ("n_log2_i", "list_log2_i", "scale_i", "limit_enable_i", "base_factor_i",
+        for name in ("n_log2_i", "a_i", "list_log2_i", "scale_i", "limit_enable_i", "base_factor_i",
                      "slope_factor_i", "gate_factor_i", "rnti_valid_i", "rnti_i", "crc_init_i", "pass_kind_i", "pass_is_crc_i",
                      "pass_index_i", "pass_row_i", "pass_leaf_i", "pass_hd_i", "pass_base_i",
                      "pass_flip_i", "lookup_stage_i", "alloc_stage_i", "alloc_mask_i"):
@@ -78,6 +78,7 @@ class Bench:
         self.terminated = False
         rnti = list(rnti) + [0] * (4 - len(rnti))
         dut.n_log2_i.value = plan.n_log2
+        dut.a_i.value = plan.a
         dut.list_log2_i.value = list_size.bit_length() - 1
         dut.scale_i.value = scale
         dut.limit_enable_i.value = int(limit is not None)
@@ -573,6 +574,51 @@ async def crc_gate(dut):
     await run_random_task(bench, rng, plan, 1, [0x4B1D], 1, "plain", Limit(0xFF, 0xFF),
                           REC_MAX * plan.n, 255, mismatch=0.3)
     assert int(bench.model.crc_flips.sum()) == 0
+
+
+async def run_crc_mismatch_task(bench, rng, plan, target):
+    """L=2 task whose CRC checks all pass except at p_target, where path 0 misses by one
+    below the gate."""
+    scale = REC_MAX * plan.n
+    await bench.start(plan, 2, [0x4B1D], 1, Limit(0xFF, 0xFF), scale, 8)
+    gate = bench.model.gate
+    assert gate > 1, gate
+    for kind, leaf, info in pass_sequence(plan, rng):
+        if kind == PASS_INFO:
+            await bench.fork(leaf, [rng.randrange(2) for _ in range(2)], [0, 0],
+                             [rng.randrange(1, 128) for _ in range(2)], info)
+        elif kind == PASS_CRC:
+            hd = bench.expected_crc_bits(info.index, rng)
+            magnitude = [rng.randrange(gate, 128) for _ in range(2)]
+            if info.index == target:
+                assert bench.model.active[0]
+                hd[0] ^= 1
+                magnitude[0] = gate - 1
+            await bench.plain(PASS_CRC, leaf, hd, [0, 0], info, magnitude)
+        else:
+            await bench.plain(PASS_FROZEN, leaf, [0, 0], [rng.randrange(60) for _ in range(2)])
+    return await bench.final()
+
+
+@cocotb.test()
+async def crc_gate_tail(dut):
+    """A mismatch one below the gate is taken at the last CRC bit before the tail and kills
+    at the first tail bit and at p_8."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(SEED + 31)
+    for a in (12, 98, 99, 140):
+        plan = planner.dci_plan(a, 432)
+        tail = 3 if a <= 98 else 7
+        for target in (tail - 1, tail, 8):
+            result = await run_crc_mismatch_task(bench, rng, plan, target)
+            model = bench.model
+            where = f"A={a} p_{target}"
+            if target < tail:
+                assert model.crc_flips[target] == 1 and model.crc_kills.sum() == 0, where
+            else:
+                assert model.crc_kills[target] == 1 and model.crc_flips.sum() == 0, where
+            assert result["detected"], where
 
 
 @cocotb.test()

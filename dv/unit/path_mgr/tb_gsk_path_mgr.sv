@@ -14,6 +14,7 @@ module tb_gsk_path_mgr #(
     // task
     input  logic                                       start_i,
     input  logic [                gsk_pkg::NLog2W-1:0] n_log2_i,
+    input  logic [                    gsk_pkg::AW-1:0] a_i,
     input  logic [                 gsk_pkg::ListW-1:0] list_log2_i,
     input  logic [                gsk_pkg::ScaleW-1:0] scale_i,
     input  logic                                       limit_enable_i,
@@ -81,6 +82,7 @@ module tb_gsk_path_mgr #(
   always_comb begin
     task_cfg              = '0;
     task_cfg.n_log2       = n_log2_i;
+    task_cfg.a            = a_i;
     task_cfg.list_log2    = list_log2_i;
     task_cfg.scale        = scale_i;
     task_cfg.limit_enable = limit_enable_i;

@@ -31,6 +31,7 @@ TESTS = [
     "four_rnti_masks",
     "limit_kill",
     "crc_gate",
+    "crc_gate_tail",
     "offset_saturation",
     "cancel_and_restart",
     "random_passes",
