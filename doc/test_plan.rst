@@ -132,6 +132,15 @@ below).
        through the gate only below it
      - detected, gate on, rntis2, list 1
      -
+   * - ``test_crc_gate_tail``
+     - GATE_FACTOR 255 and L = 2 with one RNTI, AWGN codewords with A = 12,
+       98, 99 and 140 (E = 432). For each A the inputs are drawn until one
+       has a mismatch taken through the gate at the last CRC bit before the
+       tail (p_2, or p_6 for A from 99) and one gives a different record
+       when the model also gates the tail. At least two inputs of each kind
+       are required
+     - detected, gate on, limit on, list 2
+     -
    * - ``test_single_path_rule``
      - L = 1 with the limit on, at factors (0, 0) with GATE_FACTOR 255 and at
        the recommended factors with GATE_FACTOR at least 64, over noise and
@@ -231,6 +240,15 @@ runs in 3 min 53 s). Every result of every task was bit-exact to the model.
 and ``test_latency_target`` passed. The other core-level tests were not run
 on this tree.
 
+With the gate kept out of the tail (commit afe2733) we ran every core test
+on both builds (``python3 -m pytest -n 2 dv/unit/core``, 15 min 24 s). Every
+record was bit-exact to the model. 42 tests passed, and the four
+noise-fraction tests of each build that miss 60 % stayed expected failures.
+The tables here give that run. Against the run with the gate on every CRC
+bit, the recommended noise-only figures moved by at most 0.018, and the
+CRC-only figures and the latency did not move. ``test_crc_gate_tail`` was
+then run alone on both builds and passed.
+
 .. list-table::
    :header-rows: 1
 
@@ -253,19 +271,19 @@ on this tree.
      - small, recommended
      - small, CRC only
    * - AL1, A = 40
-     - 0.756, 0.745
+     - 0.747, 0.727
      - 0.728, 0.733
-     - 0.755, 0.726
+     - 0.749, 0.714
      - 0.695, 0.671
    * - AL2, A = 40
      - 0.740, 0.745
      - 0.762, 0.736
-     - 0.673, 0.718
+     - 0.672, 0.715
      - 0.699, 0.750
    * - AL4, A = 40
      - 0.706, 0.674
      - 0.805, 0.814
-     - 0.672, 0.665
+     - 0.672, 0.664
      - 0.755, 0.782
    * - AL8, A = 40
      - 0.335, 0.319
@@ -278,17 +296,17 @@ on this tree.
      - 0.375, 0.380
      - 0.781, 0.721
    * - AL4, A = 100
-     - 0.897, 0.916
+     - 0.894, 0.914
      - 0.896, 0.897
-     - 0.864, 0.877
+     - 0.863, 0.876
      - 0.839, 0.875
 
 AL8 and AL16 meet the 60 % target on both builds. AL1, AL2, AL4 and the
 A = 100 row miss it and are expected failures. At AL1 and in the A = 100 row
-the recommended setting costs more cycles than the CRC bits alone. The gate
-takes a mismatching CRC bit with a small abs(lambda) where the CRC-only
-decode is killed, which we expect to be the cause, but the gate and the
-limit were not measured apart. Each row rests on 24 candidates, and a run with ``GSK_LONG=1`` (300
+the recommended setting costs about as many cycles as the CRC bits alone, or
+more. The gate takes a mismatching CRC bit with a small abs(lambda) where
+the CRC-only decode is killed, which we expect to be the cause, but the gate
+and the limit were not measured apart. Each row rests on 24 candidates, and a run with ``GSK_LONG=1`` (300
 candidates a row) has not been made.
 
 Encoder unit testbench

@@ -99,20 +99,26 @@ make lint test coverage elab formal mutants
 ## Measured results
 
 Every figure below was measured by the make target named with it. Cycle
-counts come from Verilator simulation of the RTL. The RTL rows are those of
-the CI run at commit b5cbc1a (see CI below), at the recommended setting
-(BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32).
+counts come from Verilator simulation of the RTL, at the recommended setting
+(BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32). The latency and
+noise-only rows were measured at commit afe2733, where the path controller
+keeps the CRC gate out of the CRC bits after the last payload bit, by the
+tests named in them (`python3 -m pytest -n 2 dv/unit/core` and
+`python3 -m pytest -n 2 dv/top -k "latency or noise or limit"`). The other
+RTL rows are those of the CI run at commit b5cbc1a (see CI below), where the
+gate still acted on those bits. The other top-level tests, coverage, formal
+and mutants were not run again after the change.
 
 | figure | large | small | requirement | target |
 |---|---|---|---|---|
 | target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
 | same code, decoder core alone, task to result | 680 cycles | 781 cycles | | `make test` (`test_latency_target`) |
-| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.756 / 0.745 | 0.755 / 0.726 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) |
-| same, AL2 | 0.740 / 0.745 | 0.673 / 0.718 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) |
-| same, AL4 | 0.706 / 0.674 | 0.672 / 0.665 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) |
+| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.747 / 0.727 | 0.749 / 0.714 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) |
+| same, AL2 | 0.740 / 0.745 | 0.672 / 0.715 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) |
+| same, AL4 | 0.706 / 0.674 | 0.672 / 0.664 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) |
 | same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) |
 | same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) |
-| same, AL4 with A=100 | 0.897 / 0.916 | 0.864 / 0.877 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
+| same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
 | AL4 noise-only with CRC kills only, one / four RNTIs (other levels in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
 | busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / more than 0.55 dB | | at most 0.3 dB | `make bler` (gap part) |
@@ -129,7 +135,9 @@ gate kept out of the CRC bits after the last payload bit. At AL8 the
 fixed-point BLER is still 1.00 % at -6.75 dB, the last point of the grid,
 so only a bound is given. With the gate on every CRC bit the same run gave
 0.14 / 0.22 dB, and with the gate off and the limit at (13, 61) 0.38 /
-0.52 dB. The RTL rows above were measured with the gate on every CRC bit. Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
+0.52 dB. Against the CI run with the gate on every CRC bit, the RTL's
+noise-only rows moved by at most 0.018 and its latencies did not move.
+Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
 all detected (`make bler`, clean part, 20 each). The other figures of the
 model (noise-only cycles over every level, payload size, N and LLR scale, and
 the false-detection estimate) are in the microarchitecture specification,
@@ -412,8 +420,6 @@ level, but these stand between it and the release:
 
 - the noise-only cycle target, the BLER gap target and the false-detection
   target of the early termination (known issues);
-- the path controller's CRC gate, which still acts on the CRC bits after the
-  last payload bit;
 - one known hang, the crossed occasions of two regions on both rings (design
   review R1);
 - the layout runs: only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` pass
@@ -442,17 +448,6 @@ level, but these stand between it and the release:
   3.0 to 3.4 times that of GATE_FACTOR 0 at L=8, 4 and 2, above the factor
   of 2 that the architecture allows. No other rule or setting has been
   tried since.
-- The path controller still applies the CRC gate at the CRC bits after the
-  last payload bit, which the interface specification no longer allows, so
-  the RTL disagrees with the model wherever a mismatch there falls below
-  the gate. On the large build the path-manager tests `crc_gate` and
-  `random_passes` and the core tests `test_limit_ends` and
-  `test_noise_fraction_al16` fail for this reason (a path kept through a
-  tail bit that the model kills), while `test_crc_gate_boundary`,
-  `test_random_dci`, `test_noise_only`, `test_first_crc_kill_limited`,
-  `test_single_path_rule` and `test_noise_fraction_al8` pass. The other
-  core, top-level and small-build tests have not been run against the
-  changed model, and the RTL figures above were measured before the change.
 - The false-detection estimate is above the floating-point CA-SCL's by up
   to 2^(24-t), where t is the number of CRC bits after the last payload bit
   (21 for A up to 98, 17 above). This is the cost of killing at the
