@@ -1443,12 +1443,55 @@ the hard decision at a gated tail bit, so it undercounted, and the table
 under false detection above replaces it. These cycle figures were measured
 with the gate on every CRC bit.
 
-``python3 dv/bler/run_bler.py --parts floor`` (10,000 frames a point, every
-level), the 500-candidate noise part and the sweep's noise and kills parts
-were not run at the recommended setting with the gate, and the noise part
-was not run with the tail on the hard rule. At the machine's load
-during this work the floor part needs several hours and the noise part about
-an hour. ``python3 dv/bler/run_bler.py --parts clean`` detected all 20
+The floor part ran at 203578d, with the tail on the hard rule, for AL1 and
+AL2 (``python3 dv/bler/run_bler.py --parts floor --levels 1,2 --workers 2``,
+10,000 frames a point, 7,400 s). Each point compares the fixed-point BLER
+with the floating-point BLER 0.3 dB lower.
+
+.. list-table:: Floor part, AL1 and AL2, frame errors of 10,000
+   :header-rows: 1
+
+   * - level
+     - Es/N0 (dB)
+     - fixed point
+     - floating point 0.3 dB lower
+   * - AL1
+     - +3.25, +3.75, +4.25
+     - 51, 12, 2
+     - 127, 33, 6
+   * - AL1
+     - +4.75 to +6.25
+     - 0 at every point
+     - 0 at every point
+   * - AL2
+     - -1.00, -0.50
+     - 221, 77
+     - 319, 77
+   * - AL2
+     - +0.00, +0.50
+     - 18, 4
+     - 12, 4
+   * - AL2
+     - +1.00, +1.50, +2.00
+     - 3, 2, 0
+     - 0, 0, 0
+
+AL1 shows no floor. AL2 is above the shifted floating-point BLER at three
+points (+0.0, +1.0 and +1.5 dB), which by the floor criterion is a floor of
+the rule, although the counts above +0.5 dB are 3 and 2 frames. AL4, AL8
+and AL16 and the 500-candidate noise part were not run. On this machine a
+level of the floor part takes one to two hours with two workers.
+
+A second attempt at the gap target under the hard tail ran the gap part
+with three looser limits, (14, 68, 32), (18, 86, 32) and (255, 255, 32)
+(``python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting ...``
+at 203578d). It was stopped after the first four AL4 points, where all
+three settings lost exactly the frames that (11, 56, 32) lost (105, 70, 47
+and 25 of 2,000 from -4.75 to -4.0 dB). So the limit costs no frame there,
+and the loss against the floating-point decoder comes from the hard rule at
+the tail, which no limit setting can recover.
+
+``python3 dv/bler/run_bler.py --parts clean`` detected all 20
 noiseless codewords of each of AL8 and AL16 with A = 84 and 140 at
 N = 1,024, and the model tests detect one with A = 100 at each level
 (``test_n1024_clean_codeword_recommended``).
