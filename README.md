@@ -458,33 +458,41 @@ the other six cores during that run.
 
 This tree is not release 1.0. These stand between it and the release:
 
-- the noise-only cycle target, the BLER gap target and the false-detection
-  target of the early termination (known issues);
-- the layout runs: only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` pass
-  `make pnr`;
+- the noise-only cycle target, the BLER gap target and the BLER floor
+  check of the early termination (known issues);
+- the layout runs, most of which have not passed `make pnr` (Layout);
 - timing at 575 MHz before placement, which the host's descriptor check
   misses in the large `gsk_top`, and of the large core, which has not been
-  timed since d932aed.
+  timed since d932aed;
+- the stream hold-off that takes beats of a newer occasion's CCE early
+  (known issues).
 
 ## Known issues
 
 - The noise-only cycle target is missed at the recommended setting for AL1,
-  AL2 and AL4 with A=40 (0.67 to 0.76 of a full decode in the core tests) and
-  for AL4 with A=100 (0.86 to 0.92), on both builds (`test_noise_fraction`,
+  AL2 and AL4 with A=40 (0.67 to 0.75 of a full decode in the core tests) and
+  for AL4 with A=100 (0.86 to 0.91), on both builds (`test_noise_fraction`,
   `_al1`, `_al2`, `_a100` and the model's `test_noise_cycles_*` are expected
   failures). AL8 and AL16 meet it (0.31 to 0.40). The best noise-only path
   and the correct path near a level's crossing follow similar courses when
   both are divided by the LLR scale, so a limit that keeps the BLER stops
-  noise late. Two settings were tried to the end: (13, 61) with the hard CRC
-  rule, and (11, 56, 32) with the gate, which is the better of the two and is
-  recommended.
-- The BLER gap target is missed at the recommended setting since the CRC
-  gate was kept out of the CRC bits after the last payload bit: 0.38 dB at
-  AL4 and more than 0.55 dB at AL8 against 0.3 dB. With the gate on those
-  bits the gap was 0.14 / 0.22 dB, but the false-detection estimate was
-  3.0 to 3.4 times that of GATE_FACTOR 0 at L=8, 4 and 2, above the factor
-  of 2 that the architecture allows. No other rule or setting has been
-  tried since.
+  noise late.
+- The BLER gap target is missed since the CRC gate was kept out of the CRC
+  bits after the last payload bit: 0.38 dB at AL4 and more than 0.55 dB at
+  AL8 against 0.3 dB (`make bler`, gap part, at 203578d). With the gate on
+  those bits the gap was 0.14 / 0.22 dB, but the false-detection estimate
+  was 3.0 to 3.4 times that of GATE_FACTOR 0 at L=8, 4 and 2, above the
+  factor of 2 that the architecture allows. A second attempt with three
+  looser limits lost exactly the same frames at every AL4 point it ran, so
+  the loss comes from the hard tail and not from the limit. The recommended
+  word 3 (11, 56, 32) was chosen with the gate on the tail and is kept as
+  provisional (interface specification, decode descriptor).
+- The floor part of `make bler` ran for AL1 and AL2 only (at 203578d). AL2
+  is above the floating-point BLER 0.3 dB lower at three points (18 against
+  12, 3 against 0 and 2 against 0 frame errors of 10,000 at +0.0, +1.0 and
+  +1.5 dB), a floor of the rule by the check's criterion. AL4, AL8, AL16 and
+  the 500-candidate noise part have not been run with the tail on the hard
+  rule.
 - The false-detection estimate is above the floating-point CA-SCL's by up
   to 2^(24-t), where t is the number of CRC bits after the last payload bit
   (21 for A up to 98, 17 above). This is the cost of killing at the
@@ -492,10 +500,22 @@ This tree is not release 1.0. These stand between it and the release:
   is 4.2e-7, 3.6e-6 and 3.9e-5 for A=40, 84 and 140 (AL4), against 4.8e-7,
   and four RNTIs give four times that. No false detection was counted at
   the recommended setting.
-- The BLER floor check (`make bler`, floor part, 10,000 frames a point for
-  every level) and the 500-candidate noise part have not been run at the
-  recommended setting, so the absence of a floor above the crossing is not
-  confirmed.
+- One or two beats of a newer occasion's CCE are taken before the release
+  of the current occasion when they follow its last beat back to back, and
+  `tready` then drops inside that CCE until the release. The specification
+  asks for the hold-off on the first beat. The ingest's input register
+  slice takes the beats before the first-beat decision is made, and
+  deciding at the port would put the tag compare and slot lookup on the
+  path to `tready` (review row RV6, `test_top_force_race` is an expected
+  failure). No data is lost.
+- A CCE of a region that is refused as overlapping, or has CCE_COUNT 0, is
+  sorted by its tag first in the RTL: a current tag is malformed, an older
+  one stale and a newer one held off until FORCE. The specification calls it
+  malformed whatever its tag, and the occasion model follows the
+  specification. No test sends such a CCE with an older or newer tag.
+- An abort closes the ring's part only of the occasions current when it
+  starts. Closing jobs of later occasions that the abort withdrew must be
+  posted again after re-enable, or the region waits for FORCE.
 - The large `gsk_top` at 78880e5, timed with its cores as black boxes,
   misses 575 MHz before placement by 59.0 ps on the host fetch's descriptor
   check (`u_host.u_fetch/ring_q` to `max_a_q`). The large core has not been
@@ -513,8 +533,9 @@ This tree is not release 1.0. These stand between it and the release:
   unit's own tree.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
-- The reduced configuration misses 575 MHz by 137.8 ps before placement on
-  rate recovery's output order (16bb41c).
+- The reduced configuration missed 575 MHz by 137.8 ps before placement on
+  rate recovery's output order at 16bb41c, before that path was registered
+  (da5e2a2). It has not been synthesized again since.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
   with the block. Responses that arrive after the reset are not defined by the
   specification.
