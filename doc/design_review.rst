@@ -830,8 +830,7 @@ and AL4 with A = 40 at -4.25 dB unless a row says otherwise.
 
 Not covered by this review: the BLER gap with the gate at 2,000 frames a
 point, direct false-detection counts with the limit on (the rates are too
-low to count in the time), the noise-only cycle figures (E1 stays open), the
-interface text for GATE_FACTOR, which word 3 still lists as reserved, and
+low to count in the time), the noise-only cycle figures (E1 stays open) and
 the gate's interaction with normalization beyond the existing tests.
 
 Review of the occasion rules
@@ -1020,7 +1019,9 @@ interface specification.
      - minor
      - REGION_RELEASE carries OCCASION [15:8], and FORCE acts only when it
        equals the counter as the write is taken.
-     - top ``test_top_force_race``
+     - top ``test_top_force_race``, an expected failure: FORCE by occasion
+       behaves as specified, but the stream takes one or two beats of the
+       newer CCE before the release (known issues)
    * - RV7
      - The recovery for a ring left disabled clears its RING_MASK bit while
        the other ring's jobs name the region, which the rule for region
@@ -1030,3 +1031,115 @@ interface specification.
        effect for the release from the next cycle. A bit is set only while
        no job names the region.
      - top ``test_top_ring_mask_recovery``
+
+Review of the CRC gate kept out of the tail
+-------------------------------------------
+
+The corrected false-detection estimate put the gate on every CRC bit at 3.0
+to 3.4 times the estimate of GATE_FACTOR 0, so the gate was kept out of the
+CRC bits after the last payload bit. That rule was reviewed before its RTL
+by a reviewer with no part in it, from the requirements, the changed
+specifications and the model. The tail was checked against the TS 38.212
+input interleaver for every K from 36 to 164 (p_3 to p_23 for A up to 98,
+p_7 to p_23 above), over 1,924 plans of n_max 9 and 10, and the estimate's
+figures against the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - G1
+     - The recommended word 3 (11, 56, 32) was chosen while the gate acted
+       on the tail. With the tail on the hard rule it loses 5.25 % of frames
+       against 3.50 % at the first AL4 point, so the text that called it the
+       setting that holds the BLER no longer held.
+     - serious
+     - The interface specification calls the values provisional. A second
+       attempt with looser limits lost the same frames, so the gap stays a
+       listed miss.
+     - ``make bler`` gap part at 203578d, and the sweep of three looser
+       limits (microarchitecture specification)
+   * - G2
+     - No directed test set a mismatch below the gate on both sides of the
+       tail boundary, so the path controller, which still gated the tail,
+       passed every gate test.
+     - serious
+     - The path controller counts payload passes against A and forces the
+       gate to 0 once all are decided, which equals the tail by
+       construction.
+     - path manager ``crc_gate_tail`` and core ``test_crc_gate_tail`` (A =
+       12, 98, 99 and 140), both failing on the old path controller
+   * - G3
+     - A sentence of this document still said that word 3 lists GATE_FACTOR
+       as reserved.
+     - minor
+     - Removed.
+     - none (text)
+
+Review of the abort's closing of occasions
+------------------------------------------
+
+Building the occasion release showed that a region whose RING_MASK holds
+only an aborted ring was released every few cycles for as long as ABORT read
+1, because each release carried the ring's closed part into the next
+occasion, so its counter ran far ahead of the demapper's tags. The changed
+rule (the carry only beside a ring that is not aborting) was reviewed before
+its RTL by a reviewer with no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - AB1
+     - Region on both rings. The urgent ring posts an empty closing job for
+       each of occasions 5 to 21 and the normal ring aborts at 5 with its
+       completion ring full. Each release carries the normal ring's closed
+       part to the next occasion and each empty job resolves at once, so the
+       counter reaches 21 while the stream is at tag 6, which then reads as
+       newer and is held off.
+     - serious
+     - An abort closes the ring's part of the occasions current when it
+       starts and of no later one. A later occasion waits for the ring's
+       closing job after re-enable, or for FORCE.
+     - top ``test_top_ring_abort`` and ``test_top_occasion_abort_closing_ring``
+       (counters against the model), scheduler unit tests of the abort start
+   * - AB2
+     - An engine soft reset during the abort advanced the region and the
+       abort then closed the new occasion again, two steps for one abort.
+     - minor
+     - The abort start is one event, taken on the block reset, and an abort
+       that starts while the engine is held closes nothing.
+     - scheduler unit test of an abort across the engine reset
+   * - AB3
+     - An abort that starts in the cycle of a release left it open which
+       occasion's part it closes.
+     - minor
+     - It closes the part of the occasion current after that step.
+     - scheduler unit test of an abort in the cycle of a release
+   * - AB4
+     - A release in the cycle in which ABORT clears left the carry open.
+     - minor
+     - No carry is left (AB1).
+     - none
+   * - AB5
+     - A failed record write during the ring's own abort counted as a new
+       start and released a single-ring region a second time.
+     - minor
+     - The abort level stays high through it, so no new start is seen.
+     - none
+   * - AB6
+     - Abort and re-enable still said the part is closed while ABORT reads 1.
+     - minor
+     - Ring priority, Abort and re-enable and Fatal stop now say when the
+       abort starts.
+     - none (text)
