@@ -42,6 +42,7 @@ module gsk_host #(
     input  logic                     job_done_valid_i,
     output logic                     job_done_ready_o,
     output logic      [NumRings-1:0] ring_abort_o,
+    output logic      [NumRings-1:0] abort_start_o,
 
     // accepted decode jobs not yet taken by the scheduler
     output logic [NumRings-1:0]                       held_valid_o,
@@ -174,6 +175,7 @@ module gsk_host #(
   end
 
   assign ring_abort_o       = aborting;
+  assign abort_start_o      = abort_start;
   assign engine_clamp_o     = clamp;
   assign region_cfg_o       = region_cfg;
   assign region_ring_mask_o = region_ring_mask;

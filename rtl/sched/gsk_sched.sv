@@ -70,6 +70,7 @@ module gsk_sched
     // Recovery controller and host
     input  logic [   NumRings-1:0] flush_i,
     input  logic [   NumRings-1:0] ring_abort_i,
+    input  logic [   NumRings-1:0] abort_start_i,
     input  logic [NumJobSlots-1:0] watchdog_i,
     input  logic                   isolate_i,
     output logic [NumJobSlots-1:0] job_active_o,
@@ -116,6 +117,7 @@ module gsk_sched
       .job_i            (job_i),
       .flush_i          (flush_i),
       .ring_abort_i     (ring_abort_i),
+      .abort_start_i    (abort_start_i),
       .watchdog_i       (watchdog_i),
       .isolate_i        (isolate_i),
       .region_cfg_i     (region_cfg_i),

@@ -19,6 +19,7 @@ module gsk_sched_jobs
     // Recovery requests
     input logic [   NumRings-1:0] flush_i,
     input logic [   NumRings-1:0] ring_abort_i,
+    input logic [   NumRings-1:0] abort_start_i,
     input logic [NumJobSlots-1:0] watchdog_i,
     input logic                   isolate_i,
 
@@ -521,6 +522,7 @@ module gsk_sched_jobs
       .release_o      (release_o),
       .region_clear_o (region_clear_o),
       .ring_abort_i   (ring_abort_i),
+      .abort_start_i  (abort_start_i),
       .job_valid_i    (valid_q),
       .job_region_i   (job_region),
       .job_occasion_i (job_occasion),

@@ -16,6 +16,7 @@ module gsk_sched_release
 
     // Rings
     input logic [NumRings-1:0] ring_abort_i,
+    input logic [NumRings-1:0] abort_start_i, // first cycle of the abort, block reset
 
     // Jobs in the scheduler slots
     input logic [NumJobSlots-1:0]              job_valid_i,
@@ -47,30 +48,40 @@ module gsk_sched_release
   end
 
   // CLOSING STATE
+  logic [NumRegions-1:0][NumRings-1:0] job_closing;
   logic [NumRegions-1:0][NumRings-1:0] closing_set;
   logic [NumRegions-1:0][NumRings-1:0] closed_q;
   logic [NumRegions-1:0]               release_q;
 
   always_comb begin
-    closing_set = '0;
+    job_closing = '0;
     for (int unsigned j = 0; j < NumJobSlots; j++) begin
-      if (job_closing_i[j]) closing_set[job_region_i[j]][j/JobsPerRing] = 1'b1;
+      if (job_closing_i[j]) job_closing[job_region_i[j]][j/JobsPerRing] = 1'b1;
     end
+  end
+
+  // An abort closes its ring's part once, at its start. The start pulse is kept on the block
+  // reset, so an engine reset during the abort does not repeat it. A pulse that comes while
+  // the engine is clamped is dropped like the releases.
+  for (genvar r = 0; r < NumRegions; r++) begin : gen_closing_set
+    assign closing_set[r] = job_closing[r] |
+        (abort_start_i & ring_mask_i[r] & {NumRings{!isolate_i}});
   end
 
   // In the cycle of a release the counter still shows the old occasion, so bits set then
   // belong to it and are dropped. In the cycle after a step the counter shows the new one, so
-  // bits set then are kept. An abort in progress closes the new occasion's part at once.
+  // bits set then are kept, and an abort that starts with the step closes the new occasion.
+  // Nothing is carried into the next occasion.
   for (genvar r = 0; r < NumRegions; r++) begin : gen_closing
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         closed_q[r] <= '0;
       end else if (release_q[r] && !occ_changed[r]) begin
-        closed_q[r] <= ring_abort_i;
+        closed_q[r] <= '0;
       end else if (occ_changed[r]) begin
-        closed_q[r] <= closing_set[r] | ring_abort_i;
+        closed_q[r] <= closing_set[r];
       end else begin
-        closed_q[r] <= closed_q[r] | closing_set[r] | ring_abort_i;
+        closed_q[r] <= closed_q[r] | closing_set[r];
       end
     end
   end
@@ -134,6 +145,29 @@ module gsk_sched_release
     release_spacing_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         release_o[r] |=> !release_o[r] ##1 !release_o[r]);
+  end
+
+  // A region whose mask holds only aborting rings is released at most once per abort,
+  // unless a job of the region closes a part again.
+  logic [NumRegions-1:0] abort_only;
+  logic [NumRegions-1:0] abort_released_q;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : gen_abort_bound
+    assign abort_only[r] = (ring_mask_i[r] != '0) && ((ring_mask_i[r] & ~ring_abort_i) == '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        abort_released_q[r] <= 1'b0;
+      end else if (!abort_only[r] || (job_closing[r] != '0)) begin
+        abort_released_q[r] <= 1'b0;
+      end else if (release_o[r]) begin
+        abort_released_q[r] <= 1'b1;
+      end
+    end
+
+    abort_release_once_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_o[r] && abort_only[r] |-> !abort_released_q[r]);
   end
 
   no_release_while_isolated_a :

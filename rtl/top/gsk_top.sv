@@ -205,6 +205,7 @@ module gsk_top
   gsk_host_pkg::gsk_job_done_t host_done;
   logic host_done_valid;
   logic [NumRings-1:0] ring_abort;
+  logic [NumRings-1:0] abort_start;
   logic [NumRings-1:0] held_valid;
   logic [NumRings-1:0][RegionW-1:0] held_region;
   logic [NumRings-1:0][OccW-1:0] held_occasion;
@@ -260,6 +261,7 @@ module gsk_top
       .job_done_valid_i    (host_done_valid && !clamp),
       .job_done_ready_o    (job_done_ready),
       .ring_abort_o        (ring_abort),
+      .abort_start_o       (abort_start),
       .held_valid_o        (held_valid),
       .held_region_o       (held_region),
       .held_occasion_o     (held_occasion),
@@ -620,6 +622,7 @@ module gsk_top
       .rr_done_i        (rr_done),
       .flush_i          (flush),
       .ring_abort_i     (ring_abort),
+      .abort_start_i    (abort_start),
       .watchdog_i       (watchdog),
       .isolate_i        (clamp),
       .job_active_o     (job_active),

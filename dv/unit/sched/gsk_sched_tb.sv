@@ -88,6 +88,8 @@ module gsk_sched_tb
   logic             [    SeqW-1:0] job_seq           [NumJobSlots];
   /* verilator lint_on UNUSEDSIGNAL */
   gsk_rr_rsp_t                     rr_rsp;
+  logic             [NumRings-1:0] ring_abort_q;
+  logic             [NumRings-1:0] abort_start;
 
   /* verilator lint_off BLKSEQ */
   always @(negedge rst_ni) reset_seen = 1'b1;
@@ -101,6 +103,18 @@ module gsk_sched_tb
   assign job_ready_o = {job_ready[1], job_ready[0]};
   assign rr_rsp.llr_error = rr_llr_error_i;
   assign rr_rsp.scale = rr_scale_i;
+
+  // ABORT START
+  // The host raises the start pulse in the first cycle that ABORT reads 1.
+  always_ff @(posedge clk_i or negedge sched_rst_n) begin
+    if (!sched_rst_n) begin
+      ring_abort_q <= '0;
+    end else begin
+      ring_abort_q <= ring_abort_i;
+    end
+  end
+
+  assign abort_start = ring_abort_i & ~ring_abort_q;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_region
     assign region_cfg[r] = region_cfg_i[r];
@@ -168,6 +182,7 @@ module gsk_sched_tb
       .rr_done_i        (rr_rsp),
       .flush_i          (flush_i),
       .ring_abort_i     (ring_abort_i),
+      .abort_start_i    (abort_start),
       .watchdog_i       (watchdog_i),
       .isolate_i        (isolate_i),
       .job_active_o     (job_active_o),
