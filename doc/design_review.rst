@@ -1111,21 +1111,24 @@ its RTL by a reviewer with no part in it.
      - An abort closes the ring's part of the occasions current when it
        starts and of no later one. A later occasion waits for the ring's
        closing job after re-enable, or for FORCE.
-     - top ``test_top_ring_abort`` and ``test_top_occasion_abort_closing_ring``
-       (counters against the model), scheduler unit tests of the abort start
+     - scheduler unit test ``abort_closes_ring`` (one release for an abort
+       that outlasts it), model tests of the abort, top
+       ``test_top_occasion_abort_closing_ring`` against the model, and the
+       assertion ``abort_release_once_a``
    * - AB2
      - An engine soft reset during the abort advanced the region and the
        abort then closed the new occasion again, two steps for one abort.
      - minor
      - The abort start is one event, taken on the block reset, and an abort
-       that starts while the engine is held closes nothing.
-     - scheduler unit test of an abort across the engine reset
+       that starts while the engine soft reset runs closes nothing.
+     - assertion ``abort_release_once_a`` in ``gsk_sched_release``; no test
+       starts an abort during the engine reset
    * - AB3
      - An abort that starts in the cycle of a release left it open which
        occasion's part it closes.
      - minor
      - It closes the part of the occasion current after that step.
-     - scheduler unit test of an abort in the cycle of a release
+     - none: no test places the abort in the cycle of a release
    * - AB4
      - A release in the cycle in which ABORT clears left the carry open.
      - minor

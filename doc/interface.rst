@@ -1836,9 +1836,9 @@ for it end STALE_OCCASION.
 A ring abort or a fatal stop closes that ring's part of every region's
 current occasion when it starts, at the write of ABORT or at the failed
 job-record write, and of no later occasion. An abort that starts in the
-cycle of a release, a FORCE or the engine-reset advance closes the part of
-the occasion current after that step. An abort that starts while the engine
-soft reset holds the engine (edges 1 to 25) closes nothing. A later occasion
+cycle of a release or a FORCE closes the part of the occasion current after
+that step. An abort that starts while the engine soft reset runs (from the
+advance in the cycle before edge 1 to edge 25) closes nothing. A later occasion
 waits for the ring's own closing job, which software posts again after
 re-enable, or for FORCE. So an abort advances a region's counter at most
 once, and the counter never runs ahead of the stream. The withdrawn jobs of

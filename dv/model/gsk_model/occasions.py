@@ -385,7 +385,9 @@ class Block:
 
     def _fatal(self, ring):
         """A job-record write failed: the ring stops, its accepted jobs leave without a
-        record and its part of every current occasion is closed."""
+        record and its part of every current occasion is closed, unless the ring was
+        already aborting."""
+        starts = not ring.aborting
         for job in ring.accepted:
             if job.state != RESOLVED:
                 job.status = JOB_ABORTED
@@ -397,7 +399,8 @@ class Block:
         ring.enabled = False
         ring.fatal = True
         ring.aborting = True
-        self._close_ring(ring.index)
+        if starts:
+            self._close_ring(ring.index)
 
     def _abort_end(self, ring):
         ring.aborting = False
@@ -430,13 +433,12 @@ class Block:
         self._advance(index, cause, occasion)
 
     def _advance(self, index, cause, occasion=None):
-        """A ring that is aborting keeps its part of the next occasion closed."""
+        """An abort closes only the occasions current at its start, so no part is carried."""
         region = self.regions[index]
         occasion = region.counter if occasion is None else occasion
         region.counter = (region.counter + 1) % (1 << OCCASION_BITS)
         region.valid = set()
-        region.closed = {ring.index for ring in self.rings
-                         if ring.aborting and (region.ring_mask >> ring.index) & 1}
+        region.closed = set()
         self.releases.append((index, occasion, cause))
 
 

@@ -381,7 +381,10 @@ def test_tag_classes():
     assert occasions.older(128, 0) and not occasions.older(127, 0)
 
 
-def test_abort_window_closes_the_next_occasion():
+def test_abort_closes_only_the_occasion_current_at_its_start():
+    """The abort closes the urgent ring's part of occasion 1 and carries nothing into
+    occasion 2, which waits for the urgent ring's own closing job (this case carried the
+    part before the abort rule was narrowed)."""
     block = _block({0: (0, 4)})
     block.set_cpl_space(URGENT, 0)
     held = block.post(URGENT, Job(0, 0, [(0,)], last=True))
@@ -390,22 +393,42 @@ def test_abort_window_closes_the_next_occasion():
     block.settle()
     assert held.state == occasions.RESOLVED and block.regions[0].counter == 1
 
-    # ABORT stays 1 while the held record waits for space, so occasion 1 is closed as well
+    # ABORT stays 1 while the held record waits for space
     block.abort(URGENT)
     block.post(NORMAL, Job(0, 1, [], last=True))
     block.settle()
     assert block.rings[URGENT].aborting and block.regions[0].counter == 2
-    assert URGENT in block.regions[0].closed
+    assert block.regions[0].closed == set()
+    block.post(NORMAL, Job(0, 2, [], last=True))
+    block.settle()
+    assert block.regions[0].counter == 2 and block.regions[0].closed == {NORMAL}
     block.consume(URGENT)
     block.settle()
     assert held.status == JOB_ABORTED and other.status == OK
     assert not block.rings[URGENT].aborting
 
-    # the closing state set in the window lasts until occasion 2 is released
-    assert block.regions[0].closed == {URGENT}
-    block.post(NORMAL, Job(0, 2, [], last=True))
+    # re-enabled, the urgent ring closes occasion 2 itself
+    block.enable(URGENT)
+    block.post(URGENT, Job(0, 2, [], last=True))
     block.settle()
     assert block.regions[0].counter == 3 and block.regions[0].closed == set()
+
+
+def test_abort_of_the_only_ring_releases_once():
+    """A region on the aborted ring alone advances once, however long ABORT reads 1."""
+    block = _block({0: (0, 4)}, {0: 1 << URGENT})
+    block.set_cpl_space(URGENT, 0)
+    held = block.post(URGENT, Job(0, 0, [(0,)], last=True))
+    _send(block, [(0, c, 0) for c in range(4)])
+    block.settle()
+    assert held.state == occasions.RESOLVED and block.regions[0].counter == 1
+    block.abort(URGENT)
+    for _ in range(5):
+        block.settle()
+    assert block.rings[URGENT].aborting and block.regions[0].counter == 2
+    block.consume(URGENT)
+    block.settle()
+    assert held.status == JOB_ABORTED and block.regions[0].counter == 2
 
 
 def first_cce_order(stream):

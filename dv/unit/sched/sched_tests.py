@@ -716,8 +716,8 @@ async def closing_per_ring(dut):
 
 @cocotb.test()
 async def abort_closes_ring(dut):
-    """An abort closes its ring's part of the current occasion, and of the next one when the
-    region is released during the abort, and no further."""
+    """An abort closes its ring's part of the occasion current at its start and of no later
+    one, even when the region is released while the abort goes on."""
     env = await setup(dut)
     region = 3
     env.ring_mask[region] = 0b11
@@ -748,19 +748,13 @@ async def abort_closes_ring(dut):
     env.flush = 0
     await env.run(20)
 
-    # Released during the abort, so ring 0's part of occasion 1 is closed as well.
+    # Occasion 1 began during the abort, but ring 0 must still close it itself.
     close_h = Job(ring=1, seq=3, cands=[], sizes=[20], region=region, occasion=1, last=True)
     env.add_job(close_h)
-    await env.run(300, until=lambda: len(env.releases) >= 2)
-    assert len(release_cycles(env, region)) == 2, env.releases
-
-    # Occasion 2 began after the abort ended, so ring 0 must close it again.
-    close_i = Job(ring=1, seq=4, cands=[], sizes=[20], region=region, occasion=2, last=True)
-    env.add_job(close_i)
     await env.run(400)
     finish(env)
-    assert len(release_cycles(env, region)) == 2, env.releases
-    assert env.occasion[region] == 2, env.occasion
+    assert len(release_cycles(env, region)) == 1, env.releases
+    assert env.occasion[region] == 1, env.occasion
     for job in (close_g, close_h, close_i):
         assert env.done_of(job.ring, job.seq)[0][3] == JOB_OK, env.job_dones
 
