@@ -48,6 +48,11 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   not), occasion tags, SECDED candidate buffer with background scrubbing
   (passes counted in `CNT_SCRUB_PASSES`) and error injection at any bit of the
   code word.
+- Occasion release across both rings: a ring mask per region, a closing job
+  per ring of the mask (which may carry no candidate), overlapping regions
+  refused, occasion counters that survive the engine soft reset, and a FORCE
+  that names the occasion it releases. Jobs posted in the order of their
+  occasions' last CCEs on the stream never wait on each other.
 - Blind search over candidates and payload sizes, shared rate recovery and
   planning, least-loaded dispatch to the cores, withdrawal after a detection.
 - Min-sum SCL with rate-0, repetition, rate-1 and SPC nodes, lock-step
