@@ -28,8 +28,6 @@ PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/
                  GSK_SYN_BUILD=$(GSK_SYN_BUILD) GSK_SYN_FLIST="$(GSK_SYN_FLIST)" \
                  NUM_CORES=$(PNR_CORES)
 PNR_NAME      := $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
-# Clock tree insertion delay of a unit between the corners, in ps, for the port delays
-PNR_IO_LATENCY ?= 120
 
 ifeq ($(GSK_SYN_TOP),gsk_top)
 NETLISTS      := $(CORE_NETLIST) $(RESULTS)/1_2_yosys.v
@@ -62,7 +60,7 @@ sta:
 
 pnr:
 	mkdir -p $(PNR_WORK)
-	TMPDIR=/tmp GSK_IO_LATENCY=$(PNR_IO_LATENCY) $(PNR_FLOW) finish
+	TMPDIR=/tmp $(PNR_FLOW) finish
 	$(MAKE) pnr-check
 
 pnr-check:

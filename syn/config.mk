@@ -35,6 +35,13 @@ export MACRO_PLACE_HALO   = 2 2
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
 
+# Rate recovery's reorder and gather multiplexers left 2,763 violations in
+# detailed routing at the common density, so its cells are spread wider.
+ifeq ($(GSK_SYN_TOP),gsk_rate_recovery)
+export CORE_UTILIZATION   = 30
+export PLACE_DENSITY      = 0.45
+endif
+
 # LAYOUT
 export POST_FINAL_REPORT_TCL = $(GSK_ROOT)/syn/pnr_report.tcl
 # Hold is repaired on estimated wires, so it keeps a margin for the routed ones.

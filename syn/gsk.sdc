@@ -13,24 +13,30 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set io_max [expr {$clk_period / 3.0}]
 set io_min 20
 
-# Port delays refer to a virtual clock whose latency stands for the insertion
-# delay that the neighbouring flops share with ours. It is zero while the
-# clock is ideal. The layout flow sets GSK_IO_LATENCY to a unit's tree delay
-# between the corners, because against a zero latency every input would need
-# about 100 ps of hold buffering once the tree is built.
-set io_latency 0
-if {[info exists ::env(GSK_IO_LATENCY)]} {
-  set io_latency $::env(GSK_IO_LATENCY)
+# Port delays are referenced to the clock pin of one of the unit's own flops,
+# because the neighbouring flops share its insertion delay. The reference
+# follows the unit's tree at each corner once the tree is built and is zero
+# while the clock is ideal, which a source latency on a virtual clock cannot
+# do with one value for both corners. A flop at the top of the hierarchy is
+# preferred, so the pin name reads back from the flow's written constraints.
+set io_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend io_pins [get_full_name $pin]
 }
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $io_latency [get_clocks clk_io]
-set_clock_uncertainty -setup 50 [get_clocks clk_io]
-set_clock_uncertainty -hold 20 [get_clocks clk_io]
+set io_pins [lsort $io_pins]
+set io_reference [lindex $io_pins 0]
+foreach pin $io_pins {
+  if {[regexp -all / $pin] == 1} {
+    set io_reference $pin
+    break
+  }
+}
+set io_reference [get_pins $io_reference]
 
-set_input_delay -max $io_max -clock clk_io [all_inputs -no_clocks]
-set_input_delay -min $io_min -clock clk_io [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk_io [all_outputs]
-set_output_delay -min $io_min -clock clk_io [all_outputs]
+set_input_delay -max $io_max -clock clk -reference_pin $io_reference [all_inputs -no_clocks]
+set_input_delay -min $io_min -clock clk -reference_pin $io_reference [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk -reference_pin $io_reference [all_outputs]
+set_output_delay -min $io_min -clock clk -reference_pin $io_reference [all_outputs]
 
 # EXCEPTIONS
 # rst_ni asserts asynchronously and is released by a synchronizer in the

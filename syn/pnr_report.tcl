@@ -9,6 +9,18 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CLOCK TREE
+# Shortest and longest insertion delay per corner, from the rising edge, which is reported first.
+foreach corner $::env(CORNERS) {
+  with_output_to_variable tree [list report_clock_latency -clocks clk -scenes $corner]
+  foreach line [split $tree "\n"] {
+    if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+) latency$} $line -> shortest longest]} {
+      puts $report [format "latency %s %.2f %.2f" $corner $shortest $longest]
+      break
+    }
+  }
+}
+
 # UNROUTED NETS
 # A signal net with two or more pins and no wire is open.
 set unrouted 0
