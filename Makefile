@@ -88,6 +88,9 @@ PNR_UNITS := gsk_err_ctrl gsk_dma gsk_cand_buf gsk_rate_recovery gsk_planner gsk
 PNR_REDUCED := gsk_rate_recovery gsk_planner gsk_sequencer gsk_psum gsk_node_unit \
                gsk_enc_rm gsk_path_ctrl gsk_enc_front gsk_step_engine
 
+# The candidate buffer's detailed routing passed 10 GB on four threads, so it runs on two.
+PNR_TWO_THREADS := gsk_cand_buf
+
 pnr_build = $(if $(filter $(1),$(PNR_REDUCED)),reduced,large)
 
 pnr:
@@ -97,7 +100,8 @@ pnr:
 
 pnr-%:
 	$(MAKE) -C syn pnr GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
-	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*)
+	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*) \
+	  $(if $(filter $*,$(PNR_TWO_THREADS)),PNR_CORES=2)
 
 pnr-check-%:
 	$(MAKE) -C syn pnr-check GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \

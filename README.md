@@ -241,15 +241,16 @@ report or section fails the run. `make pnr-<unit>` lays out one unit and
 `make pnr-check-<unit>` checks a finished run again.
 
 Every port has separate minimum (20 ps) and maximum (a third of the period)
-input and output delays. They refer to a virtual clock whose latency stands
-for the clock tree insertion delay that the neighbouring flops share with the
-unit's own. Synthesis keeps that latency at zero, where the clock is ideal.
-The layout sets it to 120 ps (`PNR_IO_LATENCY`), which lies between the
-insertion delays of `gsk_dma` at the fast corner (86 to 106 ps) and
-at the slow corner (140 to 164 ps). Against a zero latency every input of
-`gsk_dma` needed about 100 ps of hold buffering after the tree was built, and
-the flow stopped at its buffer limit in the clock tree step. `rst_ni` keeps
-its false path.
+input and output delays. They are referenced to the clock pin of one of the
+unit's own flops (`-reference_pin`), because the neighbouring flops share its
+insertion delay. Before the clock tree is built that reference is zero, as in
+synthesis. Afterwards it follows the unit's own tree at each corner, which
+one source latency on a virtual clock could not do for both corners. The
+runs up to 16bb41c used such a virtual clock at 120 ps for every unit. That
+left the outputs of `gsk_cand_buf` 264 ps too tight at the slow corner,
+where its tree reaches 384 ps. `rst_ni` keeps its false path. The sign-off
+report gives the shortest and longest insertion delay of each corner, and
+the check fails without them.
 
 Units up to 40,000 cells are laid out whole at the large build. Larger units
 are laid out at the reduced configuration (`gsk_pkg::GskCfgReduced`: L=2,
@@ -283,14 +284,16 @@ Results of `make pnr` so far. Run time is the sum of the flow's steps and
 peak memory the largest of any step, both from the flow's logs, on a shared
 8-core machine with other builds running beside it.
 
-| unit | build | cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC | unrouted | run time | peak memory | result | tree |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `gsk_dma` | large | 8,779 | 1,103.6 | +190.0 / +24.2 | +384.8 / +3.7 | 0 | 0 | 36.6 min | 3.46 GB | pass | 5206641 |
-| `gsk_err_ctrl` | large | 2,010 | 235.0 | +607.5 / +35.2 | +821.6 / +15.1 | 0 | 0 | 5.8 min | 1.86 GB | pass (second run) | 6b6cc55 |
-| `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
-| `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
-| `gsk_planner` | reduced | 24,622 | 3,048.7 | +374.2 / +63.6 | +898.9 / +21.8 | 0 | 0 | 48.0 min | 7.86 GB | pass | f814cc6 |
-| `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
+| unit | build | cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | clock tree WC / BC (ps) | DRC | unrouted | run time | peak memory | result | tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `gsk_dma` | large | 8,779 | 1,103.6 | +190.0 / +24.2 | +384.8 / +3.7 | not recorded | 0 | 0 | 36.6 min | 3.46 GB | pass | 5206641 |
+| `gsk_err_ctrl` | large | 2,010 | 235.0 | +607.5 / +35.2 | +821.6 / +15.1 | not recorded | 0 | 0 | 5.8 min | 1.86 GB | pass (second run) | 6b6cc55 |
+| `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | not recorded | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
+| `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | up to 384 / not recorded | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
+| `gsk_planner` | reduced | 24,622 | 3,048.7 | +374.2 / +63.6 | +898.9 / +21.8 | not recorded | 0 | 0 | 48.0 min | 7.86 GB | pass | f814cc6 |
+| `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
+| `gsk_sequencer` | reduced | 1,179 | 122.9 | +93.5 / +49.5 | +327.7 / +14.7 | 86 to 96 / 43 to 48 | 0 | 0 | 19.0 min | 1.58 GB | pass, port clock at 120 ps | 16bb41c |
+| `gsk_psum` | reduced | 3,750 | 479.3 | +350.5 / +50.7 | +478.0 / +24.1 | 132 to 151 / 66 to 77 | 0 | 0 | 24.0 min | 2.38 GB | pass | 758e591 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -310,15 +313,19 @@ too tight.
 The `gsk_rate_recovery` run was stopped in its second detailed-routing pass,
 with 2,763 violations left at 60 % of it, so it has no final figures either.
 The `gsk_planner` run at the reduced configuration passed on the tree with
-the scaled limit, on four threads pinned away from a CI run.
+the scaled limit, on four threads pinned away from a CI run. The
+`gsk_sequencer` run passed with the port clock still at 120 ps. Its
+sign-off report already came from the report script of 758e591, which only
+adds the tree's insertion delay. `gsk_psum` is the first unit laid out with
+the port delays on its own flop, and it passed.
 
 Not laid out to the end yet, with the command for each: `make
-pnr-gsk_cand_buf` (second run, with `PNR_CORES=2` to stay within memory),
-`make pnr-gsk_rate_recovery`, `make pnr-gsk_host`, `make
+pnr-gsk_rate_recovery`, `make pnr-gsk_cand_buf` (second run, which takes two
+threads to stay within memory), `make pnr-gsk_host`, `make
 pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands`, `make
-pnr-gsk_sched_jobs`, `make pnr-gsk_sequencer`, `make pnr-gsk_psum`, `make
-pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make
-pnr-gsk_enc_front` and `make pnr-gsk_step_engine`. `make pnr` runs them all.
+pnr-gsk_sched_jobs`, `make pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make
+pnr-gsk_path_ctrl`, `make pnr-gsk_enc_front` and `make pnr-gsk_step_engine`.
+`make pnr` runs them all.
 
 ### Gate-level checks
 
@@ -459,16 +466,12 @@ level, but these stand between it and the release:
   first group is gone there, but the small core, rate recovery and the two
   `gsk_top` runs have not been synthesized again since. The scale sum that
   rate recovery now forms during its copy has not been timed.
-- Only `gsk_dma`, `gsk_err_ctrl` and `gsk_planner` (reduced) pass
-  `make pnr`. `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
-  global routing, `gsk_rate_recovery` (reduced) was stopped in detailed
-  routing with 2,763 violations, and the other units and submodules have not
-  been laid out (see Layout for the commands).
-- The port clock of the layout has one latency (120 ps) for every unit, while
-  the clock trees range from about 50 ps (`gsk_err_ctrl`, fast corner) to
-  384 ps (`gsk_cand_buf`, slow corner). Output paths of the larger units are
-  timed too tight and input hold too loose until the latency follows each
-  unit's own tree.
+- Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_sequencer` and
+  `gsk_psum` (the last three reduced) pass `make pnr`. `gsk_cand_buf` was
+  killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
+  global routing, against the former port clock. `gsk_rate_recovery`
+  (reduced) was stopped in detailed routing with 2,763 violations. The other
+  units and submodules have not been laid out (see Layout for the commands).
 - In Icarus from X, `s_axis_llr_tready` of the reduced `gsk_top` netlist
   turns unknown when the first LLR beat is offered after reset
   (`dv/gl/gl_runs.py::test_decode_netlist_icarus`, an expected failure). The
