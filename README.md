@@ -294,6 +294,7 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
 | `gsk_sequencer` | reduced | 1,179 | 122.9 | +93.5 / +49.5 | +327.7 / +14.7 | 86 to 96 / 43 to 48 | 0 | 0 | 19.0 min | 1.58 GB | pass, port clock at 120 ps | 16bb41c |
 | `gsk_psum` | reduced | 3,750 | 479.3 | +350.5 / +50.7 | +478.0 / +24.1 | 132 to 151 / 66 to 77 | 0 | 0 | 24.0 min | 2.38 GB | pass | 758e591 |
+| `gsk_node_unit` | reduced | 6,911, after global route | 754.6 | -198.5 setup, +30.7 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 37.5 min when stopped | 2.92 GB | fail, stopped in detailed routing | c0bc8f9 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -318,6 +319,15 @@ the scaled limit, on four threads pinned away from a CI run. The
 sign-off report already came from the report script of 758e591, which only
 adds the tree's insertion delay. `gsk_psum` is the first unit laid out with
 the port delays on its own flop, and it passed.
+
+`gsk_node_unit` misses setup on its pass outputs (`flip_o`, `base_o`) at the
+slow corner, by 194.3 ps after placement and 198.5 ps after global routing.
+The path runs from `alpha_q` through both levels of the in-node SC, the
+leaf multiplexer and the magnitude to the port, 1,304 ps against the
+1,109 ps that the output delay leaves, so it needs a register in the RTL
+(on the leaf LLR or on the pass fields). The run was stopped in detailed
+routing, with 757 violations left at 70 % of its second pass, to give the
+machine to the next unit.
 
 Not laid out to the end yet, with the command for each: `make
 pnr-gsk_rate_recovery`, `make pnr-gsk_cand_buf` (second run, which takes two
@@ -472,6 +482,10 @@ level, but these stand between it and the release:
   global routing, against the former port clock. `gsk_rate_recovery`
   (reduced) was stopped in detailed routing with 2,763 violations. The other
   units and submodules have not been laid out (see Layout for the commands).
+- `gsk_node_unit` (reduced) misses setup by 198.5 ps after global routing
+  on its unregistered pass outputs (`flip_o`, `base_o`), which leave the
+  in-node SC without a register. The layout stays failed until the RTL adds
+  one.
 - In Icarus from X, `s_axis_llr_tready` of the reduced `gsk_top` netlist
   turns unknown when the first LLR beat is offered after reset
   (`dv/gl/gl_runs.py::test_decode_netlist_icarus`, an expected failure). The
