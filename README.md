@@ -294,7 +294,7 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
 | `gsk_sequencer` | reduced | 1,179 | 122.9 | +93.5 / +49.5 | +327.7 / +14.7 | 86 to 96 / 43 to 48 | 0 | 0 | 19.0 min | 1.58 GB | pass, port clock at 120 ps | 16bb41c |
 | `gsk_psum` | reduced | 3,750 | 479.3 | +350.5 / +50.7 | +478.0 / +24.1 | 132 to 151 / 66 to 77 | 0 | 0 | 24.0 min | 2.38 GB | pass | 758e591 |
-| `gsk_node_unit` | reduced | 6,911, after global route | 754.6 | -198.5 setup, +30.7 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 37.5 min when stopped | 2.92 GB | fail, stopped in detailed routing | c0bc8f9 |
+| `gsk_node_unit` | reduced | 6,911, after global route | 754.6 | -198.5 setup, +30.7 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 37.5 min when stopped | 2.92 GB | fail, stopped in detailed routing | 758e591 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
