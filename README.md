@@ -252,6 +252,12 @@ where its tree reaches 384 ps. `rst_ni` keeps its false path. The sign-off
 report gives the shortest and longest insertion delay of each corner, and
 the check fails without them.
 
+Every unit is placed at 40 % core utilization and a placement density of
+0.55, except `gsk_rate_recovery` at 30 % and 0.45. Its reorder and gather
+multiplexers left 2,763 violations in detailed routing at the common
+setting. `gsk_cand_buf` is routed on two threads, because its detailed
+routing passed 10 GB on four.
+
 Units up to 40,000 cells are laid out whole at the large build. Larger units
 are laid out at the reduced configuration (`gsk_pkg::GskCfgReduced`: L=2,
 one core, 4 elements per path, N_MAX 128, a 128-word candidate buffer), which
