@@ -129,6 +129,7 @@ module tb_gsk_host #(
 
     // other units
     output logic [ 1:0]      ring_abort_o,
+    output logic [ 1:0]      abort_start_o,
     output logic [ 1:0]      held_valid_o,
     output logic [ 1:0][1:0] held_region_o,
     output logic [ 1:0][7:0] held_occasion_o,
@@ -376,6 +377,7 @@ module tb_gsk_host #(
       .job_done_valid_i    (done_valid_i),
       .job_done_ready_o    (done_ready_o),
       .ring_abort_o        (ring_abort_o),
+      .abort_start_o       (abort_start_o),
       .held_valid_o        (held_valid_o),
       .held_region_o       (held_region_o),
       .held_occasion_o     (held_occasion_o),

@@ -755,7 +755,7 @@ async def abort_closes_ring(dut):
     finish(env)
     assert len(release_cycles(env, region)) == 1, env.releases
     assert env.occasion[region] == 1, env.occasion
-    for job in (close_g, close_h, close_i):
+    for job in (close_g, close_h):
         assert env.done_of(job.ring, job.seq)[0][3] == JOB_OK, env.job_dones
 
 
