@@ -297,7 +297,8 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_err_ctrl` | large | 1,934 | 229.5 | +606.4 / +22.9 | +821.3 / -10.8 | not recorded | 0 | 0 | 12.9 min | 1.84 GB | fail (first run) | 5206641 |
 | `gsk_cand_buf` | large | 23,125 and 3 macros, after global route | 12,799.5 with the macros | -110.1 setup after global route | not reached | up to 384 / not recorded | not reached | not reached | 40.8 min to the kill | 10.5 GB | fail (first run) | 6b6cc55 |
 | `gsk_planner` | reduced | 24,622 | 3,048.7 | +374.2 / +63.6 | +898.9 / +21.8 | not recorded | 0 | 0 | 48.0 min | 7.86 GB | pass | f814cc6 |
-| `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing | 6b6cc55 |
+| `gsk_rate_recovery` | reduced | 22,348, after global route | 2,834.8 | +4.2 setup, +25.2 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 35.2 min when stopped | 7.13 GB | stopped in detailed routing (first run) | 6b6cc55 |
+| `gsk_rate_recovery` | reduced | 22,276 | 2,804.4 | +61.8 / +57.1 | +588.1 / +22.4 | 167 to 195 / 98 to 118 | 0 | 0 | 79.4 min | 7.85 GB | pass (second run, 30 % utilization) | c0bc8f9 |
 | `gsk_sequencer` | reduced | 1,179 | 122.9 | +93.5 / +49.5 | +327.7 / +14.7 | 86 to 96 / 43 to 48 | 0 | 0 | 19.0 min | 1.58 GB | pass, port clock at 120 ps | 16bb41c |
 | `gsk_psum` | reduced | 3,750 | 479.3 | +350.5 / +50.7 | +478.0 / +24.1 | 132 to 151 / 66 to 77 | 0 | 0 | 24.0 min | 2.38 GB | pass | 758e591 |
 | `gsk_node_unit` | reduced | 6,911, after global route | 754.6 | -198.5 setup, +30.7 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 37.5 min when stopped | 2.92 GB | fail, stopped in detailed routing | 758e591 |
@@ -312,13 +313,11 @@ pass, so it has no final figures. After global routing it missed setup by
 110.1 ps at the slow corner from the ingest's input slice to the output
 `malformed_o`. That unit's clock tree reaches the flop with 384 ps of
 latency at the slow corner, against the 120 ps of the port clock, which takes
-264 ps from every output path. The port latency therefore has to follow each
-unit's own tree (for example set from the measured insertion delay after the
-clock tree step), and until then output paths of the larger units are timed
-too tight.
+264 ps from every output path. The port delays now follow each unit's own
+tree, and the unit has not been laid out again since.
 
-The `gsk_rate_recovery` run was stopped in its second detailed-routing pass,
-with 2,763 violations left at 60 % of it, so it has no final figures either.
+The first `gsk_rate_recovery` run was stopped in its second detailed-routing
+pass, with 2,763 violations left at 60 % of it, so it has no final figures.
 The `gsk_planner` run at the reduced configuration passed on the tree with
 the scaled limit, on four threads pinned away from a CI run. The
 `gsk_sequencer` run passed with the port clock still at 120 ps. Its
@@ -335,13 +334,18 @@ leaf multiplexer and the magnitude to the port, 1,304 ps against the
 routing, with 757 violations left at 70 % of its second pass, to give the
 machine to the next unit.
 
+The second `gsk_rate_recovery` run, at 30 % utilization, passed. Global
+routing had no overflow (28 % of M2 used), and detailed routing went from
+4,631 violations after its first pass (mostly M2 end-of-line keep-out) to
+500 after its second and to none by its fifth. Its setup slack was +5.2 ps after
+global routing and +61.8 ps in the final layout.
+
 Not laid out to the end yet, with the command for each: `make
-pnr-gsk_rate_recovery`, `make pnr-gsk_cand_buf` (second run, which takes two
-threads to stay within memory), `make pnr-gsk_host`, `make
-pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands`, `make
-pnr-gsk_sched_jobs`, `make pnr-gsk_node_unit`, `make pnr-gsk_enc_rm`, `make
-pnr-gsk_path_ctrl`, `make pnr-gsk_enc_front` and `make pnr-gsk_step_engine`.
-`make pnr` runs them all.
+pnr-gsk_cand_buf` (second run, which takes two threads to stay within
+memory), `make pnr-gsk_host`, `make pnr-gsk_sched_dispatch`, `make
+pnr-gsk_sched_cands`, `make pnr-gsk_sched_jobs`, `make pnr-gsk_node_unit`,
+`make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make pnr-gsk_enc_front`
+and `make pnr-gsk_step_engine`. `make pnr` runs them all.
 
 ### Gate-level checks
 
@@ -482,12 +486,12 @@ level, but these stand between it and the release:
   first group is gone there, but the small core, rate recovery and the two
   `gsk_top` runs have not been synthesized again since. The scale sum that
   rate recovery now forms during its copy has not been timed.
-- Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_sequencer` and
-  `gsk_psum` (the last three reduced) pass `make pnr`. `gsk_cand_buf` was
-  killed at 10.5 GB in detailed routing and missed setup by 110.1 ps after
-  global routing, against the former port clock. `gsk_rate_recovery`
-  (reduced) was stopped in detailed routing with 2,763 violations. The other
-  units and submodules have not been laid out (see Layout for the commands).
+- Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
+  `gsk_sequencer` and `gsk_psum` (the last four reduced) pass `make pnr`.
+  `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup
+  by 110.1 ps after global routing, against the former port clock, and has
+  not been laid out again. The other units and submodules have not been
+  laid out (see Layout for the commands).
 - `gsk_node_unit` (reduced) misses setup by 198.5 ps after global routing
   on its unregistered pass outputs (`flip_o`, `base_o`), which leave the
   in-node SC without a register. The layout stays failed until the RTL adds
