@@ -337,7 +337,7 @@ machine to the next unit.
 The second `gsk_rate_recovery` run, at 30 % utilization, passed. Global
 routing had no overflow (28 % of M2 used), and detailed routing went from
 4,631 violations after its first pass (mostly M2 end-of-line keep-out) to
-500 after its second and to none by its fifth. Its setup slack was +5.2 ps after
+500, 183 and 2 after the next three, and none at its end. Its setup slack was +5.2 ps after
 global routing and +61.8 ps in the final layout.
 
 Not laid out to the end yet, with the command for each: `make
