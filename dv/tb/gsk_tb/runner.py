@@ -234,9 +234,9 @@ def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=N
             sys.path.insert(0, folder)
     env = {"GSK_BUILD": build_name}
     env.update(extra_env or {})
-    for name in ("GSK_LONG",):
-        if name in os.environ:
-            env[name] = os.environ[name]
+    for variable in ("GSK_LONG",):
+        if variable in os.environ:
+            env[variable] = os.environ[variable]
     try:
         runner.test(hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
                     test_module=Path(test_module).stem,
