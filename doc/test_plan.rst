@@ -894,11 +894,12 @@ indices, IN_FLIGHT, every REGION_OCCASION and the LLR beats taken.
        the urgent closing job has completed
      - R1
 
-These tests have been run only against the RTL that predates the change
-(the RTL of commit 16bb41c), which follows the single-flag rule, zeroes the
-counters at the engine reset and has no REGION_RINGS. There they fail as that
-RTL predicts (``-k "test_top_occasion or test_top_ring"``, every occasion
-test on both builds, and the ring tests on the small build):
+Before the RTL of the occasion release was written, these tests were run
+against the RTL of commit 16bb41c, which follows the single-flag rule, zeroes
+the counters at the engine reset and has no REGION_RINGS, to see that they
+fail. They failed as that RTL predicts (``-k "test_top_occasion or
+test_top_ring"``, every occasion test on both builds, and the ring tests on
+the small build):
 
 - jobs of one ring end STALE_OCCASION when the other ring's flagged job
   releases the occasion first, in eight of ten posting seeds on the small
@@ -1265,11 +1266,6 @@ occasion model (``gsk_model.occasions``), so every job and every CCE goes to
 the block and to the model in the same order, and every record is compared
 with the model's.
 
-The model has no watchdog, so the RV1 test adds one to it. A job whose
-watchdog fires keeps its slot with every open task at TIMEOUT and resolves
-with WATCHDOG once its occasion is current. Its job record and its candidate
-records are then compared whole.
-
 .. list-table:: Review tests of the occasion release
    :header-rows: 1
 
@@ -1284,10 +1280,11 @@ records are then compared whole.
        occasion, written once every job has its record, must release it with
        no further record. Then, with WATCHDOG_LIMIT 10,000, the urgent ring
        closes occasion 3 with an empty job and posts a closing job of
-       occasion 4 with two candidates, which times out while newer. Its
-       WATCHDOG record (every candidate TIMEOUT) must wait for occasion 3's
-       release, occasion 4 must then wait for the normal ring only and be
-       released without FORCE
+       occasion 4 with two candidates. That job holds no task while occasion
+       4 is newer, so it must have no record after 20,000 cycles. Occasion 3
+       is released by the normal ring, the urgent job then decodes occasion
+       4 as the model says, and occasion 4 is released with the normal
+       ring's job, without FORCE
      - RV1
    * - ``test_top_occasion_job_after_closing_job``
      - the normal ring closes occasion 0, and the urgent ring posts an empty
@@ -1329,14 +1326,14 @@ records are then compared whole.
        enabled, and occasion 2 decodes on both rings
      - RV7
 
-With the RTL of the reviewed release, five of the seven tests pass on both
-builds and two are expected failures, on both builds:
+With the RTL of the reviewed release, six of the seven tests pass on both
+builds, and ``test_top_force_race`` is an expected failure on both builds.
+It releases exactly one occasion per FORCE, but one or two beats of CCE 0 of
+the next occasion are taken right after the current occasion's last CCE,
+about 2,200 cycles before its release on the small build, and
+``s_axis_llr_tready`` then drops inside that CCE.
 
-- ``test_top_occasion_closing_job_errors`` passes its three error cases, but
-  the watchdog never ends the closing job that waits for occasion 4. It
-  waits 20,000 cycles under a limit of 10,000 while newer, then 40,000 more
-  for its CCEs once current, and finally decodes with status OK.
-- ``test_top_force_race`` releases exactly one occasion per FORCE, but one or
-  two beats of CCE 0 of the next occasion are taken right after the current
-  occasion's last CCE, about 2,200 cycles before its release on the small
-  build, and ``s_axis_llr_tready`` then drops inside that CCE.
+The first version of ``test_top_occasion_closing_job_errors`` expected the
+watchdog to end the closing job that waits for occasion 4. The watchdog
+times only jobs that hold tasks queued or running, which the interface
+specification now states, so the test expects no timeout there.
