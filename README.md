@@ -161,16 +161,21 @@ two netlists, so the paths through the core ports are timed as in a flat
 netlist. `make synth` does this for the large build, and
 `make synth GSK_SYN_BUILD=small` for the small one. We ran the three steps of
 the small build one by one (`make -C syn core`, `netlist` and `sta` with
-`GSK_SYN_BUILD=small`). The large core was not synthesized again in time, so
-the large `gsk_top` netlist was timed alone, with its cores as black boxes
-(`make -C syn sta GSK_SYN_BUILD=large CORE_NETLIST=`), and the paths through
-the core ports are not timed there. The tree column gives the commit each row
-was measured on. The core RTL is the same at 16bb41c and 78880e5.
+`GSK_SYN_BUILD=small`). The large core of 16bb41c finished only after the
+large `gsk_top` netlist had been timed alone, with its cores as black boxes
+(`make -C syn sta GSK_SYN_BUILD=large CORE_NETLIST=`), so the paths through
+the core ports of the large build are not timed. The core was then timed on
+its own (`make -C syn sta GSK_SYN_TOP=gsk_core GSK_SYN_BUILD=large`). The
+tree column gives the commit each row was measured on. The core RTL is the
+same at 16bb41c and 78880e5. Since then the path controller keeps the CRC
+gate out of the tail and the node unit resets its penalty sums, and neither
+core has been synthesized with those changes.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
 | `gsk_top` without the cores | large | 364,771 | 43,266 | -59.0 ps | 78880e5 |
 | `gsk_top` | small | 531,691 | 59,609 | +102.2 ps | 78880e5 |
+| `gsk_core` | large | 1,328,232 | 102,004 | +120.1 ps | 16bb41c |
 | `gsk_core` | large | 1,328,232 | 102,004 | +120.1 ps | d932aed (scaled limit and gate) |
 | `gsk_core` | large | 1,316,273 | 101,964 | -99.6 ps | b2e1ecd |
 | `gsk_core` | small | 266,949 | 26,902 | +102.2 ps | 16bb41c |
@@ -199,7 +204,8 @@ core took 32 minutes where it had taken 12.
 
 | run | large | small |
 |---|---|---|
-| `gsk_core` synthesis | 1 h 15 min, 4.4 GB (b2e1ecd) | 32 min, 0.9 GB |
+| `gsk_core` synthesis | 3 h 12 min, 4.2 GB (16bb41c, at a load of 12 to 18) | 32 min, 0.9 GB |
+| timing of `gsk_core` alone | 8 min, 4.8 GB (16bb41c) | |
 | `gsk_top` synthesis without the cores | 36 min, 2.9 GB | 29 min, 2.5 GB |
 | timing of the linked netlists | 5 min, 10.5 GB (f46f7ed) | 2 min, 2.0 GB |
 | timing of `gsk_top` with the cores as black boxes | 1 min, 1.6 GB | |
@@ -494,8 +500,8 @@ This tree is not release 1.0. These stand between it and the release:
   check of the early termination (known issues);
 - the layout runs, most of which have not passed `make pnr` (Layout);
 - timing at 575 MHz before placement, which the host's descriptor check
-  misses in the large `gsk_top`, and of the large core, which has not been
-  timed since d932aed;
+  misses in the large `gsk_top`, and of the paths through the large core's
+  ports, which have not been timed since f46f7ed;
 - the stream hold-off that takes beats of a newer occasion's CCE early
   (known issues).
 
@@ -551,8 +557,9 @@ This tree is not release 1.0. These stand between it and the release:
 - The large `gsk_top` at 78880e5, timed with its cores as black boxes,
   misses 575 MHz before placement by 59.0 ps on the host fetch's descriptor
   check (`u_host.u_fetch/ring_q` to `max_a_q`). The large core has not been
-  synthesized since d932aed, so the large design has not been timed whole
-  with the scheduler and rate-recovery fixes.
+  timed with the netlist of the large core, which meets 575 MHz on its own
+  at 16bb41c (+120.1 ps), so the paths through the core ports of the large
+  build have not been timed since f46f7ed.
 - Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
   `gsk_sequencer` and `gsk_psum` (the last four reduced) pass `make pnr`.
   `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup
