@@ -556,10 +556,10 @@ This tree is not release 1.0. These stand between it and the release:
   posted again after re-enable, or the region waits for FORCE.
 - The large `gsk_top` at 78880e5, timed with its cores as black boxes,
   misses 575 MHz before placement by 59.0 ps on the host fetch's descriptor
-  check (`u_host.u_fetch/ring_q` to `max_a_q`). The large core has not been
-  timed with the netlist of the large core, which meets 575 MHz on its own
-  at 16bb41c (+120.1 ps), so the paths through the core ports of the large
-  build have not been timed since f46f7ed.
+  check (`u_host.u_fetch/ring_q` to `max_a_q`). It has not been timed with
+  the netlist of the large core, which meets 575 MHz on its own at 16bb41c
+  (+120.1 ps), so the paths through the core ports of the large build have
+  not been timed since f46f7ed.
 - Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
   `gsk_sequencer` and `gsk_psum` (the last four reduced) pass `make pnr`.
   `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup
