@@ -105,18 +105,13 @@ make lint test coverage elab formal mutants
 
 Every figure below was measured by the make target named with it. Cycle
 counts come from Verilator simulation of the RTL, at the recommended setting
-(BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32). The latency and
-noise-only rows were measured at commit afe2733, where the path controller
-keeps the CRC gate out of the CRC bits after the last payload bit, by the
-tests named in them (`python3 -m pytest -n 2 dv/unit/core` and
-`python3 -m pytest -n 2 dv/top -k "latency or noise or limit"`). The other
-RTL rows are those of the CI run at commit b5cbc1a (see CI below), where the
-gate still acted on those bits. The other top-level tests, coverage, formal
-and mutants were not run again after the change.
+(BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32), with the CRC gate kept out
+of the CRC bits after the last payload bit. The RTL rows are those of the CI
+run at commit d00d8a2 (see CI below).
 
 | figure | large | small | requirement | target |
 |---|---|---|---|---|
-| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 828 cycles | 929 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
+| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 829 cycles | 930 cycles | 900 / 1,500 | `make test` (`test_top_latency`) |
 | same code, decoder core alone, task to result | 680 cycles | 781 cycles | | `make test` (`test_latency_target`) |
 | noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.747 / 0.727 | 0.749 / 0.714 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) |
 | same, AL2 | 0.740 / 0.745 | 0.672 / 0.715 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) |
@@ -125,17 +120,17 @@ and mutants were not run again after the change.
 | same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) |
 | same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
 | AL4 noise-only with CRC kills only, one / four RNTIs (other levels in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
-| noise-only mean CYCLES over full decodes of the same candidates, 64-candidate blind set of mixed levels with each level's noise at its crossing, one RNTI, at commit b13e062 (noise-only / full mean cycles) | 0.641 (399.5 / 622.9) | 0.624 (426.7 / 683.5) | reported beside the per-level rows | `make test` (`test_top_noise_mixed`) |
-| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.989 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
+| noise-only mean CYCLES over full decodes of the same candidates, 64-candidate blind set of mixed levels with each level's noise at its crossing, one RNTI (noise-only / full mean cycles) | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported beside the per-level rows | `make test` (`test_top_noise_mixed`) |
+| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / more than 0.55 dB | | at most 0.3 dB | `make bler` (gap part) |
 | RTL line coverage after exclusions, both builds 99.8 % | 99.7 % | 99.6 % | at least 90 % | `make coverage` |
-| RTL branch coverage after exclusions, both builds 98.3 % | 98.0 % | 97.9 % | at least 90 % | `make coverage` |
+| RTL branch coverage after exclusions, both builds 98.3 % | 98.1 % | 97.9 % | at least 90 % | `make coverage` |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` |
 
 The noise-fraction tests decode 24 noise-only candidates a row near each
 level's crossing, and the small build runs them at L=4. The blind-set row
-does not replace them. It was measured after the CI run, at commit b13e062,
-and the test plan gives its method and its split by level. The gap row comes
+does not replace them, and the test plan gives its method and its split by
+level. The gap row comes
 from `python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting
 11,56,32 --workers 2` at 203578d (N=512, K=64, L=8, QPSK over AWGN, one
 RNTI, 2,000 frames a point), the first part of `make bler`, with the CRC
@@ -143,8 +138,9 @@ gate kept out of the CRC bits after the last payload bit. At AL8 the
 fixed-point BLER is still 1.00 % at -6.75 dB, the last point of the grid,
 so only a bound is given. With the gate on every CRC bit the same run gave
 0.14 / 0.22 dB, and with the gate off and the limit at (13, 61) 0.38 /
-0.52 dB. Against the CI run with the gate on every CRC bit, the RTL's
-noise-only rows moved by at most 0.018 and its latencies did not move.
+0.52 dB. Against the earlier CI run with the gate on every CRC bit, the
+RTL's noise-only rows moved by at most 0.018. The top-level latency rose by
+one cycle with the buffer of issued tasks in the scheduler.
 Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
 all detected (`make bler`, clean part, 20 each). The other figures of the
 model (noise-only cycles over every level, payload size, N and LLR scale, and
@@ -479,18 +475,17 @@ it. `make mutants` applies the 30 deliberate test bugs of
 equivalent (rows 21, 31 and 34, the last two by SymbiYosys miters of the
 original and the mutated unit), and 2 are waived with their reasons (rows 20
 and 26, each proved equal by eqy with the mutated register left unmatched).
+Row 2 left the table when the region registers moved into their own module,
+and row 38 was drawn from the host files in its place.
 
 CI (`.ci/run` on a clean clone with an empty HOME) on 8 cores passed at
-commit b5cbc1a in 27.6 minutes: 1,636 tests passed with 28 expected
+commit d00d8a2 in 25.7 minutes: 1,955 tests passed with 24 expected
 failures, lint, elab, the six proofs and coverage passed, and all 30 mutant
-rows were killed, proved equivalent or waived. It used 4,948 s of CPU time.
-A layout, two syntheses and a gate-level build ran beside it on the same
-machine. The same script on two cores (`taskset -c 0,1`, so that `nproc`
-gives 2, pytest runs two workers and make three jobs), at commit 23383af,
-passed in 36.9 minutes with 4,395 s of CPU time: 1,639 tests passed with 25
-expected failures (three model cases had been carried over to passing tests
-since b5cbc1a), and the same coverage and mutant results. Other work ran on
-the other six cores during that run.
+rows were killed, proved equivalent or waived. It used 9,986 s of CPU time,
+about twice the 4,948 s of the run before the occasion release tests, the
+review tests and the per-test coverage files. A two-core run was not made at
+this commit. Runs on two cores have taken about half the CPU time in
+minutes, which puts this one near 85 minutes.
 
 ## Release status
 
@@ -581,10 +576,10 @@ This tree is not release 1.0. These stand between it and the release:
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- CI takes 27.6 minutes on 8 cores beside other work and 36.9 minutes on two
-  cores, within the half hour aimed at on 8 cores only narrowly. The
-  top-level aggregation-level test of the large build (21 minutes in the
-  8-core run) sets the length.
+- CI takes 25.7 minutes on 8 cores and 9,986 s of CPU time, within the half
+  hour aimed at on 8 cores only narrowly. On two cores it was not measured
+  at this commit, and the CPU time puts it near 85 minutes, inside the
+  120-minute limit with less margin than before.
 - Coverage leaves three encoder abort arms uncovered (an abort in the cycle
   a job is handed over, during input interleaving and while the last beats
   are in flight), the DMA's split-burst abort at the top level, and the
