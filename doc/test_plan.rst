@@ -925,7 +925,9 @@ other than the occasion and ring tests were run: ``test_top_rntis``,
 fail on that RTL (empty closing jobs, the counter after the engine reset),
 and the other 32 pass. On the large build only those five,
 ``test_top_back_to_back_occasions`` and ``test_top_ring_stage_holds_release``
-were run, with the same outcome (the five fail, the two pass).
+were run, with the same outcome (the five fail, the two pass). With the RTL
+of the occasion release every one of these tests passes on both builds, in
+the CI run at d00d8a2.
 
 Gate-level checks
 -----------------
@@ -1125,7 +1127,7 @@ A decode that reaches its last leaf keeps a survivor and reports it, so
 Results
 ~~~~~~~
 
-The figures below come from the CI run of ``.ci/run`` at commit b5cbc1a
+The figures below come from the CI run of ``.ci/run`` at commit d00d8a2
 (``make test`` on a clean build folder, then ``make coverage``). Every cover
 point was hit in both builds. The full count of each point is printed by
 ``make coverage``.
@@ -1138,17 +1140,20 @@ point was hit in both builds. The full count of each point is printed by
      - branches
      - cover points
    * - large
-     - 4,271 of 4,285 (99.7 %)
-     - 1,845 of 1,882 (98.0 %)
+     - 4,360 of 4,373 (99.7 %)
+     - 1,885 of 1,922 (98.1 %)
      - 30 of 30
    * - small
-     - 4,270 of 4,285 (99.6 %)
-     - 1,843 of 1,882 (97.9 %)
+     - 4,358 of 4,373 (99.7 %)
+     - 1,882 of 1,922 (97.9 %)
      - 28 of 28
    * - both
-     - 4,275 of 4,285 (99.8 %)
-     - 1,850 of 1,882 (98.3 %)
+     - 4,364 of 4,373 (99.8 %)
+     - 1,890 of 1,922 (98.3 %)
      - 30 of 30
+
+The per-unit figures and the list of uncovered lines below were read from
+the run at commit b5cbc1a and were not read again for d00d8a2.
 
 Every unit is above 90 % on its own in both builds. The lowest figure is the
 host interface's branches (93.9 % large, 93.7 % small), most of whose arms
