@@ -199,4 +199,12 @@ package gsk_host_pkg;
     endcase
   endfunction
 
+  // AXI4-Lite byte strobes as a bit mask
+  function automatic logic [gsk_pkg::AxilDataW-1:0] strobe_mask(
+      input logic [gsk_pkg::AxilDataW/8-1:0] strobe);
+    for (int unsigned byte_index = 0; byte_index < gsk_pkg::AxilDataW / 8; byte_index++) begin
+      strobe_mask[8*byte_index+:8] = {8{strobe[byte_index]}};
+    end
+  endfunction
+
 endpackage

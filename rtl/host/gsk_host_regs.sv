@@ -142,11 +142,7 @@ module gsk_host_regs #(
   logic             wr_ring;
   logic [      5:0] wr_ring_offset;
 
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < DataW / 8; byte_index++) begin
-      write_mask[8*byte_index+:8] = {8{wr_strb_i[byte_index]}};
-    end
-  end
+  assign write_mask     = gsk_host_pkg::strobe_mask(wr_strb_i);
 
   assign write_bits     = wr_data_i & write_mask;
   assign wr_ring_block  = (wr_addr_i[AddrW-1:7] == RingBlockTag);
