@@ -457,6 +457,7 @@ module gsk_core #(
       .res_node_last_i (res_node_last),
       .res_first_i     (res_first),
       .ready_o         (node_ready),
+      .pass_load_i     (pass_valid && pass_ready),
       .hd_o            (pass_hd),
       .base_o          (pass_base),
       .flip_o          (pass_flip),

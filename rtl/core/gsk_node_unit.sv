@@ -26,8 +26,9 @@ module gsk_node_unit #(
     input logic res_node_more_i,
     input logic res_node_last_i,
     input logic res_first_i,
-    // pass fields
+    // pass fields, registered when the path controller takes the pass
     output logic ready_o,
+    input logic pass_load_i,
     output logic [NumPaths-1:0] hd_o,
     output logic [NumPaths-1:0][PenaltyW-1:0] base_o,
     output logic [NumPaths-1:0][PenaltyW-1:0] flip_o,
@@ -303,34 +304,49 @@ module gsk_node_unit #(
   logic leaf_node;
   assign leaf_node = kind_i inside {NodeInfo, NodeCrc};
 
+  logic [NumPaths-1:0]               pass_hd;
+  logic [NumPaths-1:0][PenaltyW-1:0] pass_base;
+  logic [NumPaths-1:0][PenaltyW-1:0] pass_flip;
+
   always_comb begin
     ready_o = ready_q || (capture && leaf_node);
     for (int unsigned l = 0; l < NumPaths; l++) begin
       llr_t lambda;
-      lambda    = (capture && leaf_node) ? res_i[l][0] : leaf_lambda[l];
-      hd_o[l]   = 1'b0;
-      base_o[l] = '0;
-      flip_o[l] = '0;
+      lambda       = (capture && leaf_node) ? res_i[l][0] : leaf_lambda[l];
+      pass_hd[l]   = 1'b0;
+      pass_base[l] = '0;
+      pass_flip[l] = '0;
       case (kind_i)
-        NodeRate0: base_o[l] = sum_neg_q[l];
+        NodeRate0: pass_base[l] = sum_neg_q[l];
         NodeRep: begin
-          hd_o[l]   = rep_lambda_q[l] < 0;
-          base_o[l] = (rep_lambda_q[l] < 0) ? sum_pos_q[l] : sum_neg_q[l];
-          flip_o[l] = PenaltyW'(llr_abs(rep_lambda_q[l]));
+          pass_hd[l]   = rep_lambda_q[l] < 0;
+          pass_base[l] = (rep_lambda_q[l] < 0) ? sum_pos_q[l] : sum_neg_q[l];
+          pass_flip[l] = PenaltyW'(llr_abs(rep_lambda_q[l]));
         end
         NodeSpc: begin
           if (leaf_i == 2'd0) begin
-            base_o[l] = (lambda < 0) ? PenaltyW'(llr_abs(lambda)) : '0;
+            pass_base[l] = (lambda < 0) ? PenaltyW'(llr_abs(lambda)) : '0;
           end else begin
-            hd_o[l]   = lambda < 0;
-            flip_o[l] = PenaltyW'(llr_abs(lambda));
+            pass_hd[l]   = lambda < 0;
+            pass_flip[l] = PenaltyW'(llr_abs(lambda));
           end
         end
         default: begin
-          hd_o[l]   = lambda < 0;
-          flip_o[l] = PenaltyW'(llr_abs(lambda));
+          pass_hd[l]   = lambda < 0;
+          pass_flip[l] = PenaltyW'(llr_abs(lambda));
         end
       endcase
+    end
+  end
+
+  // PASS REGISTER
+  // The in-node SC and the leaf select take most of the cycle, so the pass fields leave
+  // the unit from flops and the path controller reads them here until the next pass.
+  always_ff @(posedge clk_i) begin
+    if (pass_load_i) begin
+      hd_o   <= pass_hd;
+      base_o <= pass_base;
+      flip_o <= pass_flip;
     end
   end
 

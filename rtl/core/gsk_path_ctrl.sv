@@ -74,24 +74,19 @@ module gsk_path_ctrl #(
   assign active_o = active_q;
 
   // PASS INPUT REGISTER
-  // Held until the next pass, so later stages read the pass fields from here.
-  gsk_pass_kind_e                              kind_q;
-  gsk_info_t                                   info_q;
-  logic           [ NIndexW-1:0]               leaf_q;
-  logic           [NumPaths-1:0]               hd_q;
-  logic           [NumPaths-1:0][PenaltyW-1:0] base_q;
-  logic           [NumPaths-1:0][PenaltyW-1:0] flip_q;
-  logic                                        fork_start_q;
-  logic                                        plain_start_q;
+  // Held until the next pass, so later stages read the pass fields from here. The node
+  // unit holds the per-path fields in the same way.
+  gsk_pass_kind_e               kind_q;
+  gsk_info_t                    info_q;
+  logic           [NIndexW-1:0] leaf_q;
+  logic                         fork_start_q;
+  logic                         plain_start_q;
 
   always_ff @(posedge clk_i) begin
     if (pass_accept) begin
       kind_q <= pass_kind_i;
       info_q <= pass_info_i;
       leaf_q <= pass_leaf_i;
-      hd_q   <= pass_hd_i;
-      base_q <= pass_base_i;
-      flip_q <= pass_flip_i;
     end
   end
 
@@ -333,8 +328,8 @@ module gsk_path_ctrl #(
     for (int unsigned p = 0; p < NumPaths; p++) begin
       for (int unsigned b = 0; b < 2; b++) begin
         logic [SumW-1:0] sum;
-        sum = SumW'(metric_q[p]) + SumW'(base_q[p]);
-        if (hd_q[p] != 1'(b)) sum += SumW'(flip_q[p]);
+        sum = SumW'(metric_q[p]) + SumW'(pass_base_i[p]);
+        if (pass_hd_i[p] != 1'(b)) sum += SumW'(pass_flip_i[p]);
         fork_metric_d[2*p+b] = saturate(sum);
         fork_eligible_d[2*p+b] = active_q[p] &&
             within_limit(sum, headroom_all, headroom_none, headroom_low);
@@ -406,8 +401,8 @@ module gsk_path_ctrl #(
         .mask_i     (mask_q[l]),
         .rnti_i     (rnti_q),
         .crc_index_i(info_q.index),
-        .decision_i (hd_q[l]),
-        .magnitude_i(flip_q[l]),
+        .decision_i (pass_hd_i[l]),
+        .magnitude_i(pass_flip_i[l]),
         .gate_i     (gate_q),
         .keep_o     (crc_keep[l]),
         .flip_o     (crc_flip[l]),
@@ -422,12 +417,12 @@ module gsk_path_ctrl #(
       logic            within_hd;
       logic            within_other;
       logic            is_crc;
-      sum_hd = SumW'(metric_q[l]) + SumW'(base_q[l]);
-      sum_other = SumW'(metric_q[l]) + SumW'(base_q[l]) + SumW'(flip_q[l]);
+      sum_hd = SumW'(metric_q[l]) + SumW'(pass_base_i[l]);
+      sum_other = SumW'(metric_q[l]) + SumW'(pass_base_i[l]) + SumW'(pass_flip_i[l]);
       within_hd = within_limit(sum_hd, headroom_all, headroom_none, headroom_low);
       within_other = within_limit(sum_other, headroom_all, headroom_none, headroom_low);
       is_crc = kind_q == PassCrc;
-      plain_decision[l] = is_crc && (hd_q[l] ^ crc_flip[l]);
+      plain_decision[l] = is_crc && (pass_hd_i[l] ^ crc_flip[l]);
       plain_metric_d[l] = saturate((is_crc && crc_flip[l]) ? sum_other : sum_hd);
       if (!is_crc) plain_survive_d[l] = active_q[l] && within_hd;
       else if (crc_flip[l]) plain_survive_d[l] = active_q[l] && within_other;
@@ -745,7 +740,7 @@ module gsk_path_ctrl #(
         over_limit = 1'b1;
       if (apply_active[l] && ((apply_mask[l] & ~mask_q[l]) != '0 || apply_mask[l] == '0))
         crc_mask_bad = 1'b1;
-      if (apply_active[l] && apply_bit[l] != hd_q[l] && flip_q[l] >= PenaltyW'(gate_q))
+      if (apply_active[l] && apply_bit[l] != pass_hd_i[l] && pass_flip_i[l] >= PenaltyW'(gate_q))
         crc_flip_bad = 1'b1;
     end
   end
@@ -787,7 +782,7 @@ module gsk_path_ctrl #(
       tail |-> gate_q == '0);
   crc_tail_hard_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
-      kind_q == PassCrc && tail |-> ((apply_bit ^ hd_q) & apply_active) == '0);
+      kind_q == PassCrc && tail |-> ((apply_bit ^ pass_hd_i) & apply_active) == '0);
   limit_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && step_fits |->
       pick_limit >= limit_q);
