@@ -974,6 +974,11 @@ a cycle to the budget above.
   and finishes the tree. Both sums are balanced adder trees over masked lanes,
   and the lane mask is registered from the node size, which is set at least
   two cycles before the node's first result.
+- **Pass fields.** The in-node SC of a small node, the leaf select and the
+  penalty magnitude take most of a cycle, so the node unit registers the
+  per-path decision and penalties of a pass when the path controller takes
+  it, and the path controller reads them from there until the next pass.
+  Every port between the two units then starts or ends at a flop.
 - **Partial sums.** A left-child codeword is written into its bank one cycle
   after the bank table allocates the bank, from registered bank numbers. No
   combine level reads the banks in that cycle, which an assertion checks.

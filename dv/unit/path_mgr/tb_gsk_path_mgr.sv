@@ -64,8 +64,8 @@ module tb_gsk_path_mgr #(
 
   // Hold the design in reset until rst_ni has been driven low once, because the input's value
   // at time zero is random like every other state.
-  logic                  reset_seen = 1'b0;
-  logic                  dut_rst_n;
+  logic reset_seen = 1'b0;
+  logic dut_rst_n;
 
   always @(negedge rst_ni) reset_seen <= 1'b1;
 
@@ -96,6 +96,19 @@ module tb_gsk_path_mgr #(
     pass_info.row         = pass_row_i;
   end
 
+  // Pass fields held from the pass handshake, as the node unit holds them
+  logic [         NumPaths-1:0] pass_hd_q;
+  logic [NumPaths*PenaltyW-1:0] pass_base_q;
+  logic [NumPaths*PenaltyW-1:0] pass_flip_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pass_valid_i && pass_ready_o) begin
+      pass_hd_q   <= pass_hd_i;
+      pass_base_q <= pass_base_i;
+      pass_flip_q <= pass_flip_i;
+    end
+  end
+
   gsk_path_ctrl #(
       .Cfg(Cfg)
   ) u_path_ctrl (
@@ -110,9 +123,9 @@ module tb_gsk_path_mgr #(
       .pass_kind_i     (gsk_core_pkg::gsk_pass_kind_e'(pass_kind_i)),
       .pass_info_i     (pass_info),
       .pass_leaf_i     (pass_leaf_i),
-      .pass_hd_i       (pass_hd_i),
-      .pass_base_i     (pass_base_i),
-      .pass_flip_i     (pass_flip_i),
+      .pass_hd_i       (pass_hd_q),
+      .pass_base_i     (pass_base_q),
+      .pass_flip_i     (pass_flip_q),
       .rsp_valid_o     (rsp_valid_o),
       .rsp_parent_o    (rsp_parent),
       .rsp_bit_o       (rsp_bit_o),
