@@ -201,3 +201,47 @@ REVIEW_TESTS = [
 def test_top_occasion_review(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_occasion_review_tests.py", testcase)
+
+
+STREAM_TESTS = [
+    "test_top_stream_holdoff_back_to_back",
+    "test_top_stream_holdoff_gap_one",
+    "test_top_stream_holdoff_gap_several",
+    "test_top_stream_holdoff_valid_slot",
+    "test_top_stream_overlap_current",
+    "test_top_stream_overlap_older",
+    "test_top_stream_overlap_newer",
+    "test_top_stream_empty_region_current",
+    "test_top_stream_empty_region_older",
+    "test_top_stream_empty_region_newer",
+]
+
+HOLD_OFF_LATE = ("two beats of the CCE behind the current occasion's last CCE are taken "
+                 "before the release, against the first-beat hold-off")
+ILLEGAL_OLDER = "an older-tag CCE of an illegal region is counted and logged stale, not malformed"
+ILLEGAL_NEWER = ("a newer-tag CCE of an illegal region is held off after two beats until FORCE, "
+                 "not taken as malformed")
+STREAM_KNOWN_FAILING = {
+    "test_top_stream_holdoff_back_to_back": HOLD_OFF_LATE,
+    "test_top_stream_holdoff_gap_one": HOLD_OFF_LATE,
+    "test_top_stream_holdoff_gap_several": HOLD_OFF_LATE,
+    "test_top_stream_holdoff_valid_slot": HOLD_OFF_LATE,
+    "test_top_stream_overlap_older": ILLEGAL_OLDER,
+    "test_top_stream_overlap_newer": ILLEGAL_NEWER,
+    "test_top_stream_empty_region_older": ILLEGAL_OLDER,
+    "test_top_stream_empty_region_newer": ILLEGAL_NEWER,
+}
+
+
+def stream_cases():
+    for testcase in STREAM_TESTS:
+        for build in ("large", "small"):
+            reason = STREAM_KNOWN_FAILING.get(testcase)
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(stream_cases()))
+def test_top_stream(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_stream_tests.py", testcase)
