@@ -201,3 +201,36 @@ REVIEW_TESTS = [
 def test_top_occasion_review(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_occasion_review_tests.py", testcase)
+
+
+# Stimulus seed and the seed of the random initial state
+SOAK_RUNS = ((1, 1), (2, 1), (2, 2))
+SOAK_RESET_STALL = ("an engine soft reset while an LLR beat waits on tready trips "
+                    "stream_stable_a in gsk_llr_ingest at edge 3, which stops the run")
+SOAK_TIME_ZERO = ("from the initial state of Verilator seed 2, within_max_nodes in "
+                  "gsk_plan_nodes fails at time 0, before reset")
+SOAK_KNOWN_FAILING = {  # (build, stimulus seed, state seed) -> reason
+    ("large", 1, 1): SOAK_RESET_STALL,
+    ("large", 2, 1): SOAK_RESET_STALL,
+    ("small", 1, 1): SOAK_RESET_STALL,
+    ("small", 2, 1): SOAK_RESET_STALL,
+    ("large", 2, 2): SOAK_TIME_ZERO,
+    ("small", 2, 2): SOAK_TIME_ZERO,
+}
+
+
+def soak_cases():
+    for build in ("large", "small"):
+        for seed, state in SOAK_RUNS:
+            reason = SOAK_KNOWN_FAILING.get((build, seed, state))
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            name = f"seed{seed}" if state == 1 else f"seed{seed}-state{state}"
+            yield pytest.param(build, seed, state, marks=marks, id=f"{build}-{name}")
+
+
+@pytest.mark.parametrize("build,seed,state", list(soak_cases()))
+def test_top_soak(build, seed, state):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    name = f"test_top_soak-seed{seed}" + (f"-state{state}" if state != 1 else "")
+    runner.run("top", build, "gsk_top", sources, HERE / "top_soak_tests.py", "test_top_soak",
+               extra_env={"GSK_SOAK_SEED": str(seed)}, seed=state, name=name)
