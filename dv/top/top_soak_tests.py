@@ -708,18 +708,23 @@ class test_top_soak(TopTest):
         self.progress = bench.cycle
 
     async def has_work(self, event):
-        """The event would meet jobs without a record: of its ring for an abort, of the
-        region's current occasion for a FORCE, of either ring for a reset. It waits for such
-        a moment only while the epoch still has work of that kind."""
+        """The event would meet jobs without a record: of its ring for an abort, of either
+        ring for a reset, and for a FORCE of the region's current occasion while some of its
+        CCEs are still to come. It waits for such a moment only while the epoch still has
+        work of that kind."""
         unread = {ring: self.expected[ring][self.read[ring]:] for ring in RINGS}
         if event.kind == "abort":
             return bool(unread[event.ring]) or not self.pending[event.ring]
         if event.kind == "reset":
             return any(unread.values()) or not any(self.pending.values())
-        occasion = await self.bench.regs.read("OCCASION", region=event.region)
+        bench = self.bench
+        occasion = await bench.regs.read("OCCASION", region=event.region)
         key = (event.region, occasion)
-        return (any(job.key == key for ring in RINGS for job in unread[ring])
-                or not any(job.key == key for ring in RINGS for job in self.pending[ring]))
+        taken = {user for _, user, last in bench.llr_beats if last}
+        missing = any(bench.tuser(event.region, cce, occasion) not in taken
+                      for cce in range(CCES))
+        waiting = any(job.key == key for ring in RINGS for job in unread[ring])
+        return (waiting and missing) or not any(self.pending.values()) and self.owed() <= 2
 
     async def trigger(self, event, order, epoch, start, share, bound):
         """Fires the event once the given share of the epoch's records has arrived."""
