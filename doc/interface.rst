@@ -1741,7 +1741,9 @@ the CCE, a CCE index at or above the region's CCE_COUNT, or a region whose
 CCE_COUNT is 0 or whose OVERLAP reads 1. A malformed CCE is accepted up to its tlast, discarded,
 counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
 a slot that was valid stays valid. A CCE that has no tlast by its eighth beat
-is malformed and ends at the next tlast.
+is malformed and ends at the next tlast. A CCE that is malformed by its CCE
+index or its region is malformed whatever its tag, so it is never held off
+and never counted as stale.
 
 Release
 ~~~~~~~

@@ -202,7 +202,7 @@ module gsk_llr_ingest #(
 
   always_comb begin
     bad = first ? '0 : bad_q;
-    bad[ReasonRange] = bad[ReasonRange] || (first && tag_current && !in_range);
+    bad[ReasonRange] = bad[ReasonRange] || (first && !in_range);
     bad[ReasonTag] = bad[ReasonTag] || tag_change;
     bad[ReasonKeep] = bad[ReasonKeep] || !keep_ok;
     bad[ReasonCount]   = bad[ReasonCount] || (beat_index >= ExtraBeat) ||
@@ -213,13 +213,14 @@ module gsk_llr_ingest #(
   assign do_write = writing && (bad == '0) && (beat_index <= LastBeat);
   assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
 
-  // A new CCE waits on a valid slot or a newer occasion. A second commit waits for the first
-  // one to reach the array, so slot_valid_o never runs ahead of the data. The wait ends on the
+  // A new CCE in its region's slot range waits on a valid slot or a newer occasion, and one
+  // outside it is malformed whatever its tag. A second commit waits for the first one to reach
+  // the array, so slot_valid_o never runs ahead of the data. The wait ends on the
   // registered pending flag, not on commit_done_i, which comes from the array arbiter late in
   // the cycle and would otherwise reach the event outputs.
   always_comb begin
     hold = 1'b0;
-    if (first && (tag_newer || (tag_current && in_range && claimed_q[slot_sum]))) hold = 1'b1;
+    if (first && in_range && (tag_newer || (tag_current && claimed_q[slot_sum]))) hold = 1'b1;
     if (commit && pending_q) hold = 1'b1;
     if (do_write && !wr_ready_slice) hold = 1'b1;
   end

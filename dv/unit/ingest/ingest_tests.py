@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
@@ -896,3 +896,85 @@ async def engine_reset_advances(dut):
     assert env.valid_slots() == {regions[0][0] + 5}
     await check_slot(env, regions[0][0] + 5, fresh)
 
+
+class BeatLog:
+    """Cycle, tuser and tlast of every beat the port takes, and the cycles a beat waits."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.taken = []
+        self.waits = []  # (cycle, tuser) of a valid beat with tready low
+        self.release_cycles = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst_ni.value) and int(dut.s_axis_llr_tvalid.value):
+                user = int(dut.s_axis_llr_tuser.value)
+                if int(dut.s_axis_llr_tready.value):
+                    self.taken.append((self.cycle, user, int(dut.s_axis_llr_tlast.value)))
+                else:
+                    self.waits.append((self.cycle, user))
+            if int(dut.release_i.value) or int(dut.force_release_i.value):
+                self.release_cycles.append(self.cycle)
+            await RisingEdge(dut.clk_i)
+
+    def cycles_of(self, user, since=0):
+        return [cycle for cycle, value, _ in self.taken if value == user and cycle > since]
+
+    def stalls_inside_cces(self):
+        """Cycles between the first beat and the tlast of a CCE that took no beat."""
+        gaps = []
+        start = None
+        previous = None
+        for cycle, user, last in self.taken:
+            if start is not None and cycle != previous + 1:
+                gaps.append((user, previous, cycle))
+            start = None if last else (start if start is not None else cycle)
+            previous = cycle
+        return gaps
+
+
+@cocotb.test()
+async def range_malformed_any_tag(dut):
+    """CCEs at or above CCE_COUNT, of a region with CCE_COUNT 0 or of one flagged as overlapping
+    are malformed whatever their tag: taken to tlast with no hold-off, counted and logged as
+    malformed, never as stale."""
+    env = Env(dut, 18)
+    quarter = SLOTS // 4
+    regions = [(0, quarter), (quarter, 0), (2 * quarter, quarter), (3 * quarter, quarter)]
+    await env.start(regions)
+    dut.region_overlap_i.value = 1 << 3
+    log = BeatLog(dut)
+    for _ in range(3):
+        for region in (1, 3):
+            await env.pulse(dut.release_i, region)
+            await RisingEdge(dut.clk_i)
+    await ClockCycles(dut.clk_i, 2)
+    assert [env.occasion(r) for r in range(4)] == [0, 3, 0, 3]
+
+    # Current, newer by 1 and 7, older by 1 and 8, back to back.
+    cases = []
+    for region, cces in ((1, range(5)), (3, range(5)), (0, range(quarter, quarter + 5))):
+        current = env.occasion(region)
+        for cce, step in zip(cces, (0, 1, 7, -1, -8)):
+            cases.append((region, cce, (current + step) & 0xF))
+    for region, cce, tag in cases:
+        env.source.send_nowait(make_frame(random_llrs(env.rng), region, cce, tag))
+    good = random_llrs(env.rng)
+    env.source.send_nowait(make_frame(good, 0, 6, 0))
+    # A CCE held off here would stop the stream, so the wait is bounded.
+    count = await with_timeout(counts_after_stream(env, "malformed_count_o"), 20000, "ns")
+    assert count == len(cases), f"malformed count {count} one clock after the stream"
+    await env.drain()
+    assert env.event_info["malformed"] == [(tuser(r, c, t), BEATS) for r, c, t in cases]
+    assert [(r, c) for r, c, _ in env.events["malformed"]] == [(r, c) for r, c, _ in cases]
+    assert not env.events["stale"] and int(dut.stale_count_o.value) == 0
+    assert env.valid_slots() == {6}
+    await check_slot(env, 6, good)
+    assert all(len(log.cycles_of(tuser(r, c, t))) == BEATS for r, c, t in cases)
+    assert [env.occasion(r) for r in range(4)] == [0, 3, 0, 3]
