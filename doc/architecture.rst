@@ -429,6 +429,40 @@ jobs that pass the host's validation.
      -
      - AXI4 manager as at the top level, writes never issued
 
+LLR ingest
+----------
+
+The ingest decides the hold-off of a CCE before it takes the first beat, so
+a held CCE leaves every beat on the port. The full check compares the tag
+with the region's counter and reads the valid bit of slot BASE_SLOT + CCE,
+which takes a region multiplexer, an 8-bit add and a choice among up to 256
+valid bits. With a third of the period on each side of the port, that does
+not fit between ``tuser`` and ``tready``, so the check is split in two.
+
+- The fast check runs at the port. For each region the ingest keeps the
+  highest CCE index taken in the current occasion. A first beat passes when
+  its tag equals bits [3:0] of its region's counter and its index is above
+  that mark, or no CCE of the occasion has been taken yet. No slot that such
+  a beat can name is valid or being filled. Taking the beat raises the mark,
+  and the region's release clears it.
+- Any other first beat waits one cycle while its ``tuser`` is registered.
+  Once the input slice is empty, so that the valid bits include every CCE
+  ahead of it, the full check is made from that register and drives
+  ``tready``. A held beat is checked again every cycle, so it is taken in the
+  cycle after its release.
+- A region write that changes a slot range (BASE_SLOT, CCE_COUNT or
+  OVERLAP) while a slot is valid, or while a CCE is inside the ingest, can
+  leave valid slots that the marks do not cover. The fast check is then off
+  until no slot is valid and the ingest is empty, when every mark is
+  cleared.
+
+Beats after the first beat of a CCE pass without a check. The classification
+behind the input slice (written, stale or malformed) no longer holds a first
+beat, and it calls a CCE outside its region's slot range malformed whatever
+its tag. The fast check has a path from ``tuser`` through two 4-way
+multiplexers, an 8-bit compare and a 4-bit compare to ``tready``, and the
+full check starts from flops.
+
 Candidate gather
 ----------------
 

@@ -1732,8 +1732,21 @@ newer and 8 to 15 is older.
   CNT_STALE_CCE and logged as STALE_CCE.
 - A current CCE whose slot is already valid is held off until the release.
 
-The hold-off is decided on a CCE's first beat only. Once that beat is taken,
-every beat up to tlast is accepted.
+The hold-off is decided on a CCE's first beat only, before that beat is
+taken, so no beat of a held CCE is taken before the release. Once the first
+beat is taken, every beat up to tlast is accepted.
+
+A first beat is taken in the cycle it is offered when its tag is current and
+its CCE index is above that of every CCE of the same region and occasion
+already taken. CCEs of current occasions sent in increasing CCE order within
+each region, with the regions interleaved in any way, are therefore taken at
+one beat a cycle. Any other first beat (an older tag, a CCE index at or
+below one already taken, or a newer tag on a CCE that is malformed by its
+index or region) can cost one or more cycles with tready low, because its
+slot is looked up only after every earlier beat has passed the ingest's
+input stage. After a write that changes a region's BASE_SLOT, CCE_COUNT or
+OVERLAP while a slot is valid, every first beat is looked up in this way
+until no slot of the buffer is valid.
 
 A CCE is malformed when it has fewer or more than 7 beats, a tkeep other
 than 0xFFFF on beats 1 to 6 or 0x0FFF on beat 7, a tuser that changes within

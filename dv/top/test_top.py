@@ -189,9 +189,7 @@ REVIEW_TESTS = [
     "test_top_region_overlap_under_traffic",
     "test_top_occasion_counter_wrap",
     "test_top_occasion_skipped_by_demapper",
-    pytest.param("test_top_force_race", marks=pytest.mark.xfail(
-        strict=True, reason="RV6: one or two beats of a newer CCE are taken before the "
-        "release of the current occasion, and tready then drops inside the CCE")),
+    "test_top_force_race",
     "test_top_ring_mask_recovery",
 ]
 

@@ -70,36 +70,6 @@ module gsk_llr_ingest #(
     logic                commit;
   } write_t;
 
-  // INPUT SLICE
-  beat_t in_beat;
-  beat_t beat;
-  logic  slice_ready;
-  logic  beat_valid;
-  logic  accept;
-
-  assign in_beat = '{
-          data: s_axis_llr_tdata_i,
-          keep: s_axis_llr_tkeep_i,
-          last: s_axis_llr_tlast_i,
-          user: s_axis_llr_tuser_i
-      };
-
-  // The stream stays stalled until the array has been zero-filled after reset.
-  assign s_axis_llr_tready_o = slice_ready && fill_done_i;
-
-  gsk_skid #(
-      .data_t(beat_t)
-  ) u_in_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_axis_llr_tvalid_i && fill_done_i),
-      .in_ready_o (slice_ready),
-      .in_data_i  (in_beat),
-      .out_valid_o(beat_valid),
-      .out_ready_i(accept),
-      .out_data_o (beat)
-  );
-
   // STATE
   logic mid_q;  // inside a CCE, past its first beat
   logic [BeatW-1:0] beat_q;  // index of the next beat
@@ -113,6 +83,7 @@ module gsk_llr_ingest #(
   logic pending_q;
   logic [SlotW-1:0] pending_slot_q;
   logic [BeatCountW-1:0] beat_count_q;  // beats taken before this one
+  logic beat_valid;
 
   // REGION SLOT RANGES
   // The slot range of every region is copied into flops, so no path runs from the register file
@@ -122,16 +93,33 @@ module gsk_llr_ingest #(
   /* verilator lint_off UNUSEDSIGNAL */
   gsk_region_cfg_t region_cfg[NumRegions];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CceW-1:0] region_base_d[NumRegions];
+  logic [CceW:0] region_limit_d[NumRegions];
   logic [CceW-1:0] region_base_q[NumRegions];
   logic [CceW:0] region_limit_q[NumRegions];  // CCE indices below it are in range
   logic [CceW:0] slots_past_base[NumRegions];
+  logic range_change;
 
   assign region_cfg = region_cfg_i;
 
   always_comb begin
+    range_change = 1'b0;
     for (int unsigned r = 0; r < NumRegions; r++) begin
       if ((CceW + 1)'(region_cfg[r].base_slot) >= (CceW + 1)'(Slots)) slots_past_base[r] = '0;
       else slots_past_base[r] = (CceW + 1)'(Slots) - (CceW + 1)'(region_cfg[r].base_slot);
+
+      region_base_d[r] = region_cfg[r].base_slot;
+      if (region_overlap_i[r]) begin
+        region_limit_d[r] = '0;
+      end else if ((CceW + 1)'(region_cfg[r].cce_count) < slots_past_base[r]) begin
+        region_limit_d[r] = (CceW + 1)'(region_cfg[r].cce_count);
+      end else begin
+        region_limit_d[r] = slots_past_base[r];
+      end
+
+      if ((region_base_d[r] != region_base_q[r]) || (region_limit_d[r] != region_limit_q[r])) begin
+        range_change = 1'b1;
+      end
     end
   end
 
@@ -140,18 +128,131 @@ module gsk_llr_ingest #(
       region_base_q  <= '{default: '0};
       region_limit_q <= '{default: '0};
     end else begin
+      region_base_q  <= region_base_d;
+      region_limit_q <= region_limit_d;
+    end
+  end
+
+  // FIRST-BEAT GATE
+  // The hold-off is decided before a first beat is taken. A slot lookup between tuser and tready
+  // would not fit the cycle, so a first beat passes at once only when its tag is current and its
+  // CCE index lies above every index taken in the occasion. Any other first beat waits a cycle in
+  // the peek register and is looked up once the input slice is empty.
+  gsk_llr_user_t port_user;
+  logic port_valid;
+  logic port_take;
+  logic port_mid_q;  // inside a CCE at the port
+  logic [CceW-1:0] high_q[NumRegions];  // highest CCE taken this occasion
+  logic [NumRegions-1:0] high_valid_q;
+  logic unsafe_q;  // a region moved while a slot was in use
+  logic [NumRegions-1:0] tag_match;
+  logic [NumRegions-1:0] above_high;
+  logic fast_pass;
+  logic peek_valid_q;
+  gsk_llr_user_t peek_user_q;
+  logic [SlotW-1:0] peek_slot;
+  logic [OccTagW-1:0] peek_diff;
+  logic peek_current;
+  logic peek_newer;
+  logic peek_in_range;
+  logic peek_hold;
+  logic drained;
+  logic slow_pass;
+  logic pass;
+  logic resync;
+  logic reserve;
+
+  assign port_user  = s_axis_llr_tuser_i;
+  assign port_valid = s_axis_llr_tvalid_i && fill_done_i;
+
+  // Fast path
+  always_comb begin
+    for (int unsigned r = 0; r < NumRegions; r++) begin
+      tag_match[r]  = (port_user.occasion == occasion_tag_i[r]);
+      above_high[r] = !high_valid_q[r] || (port_user.cce > high_q[r]);
+    end
+  end
+
+  assign fast_pass = tag_match[port_user.region] && above_high[port_user.region] && !unsafe_q;
+
+  // Looked-up path
+  assign peek_slot = SlotW'(region_base_q[peek_user_q.region] + peek_user_q.cce);
+  assign peek_diff = peek_user_q.occasion - occasion_tag_i[peek_user_q.region];
+  assign peek_current = (peek_diff == '0);
+  assign peek_newer = !peek_diff[OccTagW-1] && !peek_current;
+  assign peek_in_range = (CceW + 1)'(peek_user_q.cce) < region_limit_q[peek_user_q.region];
+  assign peek_hold = peek_in_range && (peek_newer || (peek_current && claimed_q[peek_slot]));
+  assign drained = !beat_valid;
+  assign slow_pass = peek_valid_q && drained && !peek_hold;
+
+  assign pass = port_mid_q || fast_pass || slow_pass;
+  assign port_take = port_valid && s_axis_llr_tready_o;
+
+  // The marks are cleared whenever no slot is valid and no CCE is inside the ingest, which also
+  // ends the slow mode that a region write with slots in use starts.
+  assign resync = (claimed_q == '0) && !beat_valid && !port_mid_q;
+  assign reserve = port_take && !port_mid_q && tag_match[port_user.region] &&
+      above_high[port_user.region];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_mid_q   <= 1'b0;
+      peek_valid_q <= 1'b0;
+      peek_user_q  <= '0;
+      high_q       <= '{default: '0};
+      high_valid_q <= '0;
+      unsafe_q     <= 1'b0;
+    end else begin
+      if (port_take) port_mid_q <= !s_axis_llr_tlast_i;
+      peek_valid_q <= port_valid && !port_mid_q && !port_take;
+      if (port_valid && !port_mid_q) peek_user_q <= port_user;
+
+      if (resync) begin
+        high_valid_q <= '0;
+        unsafe_q     <= 1'b0;
+      end else if (range_change) begin
+        unsafe_q <= 1'b1;
+      end
+
+      if (reserve) begin
+        high_q[port_user.region]       <= port_user.cce;
+        high_valid_q[port_user.region] <= 1'b1;
+      end
+
       for (int unsigned r = 0; r < NumRegions; r++) begin
-        region_base_q[r] <= region_cfg[r].base_slot;
-        if (region_overlap_i[r]) begin
-          region_limit_q[r] <= '0;
-        end else if ((CceW + 1)'(region_cfg[r].cce_count) < slots_past_base[r]) begin
-          region_limit_q[r] <= (CceW + 1)'(region_cfg[r].cce_count);
-        end else begin
-          region_limit_q[r] <= slots_past_base[r];
-        end
+        if (occasion_step_i[r]) high_valid_q[r] <= 1'b0;
       end
     end
   end
+
+  // INPUT SLICE
+  beat_t in_beat;
+  beat_t beat;
+  logic  slice_ready;
+  logic  accept;
+
+  assign in_beat = '{
+          data: s_axis_llr_tdata_i,
+          keep: s_axis_llr_tkeep_i,
+          last: s_axis_llr_tlast_i,
+          user: s_axis_llr_tuser_i
+      };
+
+  // The stream stays stalled until the array has been zero-filled after reset.
+  assign s_axis_llr_tready_o = slice_ready && fill_done_i && pass;
+
+  gsk_skid #(
+      .data_t(beat_t)
+  ) u_in_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (port_valid && pass),
+      .in_ready_o (slice_ready),
+      .in_data_i  (in_beat),
+      .out_valid_o(beat_valid),
+      .out_ready_i(accept),
+      .out_data_o (beat)
+  );
 
   // FIRST-BEAT CLASSIFICATION
   logic               first;
@@ -159,16 +260,12 @@ module gsk_llr_ingest #(
   logic               in_range;
   logic [OccTagW-1:0] tag_diff;
   logic               tag_current;
-  logic               tag_newer;
-  logic               tag_stale;
 
   assign first       = !mid_q;
   assign slot_sum    = SlotW'(region_base_q[beat.user.region] + beat.user.cce);
   assign in_range    = (CceW + 1)'(beat.user.cce) < region_limit_q[beat.user.region];
   assign tag_diff    = beat.user.occasion - occasion_tag_i[beat.user.region];
   assign tag_current = (tag_diff == '0);
-  assign tag_newer   = !tag_diff[OccTagW-1] && (tag_diff != '0);
-  assign tag_stale   = tag_diff[OccTagW-1];
 
   // BEAT CHECKS
   logic          [BeatW-1:0] beat_index;
@@ -189,7 +286,7 @@ module gsk_llr_ingest #(
   assign cce_user   = first ? beat.user : cce_user_q;
   assign slot       = first ? slot_sum : slot_q;
   assign writing    = first ? (tag_current && in_range) : writing_q;
-  assign stale      = first ? tag_stale : stale_q;
+  assign stale      = first ? !tag_current : stale_q;
 
   always_comb begin
     keep_ok = 1'b1;
@@ -213,14 +310,11 @@ module gsk_llr_ingest #(
   assign do_write = writing && (bad == '0) && (beat_index <= LastBeat);
   assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
 
-  // A new CCE in its region's slot range waits on a valid slot or a newer occasion, and one
-  // outside it is malformed whatever its tag. A second commit waits for the first one to reach
-  // the array, so slot_valid_o never runs ahead of the data. The wait ends on the
-  // registered pending flag, not on commit_done_i, which comes from the array arbiter late in
-  // the cycle and would otherwise reach the event outputs.
+  // A second commit waits for the first one to reach the array, so slot_valid_o never runs ahead
+  // of the data. The wait ends on the registered pending flag, not on commit_done_i, which comes
+  // from the array arbiter late in the cycle and would otherwise reach the event outputs.
   always_comb begin
     hold = 1'b0;
-    if (first && in_range && (tag_newer || (tag_current && claimed_q[slot_sum]))) hold = 1'b1;
     if (commit && pending_q) hold = 1'b1;
     if (do_write && !wr_ready_slice) hold = 1'b1;
   end
@@ -350,6 +444,23 @@ module gsk_llr_ingest #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [OccTagW-1:0] port_diff;
+  logic               port_in_range;
+
+  assign port_diff = port_user.occasion - occasion_tag_i[port_user.region];
+  assign port_in_range = (CceW + 1)'(port_user.cce) < region_limit_q[port_user.region];
+
+  newer_cce_left_on_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_take && !port_mid_q && port_in_range |-> port_diff == '0 || port_diff[OccTagW-1]);
+
+  peek_matches_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peek_valid_q && port_valid |-> port_user == peek_user_q);
+
+  framing_agrees_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_mid_q && !beat_valid |-> !mid_q);
+
   no_transfer_before_fill_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_done_i |-> !s_axis_llr_tready_o);
 

@@ -549,7 +549,9 @@ async def random_mixed_traffic(dut):
     dut.scrub_enable_i.value = 1
     dut.scrub_interval_i.value = 16
     model = IngestModel(regions)
-    rng = env.rng
+    # The traffic has its own generator, apart from the pauses, so a change in the timing of the
+    # port does not change the traffic.
+    rng = random.Random(88)
     kinds = ["good"] * 6 + ["extra", "short", "keep", "tag", "range", "stale"]
     for round_index in range(30):
         region = rng.randrange(4)
@@ -897,6 +899,7 @@ async def engine_reset_advances(dut):
     await check_slot(env, regions[0][0] + 5, fresh)
 
 
+
 class BeatLog:
     """Cycle, tuser and tlast of every beat the port takes, and the cycles a beat waits."""
 
@@ -940,6 +943,82 @@ class BeatLog:
 
 
 @cocotb.test()
+async def hold_off_from_first_beat(dut):
+    """A newer CCE, or a current one whose slot is valid, right behind a CCE's last beat: no beat
+    of it is taken before the release, and it is taken whole after it."""
+    env = Env(dut, 17)
+    regions = default_regions()
+    await env.start(regions)
+    log = BeatLog(dut)
+    base = regions[0][0]
+
+    # Occasion 1 of region 0 follows the last CCE of occasion 0 with no gap.
+    current = {cce: random_llrs(env.rng) for cce in range(4)}
+    newer = {cce: random_llrs(env.rng) for cce in range(2)}
+    for cce, llrs in current.items():
+        env.source.send_nowait(make_frame(llrs, 0, cce, 0))
+    for cce, llrs in newer.items():
+        env.source.send_nowait(make_frame(llrs, 0, cce, 1))
+    await ClockCycles(dut.clk_i, 120)
+    held = [log.cycles_of(tuser(0, cce, 1)) for cce in newer]
+    assert held == [[], []], f"beats of the newer occasion taken before the release: {held}"
+    assert env.valid_slots() == {base + cce for cce in current}
+    assert log.waits and log.waits[-1][1] == tuser(0, 0, 1), "the newer CCE is not waiting"
+    await env.pulse(dut.release_i, 0)
+    await env.drain()
+    release = log.release_cycles[-1]
+    for cce in newer:
+        cycles = log.cycles_of(tuser(0, cce, 1))
+        assert len(cycles) == BEATS and min(cycles) > release, \
+            f"CCE {cce} of occasion 1 taken at {cycles}, release at {release}"
+    assert env.occasion(0) == 1
+    assert env.valid_slots() == {base + cce for cce in newer}
+    for cce, llrs in newer.items():
+        await check_slot(env, base + cce, llrs)
+
+    # A current CCE whose slot is valid, right behind the CCE that filled another slot, waits
+    # with the traffic of another region behind it, and is stale once the region is released.
+    fresh = random_llrs(env.rng)
+    behind = random_llrs(env.rng)
+    mark = log.cycle
+    env.source.send_nowait(make_frame(fresh, 0, 2, 1))
+    env.source.send_nowait(make_frame(random_llrs(env.rng), 0, 1, 1))
+    env.source.send_nowait(make_frame(behind, 2, 5, 0))
+    await ClockCycles(dut.clk_i, 120)
+    assert log.cycles_of(tuser(0, 1, 1), mark) == [], "beats of the CCE for a valid slot taken"
+    assert log.cycles_of(tuser(2, 5, 0)) == []
+    assert env.valid_slots() == {base, base + 1, base + 2}
+    assert not env.events["stale"]
+    await env.pulse(dut.release_i, 0)
+    await env.drain()
+    release = log.release_cycles[-1]
+    assert min(log.cycles_of(tuser(0, 1, 1), mark)) > release
+    assert env.event_info["stale"] == [tuser(0, 1, 1)]
+    assert int(dut.stale_count_o.value) == 1
+    assert env.valid_slots() == {regions[2][0] + 5}
+    await check_slot(env, regions[2][0] + 5, behind)
+
+    # A newer CCE of one region behind a current CCE of another, released by FORCE.
+    first = random_llrs(env.rng)
+    second = random_llrs(env.rng)
+    env.source.send_nowait(make_frame(first, 3, 0, 0))
+    env.source.send_nowait(make_frame(second, 1, 4, 1))
+    await ClockCycles(dut.clk_i, 60)
+    assert log.cycles_of(tuser(1, 4, 1)) == []
+    assert env.slot_valid(regions[3][0])
+    await env.pulse(dut.force_release_i, 1)
+    await env.drain()
+    assert min(log.cycles_of(tuser(1, 4, 1))) > log.release_cycles[-1]
+    assert env.valid_slots() == {regions[2][0] + 5, regions[3][0], regions[1][0] + 4}
+    await check_slot(env, regions[1][0] + 4, second)
+    await check_slot(env, regions[3][0], first)
+
+    # Nothing competes for the array here, so a CCE once started is taken beat after beat.
+    assert not log.stalls_inside_cces(), log.stalls_inside_cces()
+    assert not env.events["malformed"]
+
+
+@cocotb.test()
 async def range_malformed_any_tag(dut):
     """CCEs at or above CCE_COUNT, of a region with CCE_COUNT 0 or of one flagged as overlapping
     are malformed whatever their tag: taken to tlast with no hold-off, counted and logged as
@@ -978,3 +1057,58 @@ async def range_malformed_any_tag(dut):
     await check_slot(env, 6, good)
     assert all(len(log.cycles_of(tuser(r, c, t))) == BEATS for r, c, t in cases)
     assert [env.occasion(r) for r in range(4)] == [0, 3, 0, 3]
+
+
+@cocotb.test()
+async def current_cces_full_rate(dut):
+    """CCEs of the current occasions, each above the indices already taken in its region and
+    occasion, are taken at one beat a cycle across regions and across a release."""
+    env = Env(dut, 19)
+    regions = default_regions()
+    await env.start(regions)
+    log = BeatLog(dut)
+    counts = [count for _, count in regions]
+    sent = {}
+    # Regions interleave, each in increasing CCE order with gaps.
+    order = []
+    for step in range(max(counts) // 2):
+        for region in range(4):
+            cce = 2 * step + (region & 1)
+            if cce < counts[region]:
+                order.append((region, cce))
+    for region, cce in order:
+        llrs = random_llrs(env.rng)
+        sent[regions[region][0] + cce] = llrs
+        env.source.send_nowait(make_frame(llrs, region, cce, 0))
+    await with_timeout(env.source.wait(), 20000, "ns")
+    assert not log.waits, f"{len(log.waits)} cycles with tready low, first {log.waits[:3]}"
+    await env.drain()
+    assert env.valid_slots() == set(sent)
+    for slot in env.rng.sample(sorted(sent), 6):
+        await check_slot(env, slot, sent[slot])
+
+    # The next occasion of a released region starts again from any index.
+    await env.pulse(dut.release_i, 2)
+    await ClockCycles(dut.clk_i, 2)
+    waits = len(log.waits)
+    again = {}
+    for cce in (1, 3, 4, 9):
+        llrs = random_llrs(env.rng)
+        again[regions[2][0] + cce] = llrs
+        env.source.send_nowait(make_frame(llrs, 2, cce, 1))
+    await with_timeout(env.source.wait(), 2000, "ns")
+    assert len(log.waits) == waits, f"tready low after the release: {log.waits[waits:]}"
+    await env.drain()
+    assert env.valid_slots() == (set(sent) - {regions[2][0] + c for c in range(counts[2])}) | \
+        set(again)
+
+    # Out of order and after other indices, a CCE may wait for the lookup but is never held.
+    late = {}
+    for cce in (0, 2, 8, 5):
+        llrs = random_llrs(env.rng)
+        late[regions[2][0] + cce] = llrs
+        env.source.send_nowait(make_frame(llrs, 2, cce, 1))
+    await env.drain(limit=400)
+    for slot, llrs in {**again, **late}.items():
+        await check_slot(env, slot, llrs)
+    assert not env.events["malformed"] and not env.events["stale"]

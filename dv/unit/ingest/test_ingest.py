@@ -17,7 +17,8 @@ TESTS = ["well_formed_cces", "malformed_cces", "occasion_tags", "release_and_hol
          "ecc_single_and_double", "scrub_under_full_traffic", "reset_mid_traffic",
          "random_mixed_traffic", "malformed_back_to_back", "stale_back_to_back",
          "scrub_enable_and_interval", "scrub_races_stream_writes", "ecc_inject_bit_sweep",
-         "overlap_cces_malformed", "engine_reset_advances", "range_malformed_any_tag"]
+         "overlap_cces_malformed", "engine_reset_advances", "hold_off_from_first_beat",
+         "range_malformed_any_tag", "current_cces_full_rate"]
 
 
 def file_list(name):
