@@ -457,11 +457,11 @@ not fit between ``tuser`` and ``tready``, so the check is split in two.
   cleared.
 
 Beats after the first beat of a CCE pass without a check. The classification
-behind the input slice (written, stale or malformed) no longer holds a first
+behind the input slice (written, stale or malformed) never holds a first
 beat, and it calls a CCE outside its region's slot range malformed whatever
-its tag. The fast check has a path from ``tuser`` through two 4-way
-multiplexers, an 8-bit compare and a 4-bit compare to ``tready``, and the
-full check starts from flops.
+its tag. Between ``tuser`` and ``tready`` the fast check has four 8-bit and
+four 4-bit compares side by side and one 4-way select, while the full check
+starts from flops.
 
 Candidate gather
 ----------------
