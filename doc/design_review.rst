@@ -1019,9 +1019,8 @@ interface specification.
      - minor
      - REGION_RELEASE carries OCCASION [15:8], and FORCE acts only when it
        equals the counter as the write is taken.
-     - top ``test_top_force_race``, an expected failure: FORCE by occasion
-       behaves as specified, but the stream takes one or two beats of the
-       newer CCE before the release (known issues)
+     - top ``test_top_force_race``, and the first-beat hold-off in
+       ``test_top_stream_holdoff_*``
    * - RV7
      - The recovery for a ring left disabled clears its RING_MASK bit while
        the other ring's jobs name the region, which the rule for region

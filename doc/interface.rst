@@ -869,6 +869,16 @@ that makes a region overlap another changes both regions, so software makes
 it only while no job names either region and none of their CCEs is in the
 stream.
 
+A write to REGION_SLOTS clears, in the cycle after the write, the valid bits
+of the slots that the region held before it (BASE_SLOT to BASE_SLOT +
+CCE_COUNT - 1, below the build's slot count) when its OVERLAP read 0
+before the write. A region whose OVERLAP turns from 0 to 1 has the valid
+bits of its slots cleared in the same way. The valid bits of other slots do
+not change, and no counter is advanced. A region that is moved therefore
+never leaves valid slots behind for a region that takes its place, and a
+region refused by an overlap never leaves its CCEs inside the region that
+refused it.
+
 A region is legal when all of the following hold, and a decode job that
 names an illegal region is rejected with BAD_REGION:
 
@@ -1745,13 +1755,18 @@ below one already taken, or a newer tag on a CCE that is malformed by its
 index or region) can cost one or more cycles with tready low, because its
 slot is looked up only after every earlier beat has passed the ingest's
 input stage. After a write that changes a region's BASE_SLOT, CCE_COUNT or
-OVERLAP while a slot is valid, every first beat is looked up in this way
-until no slot of the buffer is valid.
+OVERLAP while a slot is valid or a CCE is inside the ingest, every first
+beat is looked up in this way until no slot of the buffer is valid and the
+ingest is empty. The buffer has one port, which the stream shares with the
+reads of rate recovery and the scrubber's corrections, so ``tready`` can
+also drop for a cycle while they use it.
 
 A CCE is malformed when it has fewer or more than 7 beats, a tkeep other
 than 0xFFFF on beats 1 to 6 or 0x0FFF on beat 7, a tuser that changes within
-the CCE, a CCE index at or above the region's CCE_COUNT, or a region whose
-CCE_COUNT is 0 or whose OVERLAP reads 1. A malformed CCE is accepted up to its tlast, discarded,
+the CCE, a CCE index at or above the region's CCE_COUNT, or a region that is not
+legal (see Regions). The stream reads the legality of each region from the
+cycle after a write, as it reads OVERLAP. A malformed CCE is accepted up to
+its tlast, discarded,
 counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
 a slot that was valid stays valid. A CCE that has no tlast by its eighth beat
 is malformed and ends at the next tlast. A CCE that is malformed by its CCE
