@@ -214,32 +214,8 @@ STREAM_TESTS = [
     "test_top_stream_empty_region_newer",
 ]
 
-HOLD_OFF_LATE = ("two beats of the CCE behind the current occasion's last CCE are taken "
-                 "before the release, against the first-beat hold-off")
-ILLEGAL_OLDER = "an older-tag CCE of an illegal region is counted and logged stale, not malformed"
-ILLEGAL_NEWER = ("a newer-tag CCE of an illegal region is held off after two beats until FORCE, "
-                 "not taken as malformed")
-STREAM_KNOWN_FAILING = {
-    "test_top_stream_holdoff_back_to_back": HOLD_OFF_LATE,
-    "test_top_stream_holdoff_gap_one": HOLD_OFF_LATE,
-    "test_top_stream_holdoff_gap_several": HOLD_OFF_LATE,
-    "test_top_stream_holdoff_valid_slot": HOLD_OFF_LATE,
-    "test_top_stream_overlap_older": ILLEGAL_OLDER,
-    "test_top_stream_overlap_newer": ILLEGAL_NEWER,
-    "test_top_stream_empty_region_older": ILLEGAL_OLDER,
-    "test_top_stream_empty_region_newer": ILLEGAL_NEWER,
-}
-
-
-def stream_cases():
-    for testcase in STREAM_TESTS:
-        for build in ("large", "small"):
-            reason = STREAM_KNOWN_FAILING.get(testcase)
-            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
-            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
-
-
-@pytest.mark.parametrize("build,testcase", list(stream_cases()))
+@pytest.mark.parametrize("testcase", STREAM_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_top_stream(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_stream_tests.py", testcase)
@@ -247,15 +223,9 @@ def test_top_stream(build, testcase):
 
 # Stimulus seed and the seed of the random initial state
 SOAK_RUNS = ((1, 1), (2, 1), (2, 2))
-SOAK_RESET_STALL = ("an engine soft reset while an LLR beat waits on tready trips "
-                    "stream_stable_a in gsk_llr_ingest at edge 3, which stops the run")
 SOAK_TIME_ZERO = ("from the initial state of Verilator seed 2, within_max_nodes in "
                   "gsk_plan_nodes fails at time 0, before reset")
 SOAK_KNOWN_FAILING = {  # (build, stimulus seed, state seed) -> reason
-    ("large", 1, 1): SOAK_RESET_STALL,
-    ("large", 2, 1): SOAK_RESET_STALL,
-    ("small", 1, 1): SOAK_RESET_STALL,
-    ("small", 2, 1): SOAK_RESET_STALL,
     ("large", 2, 2): SOAK_TIME_ZERO,
     ("small", 2, 2): SOAK_TIME_ZERO,
 }

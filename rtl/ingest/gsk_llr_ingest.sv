@@ -470,12 +470,6 @@ module gsk_llr_ingest #(
   commit_done_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_done_i |-> pending_q);
 
-  stream_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axis_llr_tvalid_i && !s_axis_llr_tready_o && fill_done_i
-      |=> s_axis_llr_tvalid_i && $stable(
-      in_beat
-  ));
 `endif
 
 endmodule

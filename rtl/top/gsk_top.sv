@@ -784,6 +784,14 @@ module gsk_top
   ecc_events_fit_a :
   assert property (@(posedge clk_i) disable iff (!engine_rst_n) ecc_event_push |-> ecc_event_room);
 
+  // The clamp withdraws a waiting beat from the ingest, so the stream's stability is checked
+  // at the port rather than at the ingest.
+  llr_stream_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_llr_tvalid && !s_axis_llr_tready |=> s_axis_llr_tvalid && $stable(
+      {s_axis_llr_tdata, s_axis_llr_tkeep, s_axis_llr_tlast, s_axis_llr_tuser}
+  ));
+
   clamp_holds_engine_ports_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clamp |-> !s_axis_llr_tready && (host_job_ready == '0));
