@@ -1145,3 +1145,157 @@ its RTL by a reviewer with no part in it.
      - Ring priority, Abort and re-enable and Fatal stop now say when the
        abort starts.
      - none (text)
+
+Review of the first-beat hold-off
+---------------------------------
+
+The ingest now decides the hold-off of a CCE before it takes the CCE's first
+beat (LLR ingest in the microarchitecture note). The rule itself did not
+change, so the structure was built first and reviewed afterwards, from the
+requirements and the specifications only, by a reviewer who had no part in
+it. Two faults that it found in the region rules (R1, R2) led to a change of
+the specification, which a second reviewer with no part in it read before any
+RTL for it was written (rows S1 to S9 below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - R1
+     - A region illegal for another reason than an overlap or CCE_COUNT 0
+       (past the buffer end, a bad DURATION) had its CCEs sorted by tag. A
+       newer one was held for ever, because jobs naming the region end
+       BAD_REGION and close nothing, and a region past the buffer end could
+       name another region's slot.
+     - serious
+     - Every CCE of an illegal region is malformed whatever its tag. The
+       ingest already calls a CCE past the buffer end malformed. It does not
+       yet do so for a region illegal only by DURATION, SHIFT_INDEX or its
+       interleaver fields (known issues).
+     - R1_TESTS
+   * - R2
+     - Region 0 with valid slots 0 to 7 and no job is moved to slot 64, and
+       region 1 is set to slots 0 to 7. Region 1's job dispatches at once on
+       region 0's LLRs.
+     - serious
+     - Software releases the region with FORCE before it changes BASE_SLOT,
+       CCE_COUNT or REGION_MAP. A hardware clear on the write was specified
+       first and withdrawn after review (S1, S2, S4, S5).
+     - R2_TESTS
+   * - R3
+     - The stated rate of one beat a cycle ignored the buffer's one port,
+       which rate recovery's reads and scrub corrections share.
+     - minor
+     - The specification says that ``tready`` can drop while they use it.
+     - none: the rate under contention is not measured
+   * - R4
+     - After a region write with a slot valid, the look-up of every first
+       beat lasts until the buffer is empty, which steady traffic of other
+       regions can put off indefinitely.
+     - minor
+     - None yet: it costs one cycle per CCE and loses nothing (known
+       issues).
+     - none
+   * - R5
+     - The README, row RV6 and the test plan still described the beats taken
+       early.
+     - minor
+     - Updated.
+     - none (text)
+   * - R6
+     - No register shows why the stream is held or which tuser waits.
+     - minor
+     - None yet (known issues).
+     - none
+   * - A1
+     - A take that raises a region's mark in the cycle that the mark is
+       cleared left the order open.
+     - to check
+     - The mark is the largest index taken with a current tag since the
+       last clear, and a take in the cycle of a clear by an empty buffer
+       raises it after the clear. A region's release clears it last.
+     - top ``test_top_region_repeat_after_lower`` (CCEs 5, 2, 4 and 5 again)
+   * - A2
+     - A copy of a CCE right behind it could pass the look-up before the
+       first copy's valid bit is set.
+     - to check
+     - The look-up waits until no beat of an earlier CCE is ahead of the
+       valid-bit update.
+     - top ``test_top_region_duplicate_back_to_back``
+   * - A3
+     - A CCE whose last beat is taken in the cycle of its region's release
+       left open whether it is valid for the next occasion.
+     - to check
+     - The commit checks that the tag still matches the counter, so it sets
+       no valid bit.
+     - none: no test places the last beat in the release cycle
+   * - A4
+     - The interface and the microarchitecture note stated different
+       conditions for the slow look-up.
+     - minor
+     - The interface now states the note's conditions.
+     - none (text)
+   * - S1
+     - With the hardware clear, a move of a region that still had valid
+       CCEs of its current occasion left its jobs waiting for ever, and its
+       next CCE held the stream until FORCE.
+     - serious
+     - The hardware clear was withdrawn in favour of the software rule (R2).
+     - none: the rule is not in the design
+   * - S2
+     - With the hardware clear, rewriting REGION_SLOTS with the same values
+       cleared the CCEs that a waiting job needed.
+     - serious
+     - As S1.
+     - none: the rule is not in the design
+   * - S3
+     - Nothing said whether a malformed CCE writes buffer words, so a CCE
+       malformed by its index could overwrite another region's valid slot.
+     - serious
+     - The ingest writes only current, in-range CCEs of legal regions into
+       slots that are not valid, and the specification now says so.
+     - assertion ``write_to_free_slot_a`` in every test,
+       ``test_top_stream_overlap_*``
+   * - S4
+     - With the hardware clear, a CCE inside the ingest at the write set its
+       valid bit after the clear.
+     - minor
+     - As S1.
+     - none: the rule is not in the design
+   * - S5
+     - With the hardware clear, "its slots" could be read as the range after
+       the write and clear another region's CCEs.
+     - minor
+     - As S1.
+     - none: the rule is not in the design
+   * - S6
+     - A release of a refused region could be read as clearing the slots of
+       the region that refused it.
+     - minor
+     - A release clears the slots that the region's own CCEs set.
+     - none (text, as built)
+   * - S7
+     - A REGION_MAP change with valid CCEs and a recovered channel slot left
+       the record of a later job open.
+     - minor
+     - The software rule of R2 covers REGION_MAP.
+     - none
+   * - S8
+     - A task of a region made illegal by a REGION_MAP write is dispatched,
+       because only OVERLAP is checked at dispatch.
+     - minor
+     - The software rule of R2 forbids the write while a job names the
+       region.
+     - none
+   * - S9
+     - The microarchitecture note still named only overlapping regions and
+       indices out of range as malformed.
+     - minor
+     - The note describes the ingest as built. The difference is R1's
+       known issue.
+     - none (text)

@@ -869,15 +869,13 @@ that makes a region overlap another changes both regions, so software makes
 it only while no job names either region and none of their CCEs is in the
 stream.
 
-A write to REGION_SLOTS clears, in the cycle after the write, the valid bits
-of the slots that the region held before it (BASE_SLOT to BASE_SLOT +
-CCE_COUNT - 1, below the build's slot count) when its OVERLAP read 0
-before the write. A region whose OVERLAP turns from 0 to 1 has the valid
-bits of its slots cleared in the same way. The valid bits of other slots do
-not change, and no counter is advanced. A region that is moved therefore
-never leaves valid slots behind for a region that takes its place, and a
-region refused by an overlap never leaves its CCEs inside the region that
-refused it.
+Software changes BASE_SLOT, CCE_COUNT or a field of REGION_MAP of a region
+only while no job names it and none of its CCEs is in the stream, and only after it has released the
+region's current occasion with FORCE (or the engine soft reset), so that no
+valid slot of the region is left behind. The block does not clear valid bits
+on a region write. A region moved with valid slots leaves them set until its
+next release, and a region placed there before that would have its
+candidates dispatched on LLRs of the region that moved.
 
 A region is legal when all of the following hold, and a decode job that
 names an illegal region is rejected with BAD_REGION:
@@ -1768,7 +1766,9 @@ legal (see Regions). The stream reads the legality of each region from the
 cycle after a write, as it reads OVERLAP. A malformed CCE is accepted up to
 its tlast, discarded,
 counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
-a slot that was valid stays valid. A CCE that has no tlast by its eighth beat
+a slot that was valid stays valid. A stale CCE and a CCE malformed by its
+index or region write no word of the buffer. A CCE found malformed on a
+later beat has written words of its own slot only, which was not valid. A CCE that has no tlast by its eighth beat
 is malformed and ends at the next tlast. A CCE that is malformed by its CCE
 index or its region is malformed whatever its tag, so it is never held off
 and never counted as stale.
@@ -1812,9 +1812,11 @@ occasion:
 - every accepted job naming the region and occasion, in either ring, has
   resolved all its tasks, retries included.
 
-A release clears every valid bit of the region and advances the counter by
-one. A region is released at most once per occasion, and a region with an
-empty mask only by FORCE or the engine soft reset.
+A release clears the valid bits of every slot that a CCE of the region has
+set, wherever the region's slots lie now, and advances the counter by one.
+A refused region has set none, so its release clears nothing. A region is
+released at most once per occasion, and a region with an empty mask only by
+FORCE or the engine soft reset.
 
 A job counts towards the release of its region and occasion from its
 acceptance, the cycle in which the last beat of its descriptor arrives (see

@@ -533,19 +533,17 @@ This tree is not release 1.0. These stand between it and the release:
   is 4.2e-7, 3.6e-6 and 3.9e-5 for A=40, 84 and 140 (AL4), against 4.8e-7,
   and four RNTIs give four times that. No false detection was counted at
   the recommended setting.
-- One or two beats of a newer occasion's CCE are taken before the release
-  of the current occasion when they follow its last beat back to back, and
-  `tready` then drops inside that CCE until the release. The specification
-  asks for the hold-off on the first beat. The ingest's input register
-  slice takes the beats before the first-beat decision is made, and
-  deciding at the port would put the tag compare and slot lookup on the
-  path to `tready` (review row RV6, `test_top_force_race` is an expected
-  failure). No data is lost.
-- A CCE of a region that is refused as overlapping, or has CCE_COUNT 0, is
-  sorted by its tag first in the RTL: a current tag is malformed, an older
-  one stale and a newer one held off until FORCE. The specification calls it
-  malformed whatever its tag, and the occasion model follows the
-  specification. No test sends such a CCE with an older or newer tag.
+- The specification calls every CCE of an illegal region malformed,
+  whatever its tag. The ingest does so for a region that overlaps another,
+  has CCE_COUNT 0 or runs past the buffer, and for a CCE index at or above
+  CCE_COUNT, but sorts the CCEs of a region that is illegal only by
+  DURATION, SHIFT_INDEX or its interleaver fields by their tag, so a newer
+  one is held off until FORCE (design review R1).
+- After a region write that changes a slot range while a slot is valid, the
+  ingest looks up every first beat, at one idle cycle per CCE, until no slot
+  is valid and the ingest is empty. Under steady traffic of other regions
+  that may not happen (design review R4). No register shows why the stream
+  is held (R6).
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
