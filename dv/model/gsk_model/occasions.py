@@ -8,6 +8,8 @@ SLOTS_PER_RING = 2  # scheduler decode-job slots
 OCCASION_BITS = 8
 TAG_BITS = 4
 ALL_RINGS = (1 << NUM_RINGS) - 1
+SHIFT_INDEX_MAX = 274
+REG_PER_CCE = 6
 
 # Job and candidate statuses that occasions decide
 OK = 0x00
@@ -82,7 +84,11 @@ class RegionState:
     cce_count: int = 0
     ring_mask: int = 0
     counter: int = 0
-    valid: set = field(default_factory=set)
+    duration: int = 1
+    interleaved: bool = False
+    bundle_size: int = 6  # REGs, None for an encoding that names no size
+    interleaver_size: int = 2
+    shift_index: int = 0
     closed: set = field(default_factory=set)  # rings that closed the current occasion
 
     @property
@@ -123,6 +129,7 @@ class Block:
         self.regions = [RegionState() for _ in range(NUM_REGIONS)]
         self.rings = [RingState(index) for index in range(NUM_RINGS)]
         self.stream = deque()  # (region, cce, tag)
+        self.valid_slots = set()
         self.stale_cces = []
         self.malformed_cces = []
         self.releases = []  # (region, occasion, cause)
@@ -131,11 +138,31 @@ class Block:
 
     # REGION REGISTERS
     def set_slots(self, index, base_slot, cce_count):
-        """A REGION_SLOTS write, taken as written; returns the region's OVERLAP."""
+        """A REGION_SLOTS write, taken as written; returns the region's OVERLAP.
+
+        The region's old slots lose their valid bits when it was not refused, and so do the
+        slots of every region that the write makes overlap a lower-numbered one.
+        """
         region = self.regions[index]
+        refused = [self.overlap(other) for other in range(NUM_REGIONS)]
+        if not refused[index]:
+            self._clear_slots(index)
         region.base_slot = base_slot
         region.cce_count = cce_count
+        for other in range(NUM_REGIONS):
+            if other != index and not refused[other] and self.overlap(other):
+                self._clear_slots(other)
         return self.overlap(index)
+
+    def set_map(self, index, duration=1, interleaved=False, bundle_size=6, interleaver_size=2,
+                shift_index=0):
+        """A REGION_MAP write, with the bundle and interleaver sizes in REGs and bundles."""
+        region = self.regions[index]
+        region.duration = duration
+        region.interleaved = interleaved
+        region.bundle_size = bundle_size
+        region.interleaver_size = interleaver_size
+        region.shift_index = shift_index
 
     def set_ring_mask(self, index, mask):
         self.regions[index].ring_mask = mask & ALL_RINGS
@@ -151,8 +178,25 @@ class Block:
 
     def region_legal(self, index):
         region = self.regions[index]
-        return (0 < region.cce_count and region.base_slot + region.cce_count <= self.slot_count
-                and not self.overlap(index))
+        if not (0 < region.cce_count and region.base_slot + region.cce_count <= self.slot_count
+                and not self.overlap(index)):
+            return False
+        if region.duration not in (1, 2, 3) or region.shift_index > SHIFT_INDEX_MAX:
+            return False
+        if not region.interleaved:
+            return True
+        bundles = (3, 6) if region.duration == 3 else (2, 6)
+        if region.bundle_size not in bundles or region.interleaver_size not in (2, 3, 6):
+            return False
+        return REG_PER_CCE * region.cce_count % (region.bundle_size * region.interleaver_size) == 0
+
+    def valid_cces(self, index):
+        """CCEs of the region whose slots are valid."""
+        region = self.regions[index]
+        return {slot - region.base_slot for slot in self.valid_slots if slot in region.slots}
+
+    def _clear_slots(self, index):
+        self.valid_slots -= self.regions[index].slots
 
     # HOST EVENTS
     def post(self, ring_index, job):
@@ -203,6 +247,7 @@ class Block:
             ring.active = []
         for index in range(NUM_REGIONS):
             self._advance(index, "engine reset")
+        self.valid_slots = set()
 
     def force(self, index, occasion):
         """REGION_RELEASE with FORCE: the occasion is released at once if it is the current
@@ -268,8 +313,7 @@ class Block:
 
     # STREAM STEPS
     def _malformed(self, region_index, cce):
-        region = self.regions[region_index]
-        return region.cce_count == 0 or cce >= region.cce_count or self.overlap(region_index)
+        return cce >= self.regions[region_index].cce_count or not self.region_legal(region_index)
 
     def _cce_moves(self, region_index, cce, tag):
         region = self.regions[region_index]
@@ -278,7 +322,7 @@ class Block:
         kind = tag_class(tag, region.counter)
         if kind == "newer":
             return False
-        if kind == "current" and cce in region.valid:
+        if kind == "current" and region.base_slot + cce in self.valid_slots:
             return False
         return True
 
@@ -290,10 +334,10 @@ class Block:
         elif tag_class(tag, region.counter) == "older":
             self.stale_cces.append((region_index, cce, tag))
         else:
-            region.valid.add(cce)
+            self.valid_slots.add(region.base_slot + cce)
 
     def _cces_valid(self, region_index, cces):
-        return set(cces) <= self.regions[region_index].valid
+        return set(cces) <= self.valid_cces(region_index)
 
     # RING STEPS
     def _can_fetch(self, ring):
@@ -437,7 +481,7 @@ class Block:
         region = self.regions[index]
         occasion = region.counter if occasion is None else occasion
         region.counter = (region.counter + 1) % (1 << OCCASION_BITS)
-        region.valid = set()
+        self._clear_slots(index)
         region.closed = set()
         self.releases.append((index, occasion, cause))
 

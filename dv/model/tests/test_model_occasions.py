@@ -556,3 +556,113 @@ def test_review_scenarios_have_one_outcome(scenario):
     fixed = scenario(None)
     for seed in range(100):
         assert scenario(random.Random(seed)) == fixed, seed
+
+
+# ILLEGAL REGIONS AND MOVED REGIONS
+ILLEGAL_REGIONS = {
+    "past_end": dict(slots=(60, 8)),
+    "beyond_end": dict(slots=(64, 4)),
+    "duration": dict(slots=(8, 8), map=dict(duration=0)),
+    "shift_index": dict(slots=(8, 8), map=dict(shift_index=275)),
+    "bundle_for_duration": dict(slots=(8, 8), map=dict(duration=3, interleaved=True,
+                                                       bundle_size=2)),
+    "bundle_count": dict(slots=(8, 2), map=dict(interleaved=True, bundle_size=6,
+                                                interleaver_size=3)),
+}
+
+
+@pytest.mark.parametrize("case", sorted(ILLEGAL_REGIONS))
+def test_cces_of_an_illegal_region_are_malformed_whatever_their_tag(case):
+    setting = ILLEGAL_REGIONS[case]
+    block = _block({0: (0, 8)})
+    block.set_slots(1, *setting["slots"])
+    block.set_map(1, **setting.get("map", {}))
+    block.set_ring_mask(1, ALL_RINGS)
+    assert not block.region_legal(1) and not block.overlap(1)
+    rejected = block.post(URGENT, Job(1, 0, [(0,)], last=True))
+    legal = block.post(NORMAL, Job(0, 0, [(0, 1, 2, 3), (4, 5, 6, 7)], last=True))
+    bad = [(1, 1, 0), (1, 0, 1), (1, 1, 15)]
+    _send(block, [(0, c, 0) for c in range(4)] + bad + [(0, c, 0) for c in range(4, 8)])
+    block.settle()
+    assert rejected.status == BAD_REGION
+    assert block.malformed_cces == bad and block.stale_cces == []
+    assert legal.status == OK and legal.candidates == [OK, OK]
+    assert not block.stream and not block.valid_cces(1)
+
+
+def test_legal_interleaved_region():
+    block = _block({})
+    block.set_slots(0, 0, 3)
+    block.set_map(0, interleaved=True, bundle_size=6, interleaver_size=3)
+    assert block.region_legal(0)
+    block.set_map(0, duration=3, interleaved=True, bundle_size=3, interleaver_size=6)
+    assert block.region_legal(0)
+
+
+def test_moved_region_leaves_no_valid_slot():
+    block = _block({0: (0, 8)})
+    _send(block, [(0, c, 0) for c in range(8)])
+    block.settle()
+    assert block.valid_slots == set(range(8))
+    assert not block.set_slots(0, 16, 8)
+    assert block.valid_slots == set()
+    assert not block.set_slots(1, 0, 8)
+    block.set_ring_mask(1, ALL_RINGS)
+    job = block.post(URGENT, Job(1, 0, [(0, 1, 2, 3)], last=True))
+    block.post(NORMAL, Job(1, 0, [], last=True))
+    block.settle()
+    assert job.candidates == [None]
+    _send(block, [(1, c, 0) for c in range(8)])
+    block.settle()
+    assert job.status == OK and job.candidates == [OK]
+    assert block.stale_cces == [] and block.malformed_cces == []
+    assert block.regions[1].counter == 1 and block.regions[0].counter == 0
+
+
+def test_region_refused_after_its_slots_were_valid():
+    block = _block({0: (0, 8), 1: (8, 8)})
+    _send(block, [(1, c, 0) for c in range(8)])
+    block.settle()
+    assert not block.set_slots(0, 8, 8)
+    assert block.overlap(1) and block.valid_slots == set()
+    job = block.post(URGENT, Job(0, 0, [(0, 1, 2, 3)], last=True))
+    block.post(NORMAL, Job(0, 0, [], last=True))
+    block.settle()
+    assert job.candidates == [None]
+    _send(block, [(0, c, 0) for c in range(8)])
+    block.settle()
+    assert job.status == OK and job.candidates == [OK]
+    assert block.regions[0].counter == 1 and block.regions[1].counter == 0
+
+
+def test_write_to_a_refused_region_keeps_the_lower_slots():
+    block = _block({0: (0, 8)})
+    assert block.set_slots(1, 4, 8)
+    _send(block, [(0, c, 0) for c in range(8)])
+    block.settle()
+    assert block.set_slots(1, 2, 8)
+    assert block.valid_slots == set(range(8))
+    assert not block.set_slots(1, 8, 8)
+    assert block.valid_slots == set(range(8))
+
+
+def test_rewrite_of_a_region_clears_its_slots():
+    block = _block({0: (0, 8), 1: (8, 8)})
+    _send(block, [(0, c, 0) for c in range(8)] + [(1, c, 0) for c in range(8)])
+    block.settle()
+    assert not block.set_slots(0, 0, 8)
+    assert block.valid_slots == set(range(8, 16))
+    assert block.regions[0].counter == 0 and len(block.releases) == 0
+
+
+@pytest.mark.parametrize("order", [(3, 3), (5, 2, 4, 5)])
+def test_repeated_cce_is_held_until_the_release_then_stale(order):
+    block = _block({0: (0, 8)}, {0: 1})
+    _send(block, [(0, c, 0) for c in order])
+    block.settle()
+    assert list(block.stream) == [(0, order[-1], 0)]
+    assert block.stale_cces == []
+    block.post(URGENT, Job(0, 0, [], last=True))
+    block.settle()
+    assert block.regions[0].counter == 1
+    assert block.stale_cces == [(0, order[-1], 0)] and not block.stream
