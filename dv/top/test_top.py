@@ -276,3 +276,47 @@ def test_top_soak(build, seed, state):
     name = f"test_top_soak-seed{seed}" + (f"-state{state}" if state != 1 else "")
     runner.run("top", build, "gsk_top", sources, HERE / "top_soak_tests.py", "test_top_soak",
                extra_env={"GSK_SOAK_SEED": str(seed)}, seed=state, name=name)
+
+
+REGION_TESTS = [
+    ("test_top_region_past_end", ("large", "small")),
+    ("test_top_region_beyond_end", ("small",)),
+    ("test_top_region_bad_duration", ("large", "small")),
+    ("test_top_region_moved", ("large", "small")),
+    ("test_top_region_refused_after_valid", ("large", "small")),
+    ("test_top_region_repeat_back_to_back", ("large", "small")),
+    ("test_top_region_repeat_out_of_order", ("large", "small")),
+]
+
+ILLEGAL_IN_BUFFER = ("a current-tag CCE of a region past the buffer end, on a slot inside the "
+                     "buffer, is not counted malformed")
+ILLEGAL_DURATION = ("CCEs of a region illegal by DURATION are sorted by tag: the current one is "
+                    "not malformed, the newer one is held off, the older one is counted stale")
+MOVED_SLOTS_VALID = ("a REGION_SLOTS write leaves the region's old slots valid, so the region "
+                     "that takes them decodes the old LLRs and its own CCEs end stale")
+REFUSED_SLOTS_VALID = ("a region refused by an overlap keeps its slots valid, so the lower region "
+                       "decodes the refused region's LLRs and its own CCEs end stale")
+REGION_KNOWN_FAILING = {  # (build, testcase) -> reason
+    ("large", "test_top_region_past_end"): ILLEGAL_IN_BUFFER,
+    ("small", "test_top_region_past_end"): ILLEGAL_IN_BUFFER,
+    ("large", "test_top_region_bad_duration"): ILLEGAL_DURATION,
+    ("small", "test_top_region_bad_duration"): ILLEGAL_DURATION,
+    ("large", "test_top_region_moved"): MOVED_SLOTS_VALID,
+    ("small", "test_top_region_moved"): MOVED_SLOTS_VALID,
+    ("large", "test_top_region_refused_after_valid"): REFUSED_SLOTS_VALID,
+    ("small", "test_top_region_refused_after_valid"): REFUSED_SLOTS_VALID,
+}
+
+
+def region_cases():
+    for testcase, builds in REGION_TESTS:
+        for build in builds:
+            reason = REGION_KNOWN_FAILING.get((build, testcase))
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(region_cases()))
+def test_top_region(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_region_tests.py", testcase)
