@@ -292,19 +292,11 @@ ILLEGAL_IN_BUFFER = ("a current-tag CCE of a region past the buffer end, on a sl
                      "buffer, is not counted malformed")
 ILLEGAL_DURATION = ("CCEs of a region illegal by DURATION are sorted by tag: the current one is "
                     "not malformed, the newer one is held off, the older one is counted stale")
-MOVED_SLOTS_VALID = ("a REGION_SLOTS write leaves the region's old slots valid, so the region "
-                     "that takes them decodes the old LLRs and its own CCEs end stale")
-REFUSED_SLOTS_VALID = ("a region refused by an overlap keeps its slots valid, so the lower region "
-                       "decodes the refused region's LLRs and its own CCEs end stale")
 REGION_KNOWN_FAILING = {  # (build, testcase) -> reason
     ("large", "test_top_region_past_end"): ILLEGAL_IN_BUFFER,
     ("small", "test_top_region_past_end"): ILLEGAL_IN_BUFFER,
     ("large", "test_top_region_bad_duration"): ILLEGAL_DURATION,
     ("small", "test_top_region_bad_duration"): ILLEGAL_DURATION,
-    ("large", "test_top_region_moved"): MOVED_SLOTS_VALID,
-    ("small", "test_top_region_moved"): MOVED_SLOTS_VALID,
-    ("large", "test_top_region_refused_after_valid"): REFUSED_SLOTS_VALID,
-    ("small", "test_top_region_refused_after_valid"): REFUSED_SLOTS_VALID,
 }
 
 

@@ -148,9 +148,9 @@ class SlotsTest(StreamTest):
 
 @pyuvm.test()
 class test_top_region_moved(SlotsTest):
-    """Region 0 fills slots 0 to 7 in occasion 0, with no job, and is then moved to slots 16
-    to 23. Region 1 takes slots 0 to 7 and its occasion 0 jobs are posted. They must wait
-    for region 1's own CCEs and decode them, with no CCE stale."""
+    """Region 0 fills slots 0 to 7 in occasion 0, with no job, is released by FORCE and is
+    then moved to slots 16 to 23. Region 1 takes slots 0 to 7 and its occasion 0 jobs are
+    posted. They must wait for region 1's own CCEs and decode them, with no CCE stale."""
 
     async def body(self):
         bench = self.bench
@@ -158,6 +158,7 @@ class test_top_region_moved(SlotsTest):
         self.transmit(setups[0], 0)
         before = await self.stream_counts()
         await self.send_unclaimed(0, 0)
+        await self.force(0, 0)
 
         await bench.setup_region(0, Region(8, base_slot=16))
         self.block.set_slots(0, 16, 8)
@@ -167,7 +168,7 @@ class test_top_region_moved(SlotsTest):
         self.transmit(setups[1], 0, [Candidate(0, 4), Candidate(4, 4)])
         await self.post_all([(URGENT, self.spec(setups[1], 0, [Candidate(0, 4)])),
                              (NORMAL, self.spec(setups[1], 0, [Candidate(4, 4)]))])
-        label = "region 1 on the slots that region 0 filled and left"
+        label = "region 1 on the slots that region 0 filled, released and left"
         await self.require_no_record(label)
 
         self.send(self.items(1, 0))
@@ -176,8 +177,8 @@ class test_top_region_moved(SlotsTest):
 
 @pyuvm.test()
 class test_top_region_refused_after_valid(SlotsTest):
-    """Region 1 fills slots 8 to 15 in occasion 0, with no job. Region 0 is then moved onto
-    slots 8 to 15, so region 1 is refused. Region 0's jobs must wait for region 0's own CCEs
+    """Region 1 fills slots 8 to 15 in occasion 0, with no job, and is released by FORCE.
+    Region 0 is then moved onto slots 8 to 15, so region 1 is refused. Region 0's jobs must wait for region 0's own CCEs
     and decode them, and a job naming region 1 ends BAD_REGION."""
 
     async def body(self):
@@ -187,6 +188,7 @@ class test_top_region_refused_after_valid(SlotsTest):
         self.transmit(setups[1], 0)
         before = await self.stream_counts()
         await self.send_unclaimed(1, 0)
+        await self.force(1, 0)
 
         setups[0] = await bench.setup_region(0, Region(8, base_slot=8))
         self.block.set_slots(0, 8, 8)
@@ -198,7 +200,7 @@ class test_top_region_refused_after_valid(SlotsTest):
         await self.post_all([(URGENT, self.spec(setups[1], 0, [Candidate(0, 4)])),
                              (URGENT, self.spec(setups[0], 0, [Candidate(0, 4)])),
                              (NORMAL, self.spec(setups[0], 0, [Candidate(4, 4)]))])
-        label = "region 0 moved onto the valid slots of region 1"
+        label = "region 0 moved onto the released slots of region 1"
         await self.require_no_record(label)
 
         self.send(self.items(0, 0))

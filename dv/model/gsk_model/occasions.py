@@ -129,7 +129,7 @@ class Block:
         self.regions = [RegionState() for _ in range(NUM_REGIONS)]
         self.rings = [RingState(index) for index in range(NUM_RINGS)]
         self.stream = deque()  # (region, cce, tag)
-        self.valid_slots = set()
+        self.valid_slots = {}  # slot -> region whose CCE set it
         self.stale_cces = []
         self.malformed_cces = []
         self.releases = []  # (region, occasion, cause)
@@ -140,18 +140,11 @@ class Block:
     def set_slots(self, index, base_slot, cce_count):
         """A REGION_SLOTS write, taken as written; returns the region's OVERLAP.
 
-        The region's old slots lose their valid bits when it was not refused, and so do the
-        slots of every region that the write makes overlap a lower-numbered one.
+        No valid bit changes. Software releases a region before it moves it.
         """
         region = self.regions[index]
-        refused = [self.overlap(other) for other in range(NUM_REGIONS)]
-        if not refused[index]:
-            self._clear_slots(index)
         region.base_slot = base_slot
         region.cce_count = cce_count
-        for other in range(NUM_REGIONS):
-            if other != index and not refused[other] and self.overlap(other):
-                self._clear_slots(other)
         return self.overlap(index)
 
     def set_map(self, index, duration=1, interleaved=False, bundle_size=6, interleaver_size=2,
@@ -196,7 +189,9 @@ class Block:
         return {slot - region.base_slot for slot in self.valid_slots if slot in region.slots}
 
     def _clear_slots(self, index):
-        self.valid_slots -= self.regions[index].slots
+        """A release clears the slots that the region's own CCEs set, wherever it lies now."""
+        self.valid_slots = {slot: owner for slot, owner in self.valid_slots.items()
+                            if owner != index}
 
     # HOST EVENTS
     def post(self, ring_index, job):
@@ -247,7 +242,7 @@ class Block:
             ring.active = []
         for index in range(NUM_REGIONS):
             self._advance(index, "engine reset")
-        self.valid_slots = set()
+        self.valid_slots = {}
 
     def force(self, index, occasion):
         """REGION_RELEASE with FORCE: the occasion is released at once if it is the current
@@ -334,7 +329,7 @@ class Block:
         elif tag_class(tag, region.counter) == "older":
             self.stale_cces.append((region_index, cce, tag))
         else:
-            self.valid_slots.add(region.base_slot + cce)
+            self.valid_slots[region.base_slot + cce] = region_index
 
     def _cces_valid(self, region_index, cces):
         return set(cces) <= self.valid_cces(region_index)

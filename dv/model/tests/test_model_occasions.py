@@ -599,13 +599,25 @@ def test_legal_interleaved_region():
     assert block.region_legal(0)
 
 
-def test_moved_region_leaves_no_valid_slot():
+def test_moved_region_keeps_its_slots_until_its_release():
     block = _block({0: (0, 8)})
     _send(block, [(0, c, 0) for c in range(8)])
     block.settle()
-    assert block.valid_slots == set(range(8))
+    assert set(block.valid_slots) == set(range(8))
     assert not block.set_slots(0, 16, 8)
-    assert block.valid_slots == set()
+    assert set(block.valid_slots) == set(range(8))
+    assert not block.set_slots(1, 0, 8)
+    assert block.valid_cces(1) == set(range(8))
+    block.force(0, 0)
+    assert block.valid_slots == {} and block.regions[0].counter == 1
+
+
+def test_release_before_a_move_leaves_no_valid_slot():
+    block = _block({0: (0, 8)})
+    _send(block, [(0, c, 0) for c in range(8)])
+    block.settle()
+    block.force(0, 0)
+    assert not block.set_slots(0, 16, 8)
     assert not block.set_slots(1, 0, 8)
     block.set_ring_mask(1, ALL_RINGS)
     job = block.post(URGENT, Job(1, 0, [(0, 1, 2, 3)], last=True))
@@ -616,15 +628,16 @@ def test_moved_region_leaves_no_valid_slot():
     block.settle()
     assert job.status == OK and job.candidates == [OK]
     assert block.stale_cces == [] and block.malformed_cces == []
-    assert block.regions[1].counter == 1 and block.regions[0].counter == 0
+    assert block.regions[1].counter == 1 and block.regions[0].counter == 1
 
 
-def test_region_refused_after_its_slots_were_valid():
+def test_release_before_a_refusing_move_leaves_no_valid_slot():
     block = _block({0: (0, 8), 1: (8, 8)})
     _send(block, [(1, c, 0) for c in range(8)])
     block.settle()
+    block.force(1, 0)
     assert not block.set_slots(0, 8, 8)
-    assert block.overlap(1) and block.valid_slots == set()
+    assert block.overlap(1) and block.valid_slots == {}
     job = block.post(URGENT, Job(0, 0, [(0, 1, 2, 3)], last=True))
     block.post(NORMAL, Job(0, 0, [], last=True))
     block.settle()
@@ -632,26 +645,26 @@ def test_region_refused_after_its_slots_were_valid():
     _send(block, [(0, c, 0) for c in range(8)])
     block.settle()
     assert job.status == OK and job.candidates == [OK]
-    assert block.regions[0].counter == 1 and block.regions[1].counter == 0
+    assert block.regions[0].counter == 1 and block.regions[1].counter == 1
 
 
-def test_write_to_a_refused_region_keeps_the_lower_slots():
+def test_release_of_a_refused_region_keeps_the_lower_slots():
     block = _block({0: (0, 8)})
     assert block.set_slots(1, 4, 8)
     _send(block, [(0, c, 0) for c in range(8)])
     block.settle()
-    assert block.set_slots(1, 2, 8)
-    assert block.valid_slots == set(range(8))
+    block.force(1, 0)
+    assert set(block.valid_slots) == set(range(8))
     assert not block.set_slots(1, 8, 8)
-    assert block.valid_slots == set(range(8))
+    assert set(block.valid_slots) == set(range(8))
 
 
-def test_rewrite_of_a_region_clears_its_slots():
+def test_rewrite_of_a_region_keeps_its_slots():
     block = _block({0: (0, 8), 1: (8, 8)})
     _send(block, [(0, c, 0) for c in range(8)] + [(1, c, 0) for c in range(8)])
     block.settle()
     assert not block.set_slots(0, 0, 8)
-    assert block.valid_slots == set(range(8, 16))
+    assert set(block.valid_slots) == set(range(16))
     assert block.regions[0].counter == 0 and len(block.releases) == 0
 
 
