@@ -1174,10 +1174,13 @@ RTL for it was written (rows S1 to S9 below).
        name another region's slot.
      - serious
      - Every CCE of an illegal region is malformed whatever its tag. The
-       ingest already calls a CCE past the buffer end malformed. It does not
-       yet do so for a region illegal only by DURATION, SHIFT_INDEX or its
-       interleaver fields (known issues).
-     - R1_TESTS
+       ingest calls a CCE whose slot lies past the buffer end malformed, but
+       not yet another CCE of such a region, nor a CCE of a region illegal
+       only by DURATION, SHIFT_INDEX or its interleaver fields (known
+       issues).
+     - top ``test_top_region_past_end`` and ``test_top_region_bad_duration``
+       (expected failures), ``test_top_region_beyond_end``, model
+       ``test_cces_of_an_illegal_region_are_malformed_whatever_their_tag``
    * - R2
      - Region 0 with valid slots 0 to 7 and no job is moved to slot 64, and
        region 1 is set to slots 0 to 7. Region 1's job dispatches at once on
@@ -1186,7 +1189,9 @@ RTL for it was written (rows S1 to S9 below).
      - Software releases the region with FORCE before it changes BASE_SLOT,
        CCE_COUNT or REGION_MAP. A hardware clear on the write was specified
        first and withdrawn after review (S1, S2, S4, S5).
-     - R2_TESTS
+     - top ``test_top_region_moved`` and
+       ``test_top_region_refused_after_valid`` (FORCE before the move), model
+       ``test_moved_region_keeps_its_slots_until_its_release``
    * - R3
      - The stated rate of one beat a cycle ignored the buffer's one port,
        which rate recovery's reads and scrub corrections share.
@@ -1219,14 +1224,14 @@ RTL for it was written (rows S1 to S9 below).
      - The mark is the largest index taken with a current tag since the
        last clear, and a take in the cycle of a clear by an empty buffer
        raises it after the clear. A region's release clears it last.
-     - top ``test_top_region_repeat_after_lower`` (CCEs 5, 2, 4 and 5 again)
+     - top ``test_top_region_repeat_out_of_order`` (CCEs 5, 2, 4 and 5 again)
    * - A2
      - A copy of a CCE right behind it could pass the look-up before the
        first copy's valid bit is set.
      - to check
      - The look-up waits until no beat of an earlier CCE is ahead of the
        valid-bit update.
-     - top ``test_top_region_duplicate_back_to_back``
+     - top ``test_top_region_repeat_back_to_back``
    * - A3
      - A CCE whose last beat is taken in the cycle of its region's release
        left open whether it is valid for the next occasion.

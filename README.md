@@ -534,11 +534,14 @@ This tree is not release 1.0. These stand between it and the release:
   and four RNTIs give four times that. No false detection was counted at
   the recommended setting.
 - The specification calls every CCE of an illegal region malformed,
-  whatever its tag. The ingest does so for a region that overlaps another,
-  has CCE_COUNT 0 or runs past the buffer, and for a CCE index at or above
-  CCE_COUNT, but sorts the CCEs of a region that is illegal only by
-  DURATION, SHIFT_INDEX or its interleaver fields by their tag, so a newer
-  one is held off until FORCE (design review R1).
+  whatever its tag. The ingest does so for a region that overlaps another
+  or has CCE_COUNT 0, and for a CCE whose index is at or above CCE_COUNT or
+  whose slot lies past the buffer. It sorts by tag the other CCEs of a
+  region that runs past the buffer, and the CCEs of a region that is
+  illegal only by DURATION, SHIFT_INDEX or its interleaver fields, so a
+  current one is written and a newer one held off until FORCE (design
+  review R1, `test_top_region_past_end` and `test_top_region_bad_duration`
+  are expected failures).
 - After a region write that changes a slot range while a slot is valid, the
   ingest looks up every first beat, at one idle cycle per CCE, until no slot
   is valid and the ingest is empty. Under steady traffic of other regions
