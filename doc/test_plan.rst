@@ -1331,14 +1331,53 @@ with the model's.
        enabled, and occasion 2 decodes on both rings
      - RV7
 
-With the RTL of the reviewed release, six of the seven tests pass on both
-builds, and ``test_top_force_race`` is an expected failure on both builds.
-It releases exactly one occasion per FORCE, but one or two beats of CCE 0 of
-the next occasion are taken right after the current occasion's last CCE,
-about 2,200 cycles before its release on the small build, and
-``s_axis_llr_tready`` then drops inside that CCE.
+The seven tests pass on both builds since the ingest decides the hold-off
+before it takes a CCE's first beat. Until then ``test_top_force_race`` was an
+expected failure, because one or two beats of CCE 0 of the next occasion
+were taken right after the current occasion's last CCE.
 
 The first version of ``test_top_occasion_closing_job_errors`` expected the
 watchdog to end the closing job that waits for occasion 4. The watchdog
 times only jobs that hold tasks queued or running, which the interface
 specification now states, so the test expects no timeout there.
+
+Stream, region and soak tests
+-----------------------------
+
+These top-level tests run on both builds against the occasion model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - stimulus and checks
+   * - ``test_top_stream_holdoff_*``
+     - a CCE of the next occasion (or a copy of a valid CCE) offered right
+       after the current occasion's last CCE, after one idle cycle and after
+       several, from a source that never pauses. No beat of it may be taken
+       while REGION_OCCASION still reads the current occasion, and all its
+       beats must be taken after the release. Records, counters and log
+       against the model
+   * - ``test_top_stream_overlap_*``, ``test_top_stream_empty_region_*``
+     - a CCE of a refused region and of a region with CCE_COUNT 0, with a
+       current, an older and a newer tag, between the CCEs of a legal region.
+       It must be taken to its tlast, counted and logged malformed, never
+       stale, and the legal region's candidates decode as the model says
+   * - ``test_top_region_*``
+     - regions past the buffer end or illegal by DURATION (the past-end and
+       DURATION cases are expected failures, design review R1), a region
+       released and moved and another placed on its slots, a region released
+       and then refused by a lower one moved onto it, and repeated CCEs (a
+       copy back to back, and indices 5, 2, 4 and 5 again) held until the
+       release and then counted stale
+   * - ``test_top_soak``
+     - two stimulus seeds per build. Decode jobs on both rings over three
+       regions and consecutive occasions, encode jobs, random backpressure on
+       every port, error responses, and in random order a ring abort, FORCE
+       and the engine soft reset. Every accepted job must get exactly one
+       record in ring order, every record that the specification fixes must
+       match the model, every detected payload must be the one sent under a
+       listed RNTI, and a cycle watchdog fails the run when no record comes
+       within a bound taken from the latency targets. A third case per build
+       starts from the random state of seed 2 and is an expected failure (an
+       assertion of the planner fails at time 0)
