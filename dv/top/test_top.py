@@ -84,6 +84,8 @@ ENCODE_TESTS = [
     "test_top_encode_payload_error",
     "test_top_encode_rejections",
     "test_top_encode_first_cycle",
+    "test_top_encode_abort_held_record",
+    "test_top_encode_reset_held_record",
 ]
 
 

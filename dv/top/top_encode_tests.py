@@ -530,3 +530,71 @@ class test_top_encode_first_cycle(EncodeTest):
             self.check_encode_record(spec, record)
         await self.wait_packet(spec.tag)
         self.check_packets([spec])
+
+
+# RECORD HELD BEHIND A DECODE JOB
+class HeldRecordTest(EncodeTest):
+    """An encode job whose packet has gone out while its record waits for an earlier decode
+    job of its ring, which waits for LLRs that never come. The ring is then cut off by
+    cut_off(), and both records must carry its status with INFO 0."""
+
+    status = None
+
+    async def cut_off(self):
+        raise NotImplementedError
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        setup = (await self.regions({0: Region(8)}, ring_mask(NORMAL)))[0]
+        decode = self.spec(setup, 0, [Candidate(0, 4)])
+        bench.post(1, decode)
+        encode = self.encode_spec(19, 300, bit_interleave=1)
+        self.post_encode(1, encode)
+        await bench.doorbell(1)
+        packet = await self.wait_packet(encode.tag)
+        if packet is None:
+            self.failures.append(("encode behind a waiting decode job", "its packet sent",
+                                  "none"))
+            return
+        reason = encoder.check_packet(packet, encode.bits, encode.tag)
+        if reason:
+            self.failures.append(("encode behind a waiting decode job",
+                                  "packet of the model's bits", reason))
+        await ClockCycles(dut.clk_i, 300)
+        if int(dut.irq_o.value) >> 1 & 1:
+            self.failures.append(("decode job without LLRs", "no record yet", "irq_o[1] set"))
+        await self.cut_off()
+        for spec in (decode, encode):
+            spec.expect_status = bench.map.code(self.status)
+            spec.expect_info = 0
+        for spec, record in zip((decode, encode), await self.records(1, [decode, encode])):
+            check_job(bench, spec, record, self.failures)
+        if len(self.monitor.packets_of(encode.tag)) != 1:
+            self.failures.append(("encode behind a waiting decode job", "one packet",
+                                  f"{len(self.monitor.packets_of(encode.tag))} packets"))
+
+
+@pyuvm.test()
+class test_top_encode_abort_held_record(HeldRecordTest):
+    """Ring abort after the packet of an encode job whose record is still held."""
+
+    status = "JOB_ABORTED"
+
+    async def cut_off(self):
+        await self.bench.regs.write_fields("RING_CTRL", ring=1, ABORT=1)
+
+
+@pyuvm.test()
+class test_top_encode_reset_held_record(HeldRecordTest):
+    """Engine soft reset after the packet of an encode job whose record is still held."""
+
+    status = "ENGINE_RESET"
+
+    async def cut_off(self):
+        bench = self.bench
+        await bench.regs.write_fields("ENGINE_RESET", START=1)
+        for _ in range(200):
+            if not await bench.regs.read_field("STATUS", "ENGINE_RESET_BUSY"):
+                return
+        self.failures.append(("ENGINE_RESET.START", "busy clears", "still busy"))
