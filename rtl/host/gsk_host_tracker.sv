@@ -376,9 +376,11 @@ module gsk_host_tracker #(
             forced_q[ring][entry] <= 1'b1;
             done_q[ring][entry]   <= 1'b1;
             status_q[ring][entry] <= ErrEngineReset;
+            info_q[ring][entry]   <= '0;
           end else if (hit_abort) begin
             forced_q[ring][entry] <= 1'b1;
             status_q[ring][entry] <= ErrJobAborted;
+            info_q[ring][entry]   <= '0;
             if (!dispatched_q[ring][entry] && !hit_dispatch) done_q[ring][entry] <= 1'b1;
             if (hit_done) done_q[ring][entry] <= 1'b1;
           end else begin
@@ -462,6 +464,10 @@ module gsk_host_tracker #(
       started_is_head_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           started_q[ring][entry] && valid_q[ring][entry] |-> head[ring] == EntryW'(entry));
+
+      forced_info_zero_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          forced_q[ring][entry] |-> info_q[ring][entry] == '0);
     end
 
     alloc_into_free_entry_a :
