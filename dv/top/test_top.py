@@ -253,15 +253,13 @@ def test_top_stream(build, testcase):
 SOAK_RUNS = ((1, 1), (2, 1), (2, 2))
 SOAK_RESET_STALL = ("an engine soft reset while an LLR beat waits on tready trips "
                     "stream_stable_a in gsk_llr_ingest at edge 3, which stops the run")
-SOAK_TIME_ZERO = ("from the initial state of Verilator seed 2, within_max_nodes in "
-                  "gsk_plan_nodes fails at time 0, before reset")
 SOAK_KNOWN_FAILING = {  # (build, stimulus seed, state seed) -> reason
     ("large", 1, 1): SOAK_RESET_STALL,
     ("large", 2, 1): SOAK_RESET_STALL,
     ("small", 1, 1): SOAK_RESET_STALL,
     ("small", 2, 1): SOAK_RESET_STALL,
-    ("large", 2, 2): SOAK_TIME_ZERO,
-    ("small", 2, 2): SOAK_TIME_ZERO,
+    ("large", 2, 2): SOAK_RESET_STALL,
+    ("small", 2, 2): SOAK_RESET_STALL,
 }
 
 
