@@ -174,14 +174,19 @@ def float_weight(list_size, rntis):
 
 
 # JOBS
-def signal_job(job):
-    """Errors of every setting and, when asked, of the floating-point CA-SCL on one frame."""
-    level, a, n_max_log2, es_n0, frame, settings, with_float = job
+def signal_frame(level, a, n_max_log2, es_n0, frame):
     rng = np.random.default_rng(seed("signal", level, a, n_max_log2, es_n0, frame))
     plan = plan_of(level, a, n_max_log2)
     payload = rng.integers(0, 2, a)
     channel = stimulus.qpsk_awgn(coding.dci_encode(payload, RNTI, plan.code.e, n_max_log2),
                                  es_n0, rng)
+    return plan, payload, channel
+
+
+def signal_job(job):
+    """Errors of every setting and, when asked, of the floating-point CA-SCL on one frame."""
+    level, a, n_max_log2, es_n0, frame, settings, with_float = job
+    plan, payload, channel = signal_frame(level, a, n_max_log2, es_n0, frame)
     llrs = recovered_of(plan, channel)
     errors = []
     for setting in settings:
@@ -192,6 +197,38 @@ def signal_job(job):
     exact = coding.rate_recover_float(channel, plan.code)
     detected, decoded, _ = reference.float_scl(exact, plan, LIST_SIZE, [RNTI])
     return errors, not (detected and np.array_equal(decoded, payload))
+
+
+def cause_job(job):
+    """Where one lost frame ends, and which single change decodes it."""
+    level, a, n_max_log2, es_n0, frame, setting = job
+    plan, payload, channel = signal_frame(level, a, n_max_log2, es_n0, frame)
+    llrs = recovered_of(plan, channel)
+    exact = coding.rate_recover_float(channel, plan.code)
+
+    def lost(result):
+        return not (result.detected and np.array_equal(result.payload, payload))
+
+    def float_lost(crc_fork):
+        detected, decoded, _ = reference.float_scl(exact, plan, LIST_SIZE, [RNTI], crc_fork)
+        return not (detected and np.array_equal(decoded, payload))
+
+    result = decode_with(plan, llrs, LIST_SIZE, [RNTI], setting)
+    end = "ran to the last leaf"
+    if result.et_index < plan.n:
+        end = f"ended at leaf {result.et_index}"
+        if plan.leaf_kind[result.et_index] == planner.CRC:
+            end += f" (CRC bit p_{plan.leaf_index[result.et_index]})"
+    changes = {
+        "limit off": decode_with(plan, llrs, LIST_SIZE, [RNTI], None),
+        "gate 0": decode_with(plan, llrs, LIST_SIZE, [RNTI],
+                              Setting(setting.base_factor, setting.slope_factor, 0)),
+    }
+    outcome = [f"{name} {'lost' if lost(other) else 'decoded'}"
+               for name, other in changes.items()]
+    for name, crc_fork in (("floating point", True), ("floating point with hard CRC bits", False)):
+        outcome.append(f"{name} {'lost' if float_lost(crc_fork) else 'decoded'}")
+    return f"frame {frame} {end}: " + ", ".join(outcome)
 
 
 def noise_job(job):
@@ -280,8 +317,14 @@ def run_gap(pool, settings, frames, log):
     return out
 
 
-def run_floor(pool, settings, frames, levels, log):
-    """Fixed-point BLER at the crossing and above against floating point 0.3 dB lower."""
+def run_floor(pool, settings, frames, levels, log, causes=False):
+    """Fixed-point BLER at the crossing and above against floating point 0.3 dB lower.
+
+    With causes, every frame that the first setting loses is decoded again on the same noise
+    with the limit off (which also clears the gate), with GATE_FACTOR 0, and by the
+    floating-point CA-SCL, once as usual and once with the hard CRC rule of the fixed-point
+    decoder.
+    """
     misses = []
     for level in levels:
         for step in FLOOR_STEPS:
@@ -299,6 +342,11 @@ def run_floor(pool, settings, frames, levels, log):
             log(f"floor AL{level} {es_n0:+.2f} dB, {frames} frames: fixed "
                 + " ".join(f"{rate:.5f}" for rate in rates)
                 + f", float at {below:+.2f} dB {float_rate:.5f}")
+            if causes:
+                lost = [(level, PAYLOAD_BITS, 9, es_n0, frame, settings[0])
+                        for frame, errors in enumerate(fixed) if errors[0]]
+                for line in pool.map(cause_job, lost):
+                    log(f"floor AL{level} {es_n0:+.2f} dB lost {line}")
     return misses
 
 
@@ -414,6 +462,8 @@ def main():
     parser.add_argument("--parts", default="gap,floor,noise,false,clean")
     parser.add_argument("--frames", type=int, default=2000, help="frames a point, gap part")
     parser.add_argument("--floor-frames", type=int, default=10000)
+    parser.add_argument("--floor-causes", action="store_true",
+                        help="decode each lost frame of the floor part again, one change at a time")
     parser.add_argument("--noise-frames", type=int, default=500)
     parser.add_argument("--false-frames", type=int, default=2000, help="candidates a cell")
     parser.add_argument("--false-levels", default="4")
@@ -435,7 +485,7 @@ def main():
         if "gap" in parts:
             run_gap(pool, settings, args.frames, log)
         if "floor" in parts:
-            misses = run_floor(pool, settings, args.floor_frames, levels, log)
+            misses = run_floor(pool, settings, args.floor_frames, levels, log, args.floor_causes)
             log(f"floor: {len(misses)} points above the floating-point BLER 0.3 dB lower")
         if "noise" in parts:
             table = run_noise(pool, settings, args.noise_frames, levels, NOISE_POINTS, (8, 4), log)
