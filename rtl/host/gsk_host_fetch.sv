@@ -124,7 +124,11 @@ module gsk_host_fetch #(
   logic                                                                enc_ring;
 
   // DESCRIPTOR FIELDS
+  // The reader decodes and checks its own copy of the descriptor words rather than the ring
+  // words behind the ring select, because that select drives hundreds of loads and its buffer
+  // tree left no time for the field checks in the large build.
   logic               [  NumRings-1:0][      DescWords-1:0][WordW-1:0] ring_word;
+  logic               [ DescWords-1:0][          WordW-1:0]            reader_word_q;
   logic               [ DescWords-1:0][          WordW-1:0]            word;
   always_comb begin
     ring_word = '0;
@@ -135,7 +139,7 @@ module gsk_host_fetch #(
       end
     end
   end
-  assign word = ring_word[ring_q];
+  assign word = reader_word_q;
 
   logic [                    7:0] opcode;
   logic [   gsk_pkg::JobTagW-1:0] job_tag;
@@ -413,6 +417,7 @@ module gsk_host_fetch #(
   always_ff @(posedge clk_i) begin
     if ((state_q == FDescData) && rd_data_valid_i && (beat_q < TableBeatW'(DescBeatsKept))) begin
       desc_q[ring_q][beat_q[1:0]] <= rd_data_i.data;
+      reader_word_q[beat_q[1:0]*EntriesPerBeat+:EntriesPerBeat] <= rd_data_i.data;
     end
     if ((state_q == FTableData) && rd_data_valid_i) begin
       for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
