@@ -520,12 +520,31 @@ This tree is not release 1.0. These stand between it and the release:
   the loss comes from the hard tail and not from the limit. The recommended
   word 3 (11, 56, 32) was chosen with the gate on the tail and is kept as
   provisional (interface specification, decode descriptor).
-- The floor part of `make bler` ran for AL1 and AL2 only (at 203578d). AL2
-  is above the floating-point BLER 0.3 dB lower at three points (18 against
-  12, 3 against 0 and 2 against 0 frame errors of 10,000 at +0.0, +1.0 and
-  +1.5 dB), a floor of the rule by the check's criterion. AL4, AL8, AL16 and
-  the 500-candidate noise part have not been run with the tail on the hard
-  rule.
+- The recommended setting has a BLER floor, a serious finding of the rule.
+  The floor part of `make bler` (10,000 frames a point, fixed point against
+  floating point 0.3 dB lower) finds none at AL1 and these points above the
+  floating-point BLER at AL2 and AL4 (frame errors, fixed against float):
+
+  | level | Es/N0 (dB) | errors | tree |
+  |---|---|---|---|
+  | AL2 | 0.0 / 1.0 / 1.5 | 18 / 12, 3 / 0, 2 / 0 | 203578d |
+  | AL4 | -3.75 / -3.25 / -2.75 / -2.25 | 77 / 48, 29 / 6, 17 / 1, 6 / 0 | 5817b23 |
+
+  The AL4 points at -1.75 and -1.25 dB, AL8, AL16 and the noise part had
+  not finished when this tree was landed. At AL2, 14 of the 18 frames lost
+  at 0.0 dB and every frame lost at 0.5 to 1.5 dB were lost by the kill at
+  one CRC bit after the last payload bit, p_8 (leaf 240 of 256, the least
+  reliable bit of the tail). The other four were lost by the floating-point
+  decoder at the same Es/N0 too. In each of the 23 the
+  transmitted path's hard decision there had the wrong sign and the path
+  was killed. The same frames decode with the CRC bits forked, with the
+  gate on every CRC bit, and with the floating-point decoder, and are still
+  lost with the limit off, with GATE_FACTOR 0, with wider saturation and
+  with a finer LLR scale (`run_bler.py --floor-causes`, counts at 66b7e3d).
+  AL4 and AL8 have the same weakest tail bit (leaf 496 of 512), which was
+  not traced. Taking the expected bit at a cost on a mismatch at the
+  weakest tail bits, instead of killing, would spend one bit of the CRC's
+  strength. That rule has not been specified or reviewed.
 - The false-detection estimate is above the floating-point CA-SCL's by up
   to 2^(24-t), where t is the number of CRC bits after the last payload bit
   (21 for A up to 98, 17 above). This is the cost of killing at the
