@@ -209,19 +209,22 @@ module gsk_enc_rm #(
   assign gear_full = bits_valid_q && (fill_next >= (FillW + 1)'(WordW));
 
   // BUFFER WRITES
+  // An abort only drops the write enable. The data select leaves it out, so the abort input
+  // reaches no data pin of the buffer.
   always_comb begin
     wr_en_o   = 1'b0;
     wr_data_o = rotate_word;
-    if (state_q == StRotate && !aborting) begin
+    if (state_q == StRotate) begin
       wr_en_o = 1'b1;
       if (word_q == words - 1'b1) wr_data_o = rotate_word & last_mask;
-    end else if (gear_full && !aborting) begin
+    end else if (gear_full) begin
       wr_en_o   = 1'b1;
       wr_data_o = gear_next[WordW-1:0];
-    end else if (state_q == StFlush && !aborting && fill_q != '0) begin
+    end else if (state_q == StFlush && fill_q != '0) begin
       wr_en_o   = 1'b1;
       wr_data_o = gear_q[WordW-1:0];
     end
+    if (aborting) wr_en_o = 1'b0;
   end
 
   assign wr_addr_o = {half_q, word_q[BufAddrW-2:0]};
