@@ -195,37 +195,50 @@ module gsk_path_ctrl #(
   typedef logic [LimitW-1:0] limit_t;
   typedef logic signed [HeadW-1:0] head_t;
 
-  limit_t                           limit_q;  // limit at the leaf before next_leaf_q
-  logic   [   LeafW-1:0]            next_leaf_q;
-  limit_t [NumSteps-1:0]            step_limit_q;
-  logic                             step_fits;
+  limit_t                             limit_q;  // limit at the leaf before next_leaf_q
+  logic   [   LeafW-1:0]              next_leaf_q;
+  limit_t [NumSteps-1:0]              step_limit_q;
+  logic                               step_fits;
 
   // A step of 2^k ends at next_leaf_q + 2^k - 1, so the leaf is matched by equality alone.
-  logic   [NumSteps-1:0][LeafW-1:0] step_end_q;
-  logic   [NumSteps-1:0]            step_match;
+  // Whether a step can match at all is registered beside its end, which leaves one compare
+  // between pass_leaf_i and pass_ready_o. The steps trail the running value by a cycle, and
+  // an end past the last leaf index never matches.
+  logic   [NumSteps-1:0][  LeafW-1:0] step_end;
+  logic   [NumSteps-1:0][NIndexW-1:0] step_end_q;
+  logic   [NumSteps-1:0]              step_open_q;
+  logic   [NumSteps-1:0]              step_match;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSteps; k++) begin
+      step_end[k] = next_leaf_q + LeafW'((1 << k) - 1);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
       step_limit_q[k] <= limit_q + (LimitW'(step_q) << k);
-      step_end_q[k]   <= next_leaf_q + LeafW'((1 << k) - 1);
+      step_end_q[k]   <= NIndexW'(step_end[k]);
     end
   end
 
-  // The steps trail the running value by a cycle.
-  logic limit_moved_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) limit_moved_q <= 1'b0;
-    else limit_moved_q <= setup_q[1] || pass_accept;
+    if (!rst_ni) begin
+      step_open_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumSteps; k++) begin
+        step_open_q[k] <= !(setup_q[1] || pass_accept) && step_end[k][LeafW-1:NIndexW] == '0;
+      end
+    end
   end
 
   always_comb begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_match[k] = LeafW'(pass_leaf_i) == step_end_q[k];
+      step_match[k] = step_open_q[k] && pass_leaf_i == step_end_q[k];
     end
   end
 
-  assign step_fits = !limit_moved_q && step_match != '0;
+  assign step_fits = step_match != '0;
 
   // GENERAL LIMIT PIPELINE
   logic   [      2:0]              pre_valid_q;
