@@ -351,6 +351,10 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_sequencer` | reduced | 1,179 | 122.9 | +93.5 / +49.5 | +327.7 / +14.7 | 86 to 96 / 43 to 48 | 0 | 0 | 19.0 min | 1.58 GB | pass, port clock at 120 ps | 16bb41c |
 | `gsk_psum` | reduced | 3,750 | 479.3 | +350.5 / +50.7 | +478.0 / +24.1 | 132 to 151 / 66 to 77 | 0 | 0 | 24.0 min | 2.38 GB | pass | 758e591 |
 | `gsk_node_unit` | reduced | 6,911, after global route | 754.6 | -198.5 setup, +30.7 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 37.5 min when stopped | 2.92 GB | fail, stopped in detailed routing | 758e591 |
+| `gsk_node_unit` | reduced | 6,061 | 706.5 | +161.0 / +60.4 | +357.6 / +26.7 | 125 to 143 / 64 to 74 | 0 | 0 | 118.3 min | 2.32 GB | pass (second run, pass fields registered) | d21233b |
+| `gsk_sched_dispatch` | large | 13,426, after global route | 1,671.7 | +49.7 / +39.1 after global route | +340.7 / +25.1 after global route | 162 to 192 / 93 to 115 | 410 left at 50 % of the third pass | not reached | about 117 min when landed | 3.98 GB | not finished (first run) | 5817b23 |
+| `gsk_sched_cands` | large | 18,257, after global route | 2,785.4 | +46.6 / +64.1 after global route | +301.5 / +29.2 after global route | 192 to 227 / 115 to 138 | 826 left at 30 % of the first pass | not reached | 125.8 min when stopped | 4.84 GB | stopped in detailed routing (first run) | 5817b23 |
+| `gsk_sched_jobs` | large | 28,987, after placement | 3,613.1 | -527.7 setup after detailed placement | not reached | not reached | not reached | not reached | 26.3 min when stopped | 0.72 GB | fail, stopped before the clock tree (first run) | 5817b23 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -374,14 +378,30 @@ sign-off report already came from the report script of 758e591, which only
 adds the tree's insertion delay. `gsk_psum` is the first unit laid out with
 the port delays on its own flop, and it passed.
 
-`gsk_node_unit` misses setup on its pass outputs (`flip_o`, `base_o`) at the
-slow corner, by 194.3 ps after placement and 198.5 ps after global routing.
-The path runs from `alpha_q` through both levels of the in-node SC, the
-leaf multiplexer and the magnitude to the port, 1,304 ps against the
-1,109 ps that the output delay leaves, so it needs a register in the RTL
-(on the leaf LLR or on the pass fields). The run was stopped in detailed
-routing, with 757 violations left at 70 % of its second pass, to give the
-machine to the next unit.
+The first `gsk_node_unit` run missed setup on its pass outputs (`flip_o`,
+`base_o`) at the slow corner, by 198.5 ps after global routing. The path ran
+from `alpha_q` through both levels of the in-node SC, the leaf multiplexer
+and the magnitude to the port. The path controller registered those fields
+at its input, so that register was moved into the node unit, where it is
+loaded when the path controller takes the pass. No cycle changed, and the
+second run passed.
+
+The scheduler's submodules were laid out one by one for the first time, on
+a machine at a load of 20 to 28, where detailed routing took about two hours
+per submodule. `gsk_sched_jobs` fails on paths that run from its input
+ports through job eligibility and task selection to its allocation outputs
+(`occasion_i` to `alloc_o` at -606 ps in its synthesis) and from
+`occasion_i` into the job cursors (-289 ps). Inside `gsk_sched` these paths
+go from one submodule through another into a third, and a third of the
+period on each side of each boundary leaves too little for them. They meet
+575 MHz in `gsk_top` (the scheduler holds the worst path of the large
+`gsk_top` at +77.5 ps). Registering `occasion_i` or the allocation interface
+would add a cycle at the scheduler's ports, and laying `gsk_sched` out whole
+would take it past 40,000 cells. Neither has been done. One path between
+flops also fails after placement (`job_q[2]` to `check_index_q[7]`,
+-49.2 ps), where the CCE check picks a job before it adds the base slot.
+`gsk_sched_cands` was stopped in detailed routing to free memory, and
+`gsk_sched_dispatch` had not finished routing when this tree was landed.
 
 The second `gsk_rate_recovery` run, at 30 % utilization, passed. Global
 routing had no overflow (28 % of M2 used), and detailed routing went from
@@ -581,10 +601,6 @@ This tree is not release 1.0. These stand between it and the release:
   by 110.1 ps after global routing, against the former port clock, and has
   not been laid out again. The other units and submodules have not been
   laid out (see Layout for the commands).
-- `gsk_node_unit` (reduced) misses setup by 198.5 ps after global routing
-  on its unregistered pass outputs (`flip_o`, `base_o`), which leave the
-  in-node SC without a register. The layout stays failed until the RTL adds
-  one.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - The reduced configuration missed 575 MHz by 137.8 ps before placement on
