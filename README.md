@@ -157,18 +157,20 @@ two netlists, so the paths through the core ports are timed as in a flat
 netlist. `make synth` does this for the large build, and
 `make synth GSK_SYN_BUILD=small` for the small one. We ran the three steps of
 the small build one by one (`make -C syn core`, `netlist` and `sta` with
-`GSK_SYN_BUILD=small`). The large core of 16bb41c finished only after the
-large `gsk_top` netlist had been timed alone, with its cores as black boxes
-(`make -C syn sta GSK_SYN_BUILD=large CORE_NETLIST=`), so the paths through
-the core ports of the large build are not timed. The core was then timed on
-its own (`make -C syn sta GSK_SYN_TOP=gsk_core GSK_SYN_BUILD=large`). The
-tree column gives the commit each row was measured on. The core RTL is the
-same at 16bb41c and 78880e5. Since then the path controller keeps the CRC
-gate out of the tail and the node unit resets its penalty sums, and neither
-core has been synthesized with those changes.
+`GSK_SYN_BUILD=small`). The tree column gives the commit each row was
+measured on. The latest runs took the cores at d21233b and the tops at
+78244ec (small) and 991d184 and 03ebdfe (large), while the RTL was still
+changing. The core RTL is the same from d21233b to 03ebdfe. The large
+`gsk_top` has not been timed linked with its cores since f46f7ed, because
+the linked timing takes 10.5 GB, which the machine did not have free.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
+| `gsk_top` with the small core linked | small | 532,607 | 59,667 | -68.4 ps | top 78244ec, core d21233b |
+| `gsk_core` | large | 1,315,222 | 101,948 | +166.3 ps | d21233b |
+| `gsk_core` | small | 265,805 | 26,882 | +117.4 ps | d21233b |
+| `gsk_top` without the cores | large | 363,254 | 43,295 | +77.5 ps | 991d184 (host fetch fix, before the ingest change) |
+| `gsk_top` without the cores | large | 364,014 | 43,336 | -110.3 ps | 03ebdfe (ingest change, before the host fetch fix) |
 | `gsk_top` without the cores | large | 364,771 | 43,266 | -59.0 ps | 78880e5 |
 | `gsk_top` | small | 531,691 | 59,609 | +102.2 ps | 78880e5 |
 | `gsk_core` | large | 1,328,232 | 102,004 | +120.1 ps | 16bb41c |
@@ -191,7 +193,7 @@ gives each port a third of the period, and the timing run also reports the
 worst path between flops. The scheduler's unit run misses only on paths from
 its input ports, the worst from `occasion_i` through the job cursors into the
 candidate table. In `gsk_top` these ports are driven from inside the design,
-and neither `gsk_top` run has a failing path in the scheduler.
+and the 78880e5 runs of `gsk_top` had no failing path in the scheduler.
 
 Run times and peak memory were taken with `/usr/bin/time -v` on a shared
 8-core machine. The 78880e5 runs shared it with another core synthesis, the
@@ -200,10 +202,10 @@ core took 32 minutes where it had taken 12.
 
 | run | large | small |
 |---|---|---|
-| `gsk_core` synthesis | 3 h 12 min, 4.2 GB (16bb41c, at a load of 12 to 18) | 32 min, 0.9 GB |
-| timing of `gsk_core` alone | 8 min, 4.8 GB (16bb41c) | |
-| `gsk_top` synthesis without the cores | 36 min, 2.9 GB | 29 min, 2.5 GB |
-| timing of the linked netlists | 5 min, 10.5 GB (f46f7ed) | 2 min, 2.0 GB |
+| `gsk_core` synthesis | 2 h 12 min, 4.4 GB, 95 min of CPU (d21233b, at a load of 20 to 30) | 35 min, 0.9 GB (d21233b) |
+| timing of `gsk_core` alone | 4 min, 5.1 GB (d21233b) | 2 min, 1.1 GB (d21233b) |
+| `gsk_top` synthesis without the cores | 31 min, 2.8 GB (03ebdfe) | 39 min, 2.5 GB (78244ec) |
+| timing of the linked netlists | 5 min, 10.5 GB (f46f7ed) | 2 min, 2.2 GB (78244ec) |
 | timing of `gsk_top` with the cores as black boxes | 1 min, 1.6 GB | |
 | `gsk_sched` synthesis | 4 min, 0.2 GB | |
 | `gsk_rate_recovery` synthesis | 10 min, 0.3 GB | |
@@ -233,36 +235,52 @@ worst path of its unit run (`u_stage/copy_row_q` to `u_stage/group_sum_q`,
 +186.4 ps). In both small runs the worst path goes from the sequencer's node
 size to the sequencer's state (+102.2 ps).
 
-The large `gsk_top` without its cores fails on one group of paths, eight
-endpoints with a total of -262.3 ps. It starts at the host fetch's ring
-select (`u_host.u_fetch/ring_q`), which picks the descriptor words of one
-ring, and runs through the field checks (`u_check`) into `max_a_q`. The ring
-select reaches its loads through a chain of ten buffers (about 480 ps). The
-small run meets the same path with +113.4 ps.
+The small `gsk_top` at 78244ec fails on 77 endpoints. Seventy-six are in
+the scheduler's candidate table (`u_sched.u_cands`), reached from a job's
+active flag (`u_sched.u_jobs/job_active_o`) through a candidate-table
+look-up, the job cursors and the allocation in one cycle (-68.4 ps at
+`has_rec_q[3]`). The job cursors changed with the release across both rings
+after 78880e5, which met these paths. The other is the stream's `tready`,
+which the ingest's first-beat check now decides from `tuser` in the same
+cycle (-22.6 ps from `s_axis_llr_tuser[8]`, with a third of the period on
+each side of the port). The ingest alone met that path by +31.5 ps
+(`make -C syn synth GSK_SYN_TOP=gsk_llr_ingest`, 3140254). Neither is fixed.
 
-The large core by submodule at b2e1ecd, from the Yosys statistics of its
+The large `gsk_top` without its cores failed at 78880e5 on the host fetch's
+descriptor check, from the ring select (`u_host.u_fetch/ring_q`) through the
+field checks into `max_a_q` (-59.0 ps). The fetch now keeps its own copy of
+the descriptor words for the reader, so the check reads no ring select, and
+at 991d184 those endpoints have +533.0 ps and the worst path (+77.5 ps) runs
+from `u_sched.u_jobs/job_active_o` into `u_sched.u_cands`. The run at
+03ebdfe, which has the ingest change but not the fetch fix, fails on 165
+endpoints: 154 in the scheduler on that same path, now at -110.3 ps, and 11
+on the old fetch path (-38.0 ps). The scheduler path met in one synthesis
+and missed by 110.3 ps in the next, with the same scheduler RTL, so it is
+fixed only by taking logic off it in the RTL.
+
+The large core by submodule at d21233b, from the Yosys statistics of its
 hierarchical netlist (modules under 1,000 gates are counted in their parent):
 
 | submodule | cells | share | flops |
 |---|---|---|---|
-| stage LLR banks of stages 6 to 9 (32 `gsk_regarray`) | 482,152 | 36.6 % | 61,560 |
-| step engine (`gsk_step_engine`, without its stage memory) | 242,701 | 18.4 % | 14,240 |
-| stage select, bank crossbar and stages 0 to 5 (`gsk_stage_mem`) | 202,100 | 15.4 % | 4,080 |
-| partial sums (`gsk_psum`) | 140,469 | 10.7 % | 8,286 |
-| node unit (`gsk_node_unit`) | 126,315 | 9.6 % | 2,613 |
-| path controller (`gsk_path_ctrl`) | 41,145 | 3.1 % | 3,194 |
-| bank tables (2 `gsk_bank_table`) | 36,331 | 2.8 % | 1,296 |
+| stage LLR banks of stages 6 to 9 (32 `gsk_regarray`) | 482,152 | 36.7 % | 61,560 |
+| step engine (`gsk_step_engine`, without its stage memory) | 243,633 | 18.5 % | 14,240 |
+| stage select, bank crossbar and stages 0 to 5 (`gsk_stage_mem`) | 203,673 | 15.5 % | 4,080 |
+| partial sums (`gsk_psum`) | 139,356 | 10.6 % | 8,286 |
+| node unit (`gsk_node_unit`) | 123,394 | 9.4 % | 2,821 |
+| path controller (`gsk_path_ctrl`) | 41,763 | 3.2 % | 2,984 |
+| bank tables (2 `gsk_bank_table`) | 36,293 | 2.8 % | 1,296 |
 | partial-sum banks of stage 9 (8 `gsk_regarray`) | 21,416 | 1.6 % | 4,104 |
-| sorter (`gsk_sorter`) | 10,081 | 0.8 % | 682 |
-| path selection and assignment | 6,781 | 0.5 % | 620 |
-| task slots and small units (`gsk_core`) | 5,336 | 0.4 % | 1,168 |
-| sequencer (`gsk_sequencer`) | 853 | 0.1 % | 85 |
+| sorter (`gsk_sorter`) | 10,229 | 0.8 % | 682 |
+| path selection and assignment | 6,911 | 0.5 % | 620 |
+| task slots and small units (`gsk_core`) | 4,947 | 0.4 % | 1,154 |
+| sequencer (`gsk_sequencer`) | 862 | 0.1 % | 85 |
 | channel and plan slots (3 `gsk_ram_1r1w`, 31 macros) | 539 | 0.0 % | 5 |
-| total | 1,316,219 | | 101,933 |
+| total | 1,315,168 | | 101,917 |
 
 The stage LLR memory is half of the core. The banks, the stage select and the
 crossbar that lets every path read any of the eight banks of a stage take
-684,252 cells (52 %). A stored bit costs its flop, a hold multiplexer (the
+685,825 cells (52 %). A stored bit costs its flop, a hold multiplexer (the
 library has no enable flop) and its share of the two read multiplexers of its
 bank. The crossbar grows with L squared times 2P and the stage select with L
 times 2P times the number of stages, so both shrink only with fewer paths,
@@ -355,6 +373,9 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_sched_dispatch` | large | 13,426, after global route | 1,671.7 | +49.7 / +39.1 after global route | +340.7 / +25.1 after global route | 162 to 192 / 93 to 115 | 410 left at 50 % of the third pass | not reached | about 117 min when landed | 3.98 GB | not finished (first run) | 5817b23 |
 | `gsk_sched_cands` | large | 18,257, after global route | 2,785.4 | +46.6 / +64.1 after global route | +301.5 / +29.2 after global route | 192 to 227 / 115 to 138 | 826 left at 30 % of the first pass | not reached | 125.8 min when stopped | 4.84 GB | stopped in detailed routing (first run) | 5817b23 |
 | `gsk_sched_jobs` | large | 28,987, after placement | 3,613.1 | -527.7 setup after detailed placement | not reached | not reached | not reached | not reached | 26.3 min when stopped | 0.72 GB | fail, stopped before the clock tree (first run) | 5817b23 |
+| `gsk_host` | large | 42,136, after global route | 5,642 | +39.2 setup after global route (WC) | not reached | 283 to 329 / not recorded | 0 at 10 % of the first pass | not reached | about 100 min when stopped | 4.2 GB | stopped in detailed routing (first run) | 991d184 |
+| `gsk_path_ctrl` | reduced | 15,925, after global route | 2,118.5 | +1.8 setup, +25.7 hold after global route (worst corner) | not reached | not recorded | 1,702 left at 70 % of the second pass | not reached | about 160 min when stopped | 4.84 GB | stopped in detailed routing (first run) | d21233b |
+| `gsk_step_engine` | reduced | 22,726, after the clock tree | 2,939.0 | +16.7 setup, +25.0 hold after the clock tree | not reached | not recorded | not reached | not reached | about 39 min when stopped | 0.64 GB | stopped in global routing (first run) | d21233b |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -409,12 +430,24 @@ routing had no overflow (28 % of M2 used), and detailed routing went from
 500, 183 and 2 after the next three, and none at its end. Its setup slack was +5.2 ps after
 global routing and +61.8 ps in the final layout.
 
+The `gsk_host` and `gsk_path_ctrl` runs were stopped in detailed routing
+and `gsk_step_engine` in global routing, when the session that ran them
+ended. The path controller's tightest path was `pass_leaf_i` to
+`pass_ready_o`, which has since been shortened (a registered flag per limit
+step). The encoder's rate matcher kept the ring abort on its buffer write
+data, a port-to-port path at +16.4 ps in its synthesis. Only the write
+enable now reads the abort (+311.4 ps, `make -C syn synth
+GSK_SYN_TOP=gsk_enc_rm GSK_SYN_BUILD=reduced`), and `gsk_enc_front`
+synthesizes at +222.1 ps (d21233b). Neither has been laid out.
+
 Not laid out to the end yet, with the command for each: `make
 pnr-gsk_cand_buf` (second run, which takes two threads to stay within
 memory), `make pnr-gsk_host`, `make pnr-gsk_sched_dispatch`, `make
-pnr-gsk_sched_cands`, `make pnr-gsk_sched_jobs`, `make pnr-gsk_node_unit`,
-`make pnr-gsk_enc_rm`, `make pnr-gsk_path_ctrl`, `make pnr-gsk_enc_front`
-and `make pnr-gsk_step_engine`. `make pnr` runs them all.
+pnr-gsk_sched_cands`, `make pnr-gsk_sched_jobs`, `make pnr-gsk_enc_rm`,
+`make pnr-gsk_path_ctrl`, `make pnr-gsk_enc_front` and `make
+pnr-gsk_step_engine`. `make pnr` runs them all. On a machine shared with
+other work, a unit of 15,000 to 40,000 cells took about two hours to reach
+detailed routing on two threads.
 
 ### Gate-level checks
 
@@ -589,18 +622,25 @@ This tree is not release 1.0. These stand between it and the release:
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
-- The large `gsk_top` at 78880e5, timed with its cores as black boxes,
-  misses 575 MHz before placement by 59.0 ps on the host fetch's descriptor
-  check (`u_host.u_fetch/ring_q` to `max_a_q`). It has not been timed with
-  the netlist of the large core, which meets 575 MHz on its own at 16bb41c
-  (+120.1 ps), so the paths through the core ports of the large build have
-  not been timed since f46f7ed.
+- Timing at 575 MHz before placement fails in the small `gsk_top` linked
+  with its core (top 78244ec, core d21233b) on 77 endpoints: the
+  scheduler's path from a job's active flag through the candidate table and
+  the job cursors into the allocation (-68.4 ps), which the release across
+  both rings lengthened, and the stream's `tready`, which the first-beat
+  check decides from `tuser` (-22.6 ps). The large `gsk_top` without its
+  cores misses by 110.3 ps on the same scheduler path at 03ebdfe, and has
+  not been timed linked with its cores since f46f7ed, nor with both the
+  host fetch fix and the ingest change. Both cores meet 575 MHz alone
+  (+166.3 ps large, +117.4 ps small, d21233b).
 - Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
-  `gsk_sequencer` and `gsk_psum` (the last four reduced) pass `make pnr`.
-  `gsk_cand_buf` was killed at 10.5 GB in detailed routing and missed setup
-  by 110.1 ps after global routing, against the former port clock, and has
-  not been laid out again. The other units and submodules have not been
-  laid out (see Layout for the commands).
+  `gsk_sequencer`, `gsk_psum` and `gsk_node_unit` (the last five reduced)
+  pass `make pnr`. `gsk_sched_jobs` fails setup by 527.7 ps after placement
+  on paths that cross two boundaries inside `gsk_sched`, and the runs of
+  `gsk_host`, `gsk_path_ctrl`, `gsk_step_engine`, `gsk_sched_dispatch` and
+  `gsk_sched_cands` were stopped before they finished, each its first run.
+  `gsk_cand_buf` was killed at 10.5 GB in detailed routing in its first run
+  and has not been laid out again, and `gsk_enc_rm` and `gsk_enc_front`
+  have not been laid out (Layout).
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - The reduced configuration missed 575 MHz by 137.8 ps before placement on
