@@ -544,14 +544,19 @@ minutes, which puts this one near 85 minutes.
 
 This tree is not release 1.0. These stand between it and the release:
 
-- the noise-only cycle target, the BLER gap target and the BLER floor
-  check of the early termination (known issues);
-- the layout runs, most of which have not passed `make pnr` (Layout);
-- timing at 575 MHz before placement, which the host's descriptor check
-  misses in the large `gsk_top`, and of the paths through the large core's
-  ports, which have not been timed since f46f7ed;
-- the stream hold-off that takes beats of a newer occasion's CCE early
-  (known issues).
+- the BLER floor of the recommended setting at AL2 and AL4, a serious
+  finding of the rule, and the floor and noise parts of `make bler` not yet
+  run to the end at AL4, AL8 and AL16 (known issues);
+- design review R1: the CCEs of a region illegal only by DURATION,
+  SHIFT_INDEX or its interleaver fields are held off until FORCE instead of
+  being taken as malformed (known issues);
+- timing at 575 MHz before placement, which the scheduler's job-to-candidate
+  path and the stream's `tready` miss (Synthesis), and the large `gsk_top`
+  linked with its cores, which has not been timed on this tree;
+- the layout runs, most of which have not passed `make pnr` (Layout).
+
+The noise-only cycle target and the BLER gap target are missed and stay
+listed with their best figures, which a release allows.
 
 ## Known issues
 
