@@ -136,15 +136,6 @@ class SlotsTest(StreamTest):
             stimulus, expected, seen = self.failures[-1]
             self.failures[-1] = (f"{label}: {stimulus}", expected, seen)
 
-    async def finish(self, label, before):
-        await self.require_done(label)
-        if not await self.stream_taken(TAKE_WAIT):
-            self.failures.append((label, "every CCE taken", await self.snapshot()))
-        self.check()
-        await self.require_counters(label)
-        await self.require_stream_counts(label, before)
-        await self.require_log(label)
-
 
 @pyuvm.test()
 class test_top_region_moved(SlotsTest):
@@ -240,24 +231,7 @@ class RepeatTest(StreamTest):
             self.failures.append((label, "every beat taken after the release",
                                   await self.snapshot()))
             return
-        previous = self.beats_of(start, held - 1)[-1][0]
-        presented = self.first_valid_after(previous)
-        gap = presented - previous - 1
-        self.figures.update(gap=gap, presented=presented, released_after=held_at)
-        if gap:
-            self.failures.append((f"{label}: stimulus", "copy valid in the cycle after the "
-                                  "previous beat", f"{gap} idle cycles"))
-        if held_at is None or presented >= held_at:
-            self.failures.append((f"{label}: stimulus", "copy valid while occasion 0 is "
-                                  "current", f"valid from cycle {presented}, release seen "
-                                  f"after cycle {held_at}"))
-        early = [cycle for cycle, _, _ in self.beats_of(start, held)
-                 if held_at is not None and cycle < held_at]
-        if early:
-            self.failures.append((label, "copy held off from its first beat until occasion 0 "
-                                  "is released", f"{len(early)} beats taken from cycle "
-                                  f"{early[0]} (valid from {presented}), REGION_OCCASION "
-                                  f"still 0 at cycle {held_at}"))
+        self.check_held(label, start, held, held_at, 0)
 
         await self.require_done(f"{label}: jobs")
         self.check()

@@ -54,6 +54,39 @@ class StreamTest(OccasionTest):
         first = start + BEATS_PER_CCE * position
         return self.bench.llr_beats[first:first + BEATS_PER_CCE]
 
+    async def finish(self, label, before, jobs_label=None):
+        """Every job done, every CCE taken, and records, counters and log as the model's."""
+        await self.require_done(jobs_label or label)
+        if not await self.stream_taken(TAKE_WAIT):
+            self.failures.append((label, "every CCE taken", await self.snapshot()))
+        self.check()
+        await self.require_counters(label)
+        await self.require_stream_counts(label, before)
+        await self.require_log(label)
+
+    def check_held(self, label, start, held, held_at, gap):
+        """The CCE at position held of the items sent from beat start must be offered gap
+        idle cycles after the beat before it, while occasion 0 is current, and no beat of it
+        may be taken before the release seen after cycle held_at."""
+        previous = self.beats_of(start, held - 1)[-1][0]
+        presented = self.first_valid_after(previous)
+        seen = presented - previous - 1
+        self.figures.update(gap=seen, presented=presented, released_after=held_at)
+        if seen != gap:
+            self.failures.append((f"{label}: stimulus", f"{gap} idle cycles",
+                                  f"{seen} idle cycles"))
+        if held_at is None or presented >= held_at:
+            self.failures.append((f"{label}: stimulus", "CCE valid while occasion 0 is "
+                                  "current", f"valid from cycle {presented}, release seen "
+                                  f"after cycle {held_at}"))
+        early = [cycle for cycle, _, _ in self.beats_of(start, held)
+                 if held_at is not None and cycle < held_at]
+        if early:
+            self.failures.append((label, "held off from its first beat until occasion 0 is "
+                                  "released", f"{len(early)} beats taken from cycle "
+                                  f"{early[0]} (valid from {presented}), REGION_OCCASION "
+                                  f"still 0 at cycle {held_at}"))
+
     async def wait_beats(self, count, limit):
         """Waits until count beats have been accepted; False after limit cycles."""
         for _ in range(limit):
@@ -187,24 +220,7 @@ class HoldOffTest(StreamTest):
             self.failures.append((label, "every beat taken after the release",
                                   await self.snapshot()))
             return
-        previous = self.beats_of(start, held - 1)[-1][0]
-        presented = self.first_valid_after(previous)
-        gap = presented - previous - 1
-        self.figures.update(gap=gap, presented=presented, released_after=held_at)
-        if gap != (self.gap or 0):
-            self.failures.append((f"{label}: stimulus", f"{self.gap or 0} idle cycles",
-                                  f"{gap} idle cycles"))
-        if held_at is None or presented >= held_at:
-            self.failures.append((f"{label}: stimulus", "CCE valid while occasion 0 is "
-                                  "current", f"valid from cycle {presented}, release seen "
-                                  f"after cycle {held_at}"))
-        early = [cycle for cycle, _, _ in self.beats_of(start, held)
-                 if held_at is not None and cycle < held_at]
-        if early:
-            self.failures.append((label, "held off from its first beat until occasion 0 is "
-                                  "released", f"{len(early)} beats taken from cycle "
-                                  f"{early[0]} (valid from {presented}), REGION_OCCASION "
-                                  f"still 0 at cycle {held_at}"))
+        self.check_held(label, start, held, held_at, self.gap or 0)
 
         await self.require_done(f"{label}: jobs of both occasions")
         self.check()
@@ -297,13 +313,7 @@ class MalformedRegionTest(StreamTest):
             self.failures.append((f"{label}: beats", "7 beats of its tag, tlast on the 7th",
                                   list(zip(users, lasts))))
 
-        await self.require_done(f"{label}: region 0 jobs behind it")
-        if not await self.stream_taken(TAKE_WAIT):
-            self.failures.append((label, "every CCE taken", await self.snapshot()))
-        self.check()
-        await self.require_counters(label)
-        await self.require_stream_counts(label, before)
-        await self.require_log(label)
+        await self.finish(label, before, f"{label}: region 0 jobs behind it")
 
 
 @pyuvm.test()
