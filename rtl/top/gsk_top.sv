@@ -775,14 +775,16 @@ module gsk_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The engine reset leaves a synchronizer, which keeps a random start value up to the first
+  // edge, so the block reset disables these checks as well.
   planner_fits_a :
-  assert property (@(posedge clk_i) disable iff (!engine_rst_n) !plan_error);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !engine_rst_n) !plan_error);
 
   cce_events_fit_a :
-  assert property (@(posedge clk_i) disable iff (!engine_rst_n) cce_event_push |-> cce_event_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !engine_rst_n) cce_event_push |-> cce_event_room);
 
   ecc_events_fit_a :
-  assert property (@(posedge clk_i) disable iff (!engine_rst_n) ecc_event_push |-> ecc_event_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !engine_rst_n) ecc_event_push |-> ecc_event_room);
 
   // The clamp withdraws a waiting beat from the ingest, so the stream's stability is checked
   // at the port rather than at the ingest.
