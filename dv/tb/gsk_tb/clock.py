@@ -1,6 +1,5 @@
 import cocotb
 from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CLOCK_PERIOD_NS = 2
@@ -20,14 +19,8 @@ class CycleCounter:
 
 
 def start_clock(dut, clock_name="clk_i"):
-    """Clock starting low, so that the first rising edge follows the first input writes.
-
-    The clock is set low at once, before the simulator first evaluates the design. An ordinary
-    write lands only after that evaluation, so a random start value of 1 would be a rising
-    edge at time 0, where assertions sample the random state before any reset.
-    """
+    """Clock starting low, so that the first rising edge follows the first input writes."""
     clock = getattr(dut, clock_name)
-    clock.value = Immediate(0)
     cocotb.start_soon(Clock(clock, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
     return CycleCounter(clock)
 
@@ -51,6 +44,6 @@ async def power_on_reset(dut, reset_name="rst_ni"):
     random start values until the first clock edge, where assertions already sample them.
     """
     rst = getattr(dut, reset_name)
-    rst.value = Immediate(1)
+    rst.value = 1
     await Timer(100, unit="ps")
     rst.value = 0
