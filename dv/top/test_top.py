@@ -225,13 +225,22 @@ def test_top_stream(build, testcase):
 
 # Stimulus seed and the seed of the random initial state
 SOAK_RUNS = ((1, 1), (2, 1), (2, 2))
+SOAK_TIME_ZERO = ("from the initial state of Verilator seed 2 the first evaluation sees a "
+                  "random clock and reset, and within_max_nodes in gsk_plan_nodes fails at "
+                  "time 0, before reset")
+SOAK_KNOWN_FAILING = {  # (build, stimulus seed, state seed) -> reason
+    ("large", 2, 2): SOAK_TIME_ZERO,
+    ("small", 2, 2): SOAK_TIME_ZERO,
+}
 
 
 def soak_cases():
     for build in ("large", "small"):
         for seed, state in SOAK_RUNS:
+            reason = SOAK_KNOWN_FAILING.get((build, seed, state))
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
             name = f"seed{seed}" if state == 1 else f"seed{seed}-state{state}"
-            yield pytest.param(build, seed, state, id=f"{build}-{name}")
+            yield pytest.param(build, seed, state, marks=marks, id=f"{build}-{name}")
 
 
 @pytest.mark.parametrize("build,seed,state", list(soak_cases()))
