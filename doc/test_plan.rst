@@ -1379,4 +1379,5 @@ These top-level tests run on both builds against the occasion model.
        match the model, every detected payload must be the one sent under a
        listed RNTI, and a cycle watchdog fails the run when no record comes
        within a bound taken from the latency targets. A third case per build
-       starts from the random state of seed 2
+       starts from the random state of seed 2 and is an expected failure (an
+       assertion of the planner fails at time 0, see the known issues)

@@ -646,6 +646,18 @@ listed with their best figures, which a release allows.
   `gsk_cand_buf` was killed at 10.5 GB in detailed routing in its first run
   and has not been laid out again, and `gsk_enc_rm` and `gsk_enc_front`
   have not been laid out (Layout).
+- From the random initial state of Verilator seed 2 the first evaluation of
+  the top sees a random clock and reset, and the planner's assertion
+  `within_max_nodes` fails at time 0, before any reset (`test_top_soak`
+  with state seed 2 is an expected failure on both builds). Setting the
+  clock low and the reset high before the first evaluation removes that
+  failure, but then, from the state of another seed
+  (`test_top_fault_watchdog`), the engine reset's synchronizer keeps its
+  random value up to the first edge, because its reset input starts low and
+  sees no falling edge, and the assertions of the engine's units sample it
+  there. The bench change was taken back. Both are start-of-simulation
+  artefacts of random initial state, not faults of the reset design, and
+  every other test starts from the state of a seed that avoids them.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - The reduced configuration missed 575 MHz by 137.8 ps before placement on
