@@ -655,9 +655,9 @@ listed with their best figures, which a release allows.
   (`test_top_fault_watchdog`), the engine reset's synchronizer keeps its
   random value up to the first edge, because its reset input starts low and
   sees no falling edge, and the assertions of the engine's units sample it
-  there. The bench change was taken back. Both are start-of-simulation
-  artefacts of random initial state, not faults of the reset design, and
-  every other test starts from the state of a seed that avoids them.
+  there. The bench change was taken back. Both come from the simulation's
+  start from random state, where a reset held low from time 0 has no
+  falling edge. The other tests start from states in which neither shows.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - The reduced configuration missed 575 MHz by 137.8 ps before placement on
