@@ -586,10 +586,15 @@ listed with their best figures, which a release allows.
   | level | Es/N0 (dB) | errors | tree |
   |---|---|---|---|
   | AL2 | 0.0 / 1.0 / 1.5 | 18 / 12, 3 / 0, 2 / 0 | 203578d |
-  | AL4 | -3.75 / -3.25 / -2.75 / -2.25 | 77 / 48, 29 / 6, 17 / 1, 6 / 0 | 5817b23 |
+  | AL4 | -3.75 / -3.25 / -2.75 / -2.25 / -1.75 | 77 / 48, 29 / 6, 17 / 1, 6 / 0, 2 / 0 | 5817b23 |
+  | AL8 | -7.25 / -6.75 | 214 / 198, 78 / 30 | 5817b23 |
 
-  The AL4 points at -1.75 and -1.25 dB, AL8, AL16 and the noise part had
-  not finished when this tree was landed. At AL2, 14 of the 18 frames lost
+  AL4 is below at its crossing (209 against 210) and at -1.25 dB (0 and 0).
+  The other five AL8 points and AL16 had not run when this tree was landed.
+  Of the noise part (500 candidates a condition), the 69 conditions of L=8
+  ran at 5817b23: the mean cycles of a noise-only candidate range from 0.11
+  of a full decode (AL16, A=12) to 0.94 (AL16, A=140, N=1,024, four RNTIs),
+  and the L=4 conditions and the part's summary had not finished. At AL2, 14 of the 18 frames lost
   at 0.0 dB and every frame lost at 0.5 to 1.5 dB were lost by the kill at
   one CRC bit after the last payload bit, p_8 (leaf 240 of 256, the least
   reliable bit of the tail). The other four were lost by the floating-point
