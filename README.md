@@ -544,9 +544,9 @@ minutes, which puts this one near 85 minutes.
 
 This tree is not release 1.0. These stand between it and the release:
 
-- the BLER floor of the recommended setting at AL2 and AL4, a serious
-  finding of the rule, and the floor and noise parts of `make bler` not yet
-  run to the end at AL4, AL8 and AL16 (known issues);
+- the BLER floor of the recommended setting at AL2, AL4 and AL8, a serious
+  finding of the rule, and the floor part of `make bler` not yet run to the
+  end at AL8 and AL16, nor its noise part at L=4 (known issues);
 - design review R1: the CCEs of a region illegal only by DURATION,
   SHIFT_INDEX or its interleaver fields are held off until FORCE instead of
   being taken as malformed (known issues);
