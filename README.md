@@ -532,13 +532,12 @@ Row 2 left the table when the region registers moved into their own module,
 and row 38 was drawn from the host files in its place.
 
 CI (`.ci/run` on a clean clone with an empty HOME) on 8 cores passed at
-commit d00d8a2 in 25.7 minutes: 1,955 tests passed with 24 expected
-failures, lint, elab, the six proofs and coverage passed, and all 30 mutant
-rows were killed, proved equivalent or waived. It used 9,986 s of CPU time,
-about twice the 4,948 s of the run before the occasion release tests, the
-review tests and the per-test coverage files. A two-core run was not made at
-this commit. Runs on two cores have taken about half the CPU time in
-minutes, which puts this one near 85 minutes.
+commit 38ada3e in 22.3 minutes, beside other work: 2,014 tests passed with 28
+expected failures, lint, elab, the six proofs and coverage passed (lines
+99.8 %, branches 98.3 % over both builds, every cover point hit), and all 30
+mutant rows were killed, proved equivalent or waived. It used 9,157 s of
+CPU time. A two-core run was not made. Runs on two cores have taken about
+half the CPU time in minutes, which puts this one near 76 minutes.
 
 ## Release status
 
@@ -674,10 +673,9 @@ listed with their best figures, which a release allows.
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- CI takes 25.7 minutes on 8 cores and 9,986 s of CPU time, within the half
-  hour aimed at on 8 cores only narrowly. On two cores it was not measured
-  at this commit, and the CPU time puts it near 85 minutes, inside the
-  120-minute limit with less margin than before.
+- CI takes 22.3 minutes on 8 cores and 9,157 s of CPU time (38ada3e). On
+  two cores it was not measured, and the CPU time puts it near 76 minutes,
+  inside the 120-minute limit.
 - Coverage leaves three encoder abort arms uncovered (an abort in the cycle
   a job is handed over, during input interleaving and while the last beats
   are in flight), the DMA's split-burst abort at the top level, and the
