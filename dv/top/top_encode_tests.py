@@ -41,6 +41,17 @@ class CodewordMonitor:
         self.cycle = 0
         cocotb.start_soon(self._run())
 
+    def failures(self):
+        """Failures of the stream rules seen so far: (stimulus, expected, seen)."""
+        found = []
+        if self.unstable:
+            found.append(("m_axis_cw beat waiting for tready", "held unchanged",
+                          self.unstable[:3]))
+        if self.broken:
+            found.append(("m_axis_cw inside a packet", "tvalid high to the last beat",
+                          f"low at cycles {self.broken[:4]}"))
+        return found
+
     async def _run(self):
         dut = self.dut
         waiting = None
@@ -110,12 +121,7 @@ class EncodeTest(TopTest):
         await super().run_phase()
 
     def check_phase(self):
-        if self.monitor.unstable:
-            self.failures.append(("m_axis_cw beat waiting for tready", "held unchanged",
-                                  self.monitor.unstable[:3]))
-        if self.monitor.broken:
-            self.failures.append(("m_axis_cw inside a packet", "tvalid high to the last beat",
-                                  f"low at cycles {self.monitor.broken[:4]}"))
+        self.failures += self.monitor.failures()
         super().check_phase()
 
     def encode_spec(self, a, e, mode=encoder.UPLINK, bit_interleave=0, rnti=0, **fields):

@@ -164,12 +164,7 @@ class test_top_soak(TopTest):
         if self.llr_changes:
             self.failures.append(("s_axis_llr beat waiting for tready", "held by the bench",
                                   f"changed at cycles {self.llr_changes[:4]}"))
-        if self.monitor.unstable:
-            self.failures.append(("m_axis_cw beat waiting for tready", "held unchanged",
-                                  self.monitor.unstable[:3]))
-        if self.monitor.broken:
-            self.failures.append(("m_axis_cw inside a packet", "tvalid high to the last beat",
-                                  f"low at cycles {self.monitor.broken[:4]}"))
+        self.failures += self.monitor.failures()
         super().check_phase()
 
     async def body(self):
