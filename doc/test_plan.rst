@@ -1381,3 +1381,39 @@ These top-level tests run on both builds against the occasion model.
        within a bound taken from the latency targets. A third case per build
        starts from the random state of seed 2 and is an expected failure (an
        assertion of the planner fails at time 0, see the known issues)
+
+Scheduler tests
+---------------
+
+These top-level tests run on both builds with backpressure on every AXI4
+channel and a pausing LLR source. They compare every job record and every
+candidate record with the model, and the sequence numbers check the order
+within each ring. They cannot see whether a withdrawn task left the
+queue or was cancelled on a core, since the records are the same either way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``test_top_sched_two_jobs_each_ring``
+     - four normal-ring decode jobs of four candidates and three sizes fill
+       the cores, then three urgent jobs are posted once two normal jobs are
+       active. Both rings complete with the model's records
+   * - ``test_top_sched_withdrawal``
+     - five candidates with PDCCHs sent at payload-size indices 0 to 3, in
+       jobs of both rings that list the sizes in opposite orders, so that
+       later sizes are still queued or running when an earlier one is
+       detected. The model must detect each PDCCH at its intended index
+   * - ``test_top_sched_equal_keys``
+     - a shared AL4 candidate in jobs of both rings with equal sizes, in
+       three consecutive occasions posted before the first CCE, with the
+       PDCCH under another RNTI in the second occasion
+   * - ``test_top_sched_release_window``
+     - two regions whose occasions alternate on the stream, three each, at
+       LLR source pause rates of 60 % and then 10 %, so that one region's
+       release falls among the dispatches of the other's jobs. The exact
+       cycle of a release against a dispatch is not controlled
+   * - ``test_top_sched_many_small``
+     - four jobs of eight AL1 candidates with payload sizes 12, 16, 20 and 24
+       at the recommended setting, mostly noise, with three PDCCHs

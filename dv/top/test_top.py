@@ -285,3 +285,27 @@ def region_cases():
 def test_top_region(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_region_tests.py", testcase)
+
+
+SCHED_TESTS = [
+    "test_top_sched_two_jobs_each_ring",
+    "test_top_sched_withdrawal",
+    "test_top_sched_equal_keys",
+    "test_top_sched_release_window",
+    "test_top_sched_many_small",
+]
+SCHED_KNOWN_FAILING = {}  # (build, testcase) -> reason
+
+
+def sched_cases(tests):
+    for testcase in tests:
+        for build in ("large", "small"):
+            reason = SCHED_KNOWN_FAILING.get((build, testcase))
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(sched_cases(SCHED_TESTS)))
+def test_top_sched(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_sched_tests.py", testcase)
