@@ -1382,14 +1382,15 @@ These top-level tests run on both builds against the occasion model.
        starts from the random state of seed 2 and is an expected failure (an
        assertion of the planner fails at time 0, see the known issues)
 
-Scheduler tests
----------------
+Scheduler and ring-fetch tests
+------------------------------
 
 These top-level tests run on both builds with backpressure on every AXI4
-channel and a pausing LLR source. They compare every job record and every
-candidate record with the model, and the sequence numbers check the order
-within each ring. They cannot see whether a withdrawn task left the
-queue or was cancelled on a core, since the records are the same either way.
+channel and a pausing LLR source. The scheduler tests compare every job
+record and every candidate record with the model, and the sequence numbers
+check the order within each ring. They cannot see whether a withdrawn task
+left the queue or was cancelled on a core, since the records are the same
+either way.
 
 .. list-table::
    :header-rows: 1
@@ -1417,3 +1418,27 @@ queue or was cancelled on a core, since the records are the same either way.
    * - ``test_top_sched_many_small``
      - four jobs of eight AL1 candidates with payload sizes 12, 16, 20 and 24
        at the recommended setting, mostly noise, with three PDCCHs
+   * - ``test_top_fetch_disable_held_read``
+     - ENABLE cleared while the first descriptor read is held by the memory
+       model, and still clear at its last beat. DESC_CONS, NEXT_SEQ,
+       CPL_PROD and IN_FLIGHT stay 0, then after ENABLE both jobs run once
+   * - ``test_top_fetch_reenable_before_data``
+     - under a held descriptor read, writes of DESC_CONS and DESC_BASE_LO with
+       ENABLE set are ignored, then ENABLE is cleared and set again before
+       the first beat. Three jobs run once each in ring order
+   * - ``test_top_fetch_reenable_before_last_beat``
+     - ENABLE cleared before the first beat and set again after the third of
+       the four beats. Two jobs run once each in ring order
+   * - ``test_top_fetch_cons_moved_held_read``
+     - DESC_CONS moved from 0 to 2 while ENABLE and BUSY are clear under a
+       held read of entry 0, with ENABLE set after the last beat. Entries 2
+       and 3 run with sequence numbers 0 and 1, and the result areas of
+       entries 0 and 1 stay untouched
+   * - ``test_top_fetch_base_moved_held_read``
+     - DESC_BASE moved while ENABLE is clear under a held read of the old
+       ring's entry 0, with ENABLE set after the last beat. The new ring's
+       two jobs run, and the old ring's entries never do
+
+Moving DESC_CONS or DESC_BASE under a held read and setting ENABLE again
+before its last beat is not tested, because the interface specification
+does not say which descriptor is then accepted.

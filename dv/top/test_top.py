@@ -294,6 +294,13 @@ SCHED_TESTS = [
     "test_top_sched_release_window",
     "test_top_sched_many_small",
 ]
+FETCH_TESTS = [
+    "test_top_fetch_disable_held_read",
+    "test_top_fetch_reenable_before_data",
+    "test_top_fetch_reenable_before_last_beat",
+    "test_top_fetch_cons_moved_held_read",
+    "test_top_fetch_base_moved_held_read",
+]
 SCHED_KNOWN_FAILING = {}  # (build, testcase) -> reason
 
 
@@ -309,3 +316,9 @@ def sched_cases(tests):
 def test_top_sched(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_sched_tests.py", testcase)
+
+
+@pytest.mark.parametrize("build,testcase", list(sched_cases(FETCH_TESTS)))
+def test_top_fetch(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_fetch_tests.py", testcase)
