@@ -187,6 +187,18 @@ def abort_beat(tag=0):
     return (0, 0x01, True, (tag & 0xFFFF) | (1 << 16))
 
 
+def aborted_packet(bits, tag, valid_beat):
+    """Packet of a job aborted while beat valid_beat of its stream is valid.
+
+    That beat is sent unchanged. When it is the last beat the packet completes normally,
+    otherwise the abort beat follows it.
+    """
+    want = codeword_beats(bits, tag)
+    if valid_beat >= len(want) - 1:
+        return want
+    return want[:valid_beat + 1] + [abort_beat(tag)]
+
+
 def check_packet(seen, bits, tag, may_abort=False):
     """Reason a packet differs from the job's stream, or None.
 

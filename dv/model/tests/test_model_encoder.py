@@ -131,3 +131,16 @@ def test_packet_checker():
     assert encoder.check_packet(aborted, bits, 0x77) is not None
     flipped = [(beats[0][0] ^ 1,) + beats[0][1:], encoder.abort_beat(0x77)]
     assert encoder.check_packet(flipped, bits, 0x77, may_abort=True) is not None
+
+
+def test_aborted_packet():
+    bits = np.arange(200) % 3 == 0
+    full = encoder.codeword_beats(bits, 0x1234)
+    assert len(full) == 4
+    assert encoder.aborted_packet(bits, 0x1234, 3) == full
+    first = encoder.aborted_packet(bits, 0x1234, 0)
+    assert first == [full[0], (0, 0x01, True, 0x1234 | 1 << 16)]
+    cut = encoder.aborted_packet(bits, 0x1234, 2)
+    assert cut[:3] == full[:3] and cut[3] == encoder.abort_beat(0x1234)
+    assert encoder.check_packet(cut, bits, 0x1234, may_abort=True) is None
+    assert encoder.check_packet(cut, bits, 0x1234) is not None
