@@ -285,3 +285,18 @@ def region_cases():
 def test_top_region(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_region_tests.py", testcase)
+
+
+ABORT_TESTS = [
+    "test_top_abort_encode_handover",
+    "test_top_abort_encode_interleave",
+    "test_top_abort_encode_last_beats",
+    "test_top_abort_split_read",
+]
+
+
+@pytest.mark.parametrize("testcase", ABORT_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_abort(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_abort_tests.py", testcase)
