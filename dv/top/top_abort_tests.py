@@ -414,8 +414,9 @@ class test_top_abort_encode_interleave(AbortTest):
 # ABORT WITH THE LAST BEATS IN FLIGHT
 @pyuvm.test()
 class test_top_abort_encode_last_beats(AbortTest):
-    """tready held low with 1 to 8 beats of a packet left, and an abort while it is held;
-    then aborts at every cycle around the end of a packet that flows freely."""
+    """tready held low with each of the last eight beats of a packet waiting, and an abort
+    while it is held; then aborts at every cycle around the end of a packet that flows
+    freely."""
 
     E = 1200
     LEFT = range(1, 10)  # the sink takes one more beat after the gate closes
