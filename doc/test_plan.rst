@@ -666,6 +666,53 @@ test only.
        prefix closed by the abort beat, and a descriptor discarded by the
        abort runs after ENABLE
      - DR9
+   * - ``test_top_abort_encode_handover``
+     - an uplink encode job aborted at every cycle from three before the end
+       of its descriptor read to three after its payload read address, with
+       no random backpressure. An abort written two cycles or more before the
+       last descriptor beat discards the descriptor, which runs after ENABLE.
+       One written two cycles or more after it must give JOB_ABORTED with no
+       beat
+     -
+   * - ``test_top_abort_encode_interleave``
+     - a loopback job (A = 140, CRC24C with RNTI, input interleaving) aborted
+       at every cycle from its payload read address to two cycles after its
+       first codeword beat is valid. Up to eight cycles before that beat it
+       must read JOB_ABORTED with no beat
+     -
+   * - ``test_top_abort_encode_last_beats``
+     - ``tready`` held low near the end of a 19-beat packet, so that the beat
+       waiting at the abort is each of the last eight in turn, with the abort
+       0 to 30 cycles into the hold and the hold kept 64 cycles past it. The
+       packet is the stream up to the waiting beat and then the abort beat,
+       or the whole stream when the waiting beat is the last, and the record
+       reads JOB_ABORTED. Then an abort at every cycle around the end of a
+       freely flowing packet, where an abort after the last beat is valid
+       leaves the whole stream
+     - DR9
+   * - ``test_top_abort_split_read``
+     - a three-beat uplink payload laid across a 4 KiB boundary (one or two
+       beats before it), read as exactly two bursts, aborted at every cycle
+       from the end of its descriptor read to three cycles after its last
+       payload beat, also with every data beat of the first or of the second
+       burst held 24 cycles. Once accepted the job reads JOB_ABORTED with no
+       beat, every burst stays in its page and is drained, and the next job,
+       whose payload also crosses a boundary, streams its own codeword
+     - R3
+
+The four ``test_top_abort_*`` tests share one round. A job is posted and
+aborted, and the ring must then read ENABLE 0, ABORT 0, ABORTED 1, BUSY 0
+and IN_FLIGHT 0. A second job is posted and its doorbell written while the
+ring is stopped, and for 200 cycles no descriptor may be read, no beat sent
+and neither DESC_CONS nor CPL_PROD may move. After ENABLE both records must
+arrive in ring order. The first reads JOB_ABORTED (INFO 0, at most one
+packet, either a prefix of the model's stream closed by the abort beat or
+the whole stream) or OK with its whole stream, and a descriptor that the
+abort discarded must run only after ENABLE. The second must read OK with a
+packet equal to the py3gpp chain. No beat of a job may follow its closing
+beat. The abort lands on a cycle counted from the doorbell's write
+handshake, and events ahead of it must repeat the timing of a calibration
+job, so that each cycle of the window is known to be hit.
 
 Early-termination limit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1173,6 +1220,17 @@ The lines left uncovered, with the reason:
 - ``gsk_enc_stream``, an abort while the last beats are in flight (StWait).
 - ``gsk_host_regs``, the default read arm of a region block. The block has
   four registers at its four offsets, so the arm cannot be entered.
+
+The four ``test_top_abort_*`` tests were then run alone on both builds at
+2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_abort``, 8
+runs, all passing in 9 minutes), and ``make coverage`` read their data only.
+On both builds they reach the split-burst abort of ``gsk_dma_rd``, the abort
+during input interleaving and the abort in StWait. The abort in the cycle a
+job is handed over is still not reached, although the hand-over test lands
+an abort on every cycle from three before the end of the descriptor read to
+three after the payload read address with the encoder idle. That arm may
+not be reachable from the ports, which has not been checked against the
+RTL. The list above stays as the CI run left it until CI runs again.
 
 The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
