@@ -289,6 +289,7 @@ def test_top_region(build, testcase):
 
 ABORT_TESTS = [
     "test_top_abort_encode_handover",
+    "test_top_abort_encode_handover_busy",
     "test_top_abort_encode_interleave",
     "test_top_abort_encode_last_beats",
     "test_top_abort_split_read",

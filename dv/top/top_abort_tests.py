@@ -1,10 +1,11 @@
+import contextlib
 from dataclasses import dataclass, field
 
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from gsk_tb.top_env import NORMAL, check_job
+from gsk_tb.top_env import NORMAL, URGENT, check_job
 from top_encode_tests import CodewordMonitor, EncodeTest, with_garbage
 from top_tests import RNTI, TopTest
 
@@ -334,10 +335,11 @@ class AbortTest(EncodeTest):
                 self.failures.append((f"{label}, {name}", f"cycle {cycle} after the doorbell",
                                       result.events.get(name)))
 
-    async def sweep(self, make_job, window, reference, judge_round, label):
+    async def sweep(self, make_job, window, reference, judge_round, label, around=None):
         """Aborts at every cycle of the window, counted from the doorbell's write handshake.
 
         The delay that lands an abort on a given cycle is learned from the previous round.
+        around, when given, is an async context factory run around every round.
         """
         low, high = window
         covered, unreachable = set(), set()
@@ -350,7 +352,11 @@ class AbortTest(EncodeTest):
             delay = max(0, target - lag)
             job, probe = make_job(), make_job()
             name = f"{label}, abort {target} cycles after the doorbell"
-            result = await self.abort_round(job, delay, probe, name)
+            if around is None:
+                result = await self.abort_round(job, delay, probe, name)
+            else:
+                async with around(name):
+                    result = await self.abort_round(job, delay, probe, name)
             offset = result.abort - result.bell
             lag = offset - delay
             covered.add(offset)
@@ -388,6 +394,45 @@ class test_top_abort_encode_handover(AbortTest):
 
         await self.sweep(lambda: self.encode_spec(40, 200), window, reference, judge,
                          "hand-over")
+
+
+# HAND-OVER WHILE THE OTHER RING HOLDS THE ENCODER
+@pyuvm.test()
+class test_top_abort_encode_handover_busy(AbortTest):
+    """An urgent-ring job whose payload read is held keeps the encoder busy while a normal-ring
+    job waits in its dispatch stage. The normal ring is aborted at every cycle around the
+    hand-over of its job, and the urgent job must run on and send its whole packet."""
+
+    HELD = 200
+
+    def urgent_job(self):
+        job = self.encode_spec(40, 1200)
+        self.bench.ram.slow_reads(job.payload_addr, BEAT_BYTES, self.HELD)
+        return job
+
+    @contextlib.asynccontextmanager
+    async def busy(self, label):
+        urgent = self.urgent_job()
+        self.post_encode(URGENT, urgent)
+        await self.bench.doorbell(URGENT)
+        yield
+        for record in await self.records(URGENT, [urgent]):
+            self.check_encode_record(urgent, record)
+        self.check_good(urgent)
+
+    async def body(self):
+        async with self.busy("calibration"):
+            reference = await self.calibrate(self.encode_spec(40, 200))
+        start = reference["payload_read"]
+        window = (start - 12, start + 2)
+        quiet_until = reference["first_valid"] - LATENCY_SLACK
+
+        def judge(result, offset, label):
+            if offset <= quiet_until:
+                self.require(result, ("aborted",), label, "accepted, no beat valid yet")
+
+        await self.sweep(lambda: self.encode_spec(40, 200), window, reference, judge,
+                         "busy hand-over", around=self.busy)
 
 
 # ABORT DURING INPUT INTERLEAVING
