@@ -674,6 +674,13 @@ test only.
        One written two cycles or more after it must give JOB_ABORTED with no
        beat
      -
+   * - ``test_top_abort_encode_handover_busy``
+     - an urgent-ring encode job whose payload beat is held 200 cycles keeps
+       the encoder busy while a normal-ring job waits in its dispatch stage.
+       The normal ring is aborted at every cycle from twelve before its job's
+       payload read address to two after. Its job must give JOB_ABORTED with
+       no beat, and the urgent job must complete with its whole packet
+     -
    * - ``test_top_abort_encode_interleave``
      - a loopback job (A = 140, CRC24C with RNTI, input interleaving) aborted
        at every cycle from its payload read address to two cycles after its
@@ -700,7 +707,7 @@ test only.
        whose payload also crosses a boundary, streams its own codeword
      - R3
 
-The four ``test_top_abort_*`` tests share one round. A job is posted and
+The ``test_top_abort_*`` tests share one round. A job is posted and
 aborted, and the ring must then read ENABLE 0, ABORT 0, ABORTED 1, BUSY 0
 and IN_FLIGHT 0. A second job is posted and its doorbell written while the
 ring is stopped, and for 200 cycles no descriptor may be read, no beat sent
@@ -1221,16 +1228,20 @@ The lines left uncovered, with the reason:
 - ``gsk_host_regs``, the default read arm of a region block. The block has
   four registers at its four offsets, so the arm cannot be entered.
 
-The four ``test_top_abort_*`` tests were then run alone on both builds at
-2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k test_top_abort``, 8
-runs, all passing in 9 minutes), and ``make coverage`` read their data only.
-On both builds they reach the split-burst abort of ``gsk_dma_rd``, the abort
-during input interleaving and the abort in StWait. The abort in the cycle a
-job is handed over is still not reached, although the hand-over test lands
-an abort on every cycle from three before the end of the descriptor read to
-three after the payload read address with the encoder idle. That arm may
-not be reachable from the ports, which has not been checked against the
-RTL. The list above stays as the CI run left it until CI runs again.
+The four first ``test_top_abort_*`` tests were then run alone on both
+builds at 2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k
+test_top_abort``, 8 runs, all passing in 9 minutes), and ``make coverage``
+read their data only. On both builds they reach the split-burst abort of
+``gsk_dma_rd``, the abort during input interleaving and the abort in StWait.
+The abort in the cycle a job is handed over is still not reached, although
+the hand-over test lands an abort on every cycle from three before the end
+of the descriptor read to three after the payload read address with the
+encoder idle. ``test_top_abort_encode_handover_busy``, added after that run
+and passing on both builds, does not reach it either with the encoder busy
+(its own data file on the small build, read with ``verilator_coverage``).
+That arm may not be reachable from the ports, which has not been checked
+against the RTL. The list above stays as the CI run left it until CI runs
+again.
 
 The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
