@@ -1228,7 +1228,7 @@ The lines left uncovered, with the reason:
 - ``gsk_host_regs``, the default read arm of a region block. The block has
   four registers at its four offsets, so the arm cannot be entered.
 
-The four first ``test_top_abort_*`` tests were then run alone on both
+The first four ``test_top_abort_*`` tests were then run alone on both
 builds at 2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k
 test_top_abort``, 8 runs, all passing in 9 minutes), and ``make coverage``
 read their data only. On both builds they reach the split-burst abort of
