@@ -1762,9 +1762,12 @@ also drop for a cycle while they use it.
 A CCE is malformed when it has fewer or more than 7 beats, a tkeep other
 than 0xFFFF on beats 1 to 6 or 0x0FFF on beat 7, a tuser that changes within
 the CCE, a CCE index at or above the region's CCE_COUNT, or a region that is not
-legal (see Regions). The stream reads the legality of each region from the
-cycle after a write, as it reads OVERLAP. A malformed CCE is accepted up to
-its tlast, discarded,
+legal (see Regions). The stream takes the legality of a region one cycle
+later than OVERLAP reads it. A CCE whose first beat is transferred in the
+cycle after the one in which BVALID of a region write is first asserted, or
+later, is checked against the legality that the write gives. A CCE whose
+first beat is transferred earlier can be checked against the legality before
+the write. A malformed CCE is accepted up to its tlast, discarded,
 counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
 a slot that was valid stays valid. A stale CCE and a CCE malformed by its
 index or region write no word of the buffer. A CCE found malformed on a

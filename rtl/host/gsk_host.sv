@@ -57,6 +57,7 @@ module gsk_host #(
     // regions and ingest
     output gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]               region_cfg_o,
     output logic                     [NumRegions-1:0][NumRings-1:0] region_ring_mask_o,
+    output logic                     [NumRegions-1:0]               region_legal_o,
     output logic                     [NumRegions-1:0]               region_overlap_o,
     output logic                     [NumRegions-1:0]               force_release_o,
     input  logic                     [NumRegions-1:0][    OccW-1:0] occasion_i,
@@ -179,6 +180,7 @@ module gsk_host #(
   assign engine_clamp_o     = clamp;
   assign region_cfg_o       = region_cfg;
   assign region_ring_mask_o = region_ring_mask;
+  assign region_legal_o     = region_legal;
   assign region_overlap_o   = region_overlap;
 
   gsk_host_regs #(

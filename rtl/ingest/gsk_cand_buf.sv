@@ -20,7 +20,7 @@ module gsk_cand_buf #(
     input gsk_pkg::gsk_llr_user_t s_axis_llr_tuser_i,
     // regions and occasions
     input gsk_pkg::gsk_region_cfg_t region_cfg_i[gsk_pkg::NumRegions],
-    input logic [gsk_pkg::NumRegions-1:0] region_overlap_i,
+    input logic [gsk_pkg::NumRegions-1:0] region_legal_i,
     input logic [gsk_pkg::OccTagW-1:0] occasion_tag_i[gsk_pkg::NumRegions],
     input logic [gsk_pkg::NumRegions-1:0] occasion_step_i,
     output logic [Slots-1:0] slot_valid_o,
@@ -81,7 +81,7 @@ module gsk_cand_buf #(
       .s_axis_llr_tlast_i (s_axis_llr_tlast_i),
       .s_axis_llr_tuser_i (s_axis_llr_tuser_i),
       .region_cfg_i       (region_cfg_i),
-      .region_overlap_i   (region_overlap_i),
+      .region_legal_i     (region_legal_i),
       .occasion_tag_i     (occasion_tag_i),
       .occasion_step_i    (occasion_step_i),
       .slot_valid_o       (slot_valid_o),

@@ -16,7 +16,7 @@ module gsk_llr_ingest #(
     input gsk_pkg::gsk_llr_user_t s_axis_llr_tuser_i,
     // regions and occasions
     input gsk_pkg::gsk_region_cfg_t region_cfg_i[gsk_pkg::NumRegions],
-    input logic [gsk_pkg::NumRegions-1:0] region_overlap_i,
+    input logic [gsk_pkg::NumRegions-1:0] region_legal_i,  // registered, overlap included
     input logic [gsk_pkg::OccTagW-1:0] occasion_tag_i[gsk_pkg::NumRegions],  // counter bits [3:0]
     input logic [gsk_pkg::NumRegions-1:0] occasion_step_i,  // counter moves at this edge
     output logic [Slots-1:0] slot_valid_o,
@@ -88,8 +88,10 @@ module gsk_llr_ingest #(
   // REGION SLOT RANGES
   // The slot range of every region is copied into flops, so no path runs from the register file
   // through the first-beat checks to the event outputs in one cycle. A region write reaches the
-  // checks one cycle later. An overlapping region gets an empty range, so its CCEs are treated
-  // like those of a region with CCE_COUNT 0.
+  // checks one cycle later. An illegal region gets an empty range, so every CCE of it is
+  // malformed whatever its tag.
+  // The legal flag is registered by the host and lags the slot fields by one cycle. The range is
+  // still clipped at the buffer end, so a region moved past it names no slot in that cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   gsk_region_cfg_t region_cfg[NumRegions];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -109,7 +111,7 @@ module gsk_llr_ingest #(
       else slots_past_base[r] = (CceW + 1)'(Slots) - (CceW + 1)'(region_cfg[r].base_slot);
 
       region_base_d[r] = region_cfg[r].base_slot;
-      if (region_overlap_i[r]) begin
+      if (!region_legal_i[r]) begin
         region_limit_d[r] = '0;
       end else if ((CceW + 1)'(region_cfg[r].cce_count) < slots_past_base[r]) begin
         region_limit_d[r] = (CceW + 1)'(region_cfg[r].cce_count);

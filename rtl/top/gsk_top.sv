@@ -211,6 +211,7 @@ module gsk_top
   logic [NumRings-1:0][OccW-1:0] held_occasion;
   gsk_region_cfg_t [NumRegions-1:0] region_cfg;
   logic [NumRegions-1:0][NumRings-1:0] region_ring_mask;
+  logic [NumRegions-1:0] region_legal;
   logic [NumRegions-1:0] region_overlap;
   logic [NumRegions-1:0] force_release;
   logic [NumRegions-1:0][OccW-1:0] occasion_packed;
@@ -270,6 +271,7 @@ module gsk_top
       .occasion_advance_o  (occasion_advance),
       .region_cfg_o        (region_cfg),
       .region_ring_mask_o  (region_ring_mask),
+      .region_legal_o      (region_legal),
       .region_overlap_o    (region_overlap),
       .force_release_o     (force_release),
       .occasion_i          (occasion_packed),
@@ -426,7 +428,7 @@ module gsk_top
       .s_axis_llr_tlast_i   (s_axis_llr_tlast),
       .s_axis_llr_tuser_i   (s_axis_llr_tuser),
       .region_cfg_i         (region_cfg_list),
-      .region_overlap_i     (region_overlap),
+      .region_legal_i       (region_legal),
       .occasion_tag_i       (occasion_tag),
       .occasion_step_i      (occasion_step),
       .slot_valid_o         (slot_valid),

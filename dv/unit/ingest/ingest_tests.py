@@ -43,6 +43,22 @@ def tuser(region, cce, tag):
     return region | (cce << 2) | ((tag & 0xF) << 10)
 
 
+def legal_mask(regions):
+    """Legal flags of the host for slot ranges alone, the other region fields being legal.
+
+    A region is legal when CCE_COUNT is not 0, BASE_SLOT + CCE_COUNT is at most the slot count
+    and it does not overlap a lower-numbered region with a CCE_COUNT other than 0.
+    """
+    mask = 0
+    for region, (base, count) in enumerate(regions):
+        overlap = any(count and other_count and other_base < base + count
+                      and base < other_base + other_count
+                      for other_base, other_count in regions[:region])
+        if count and base + count <= SLOTS and not overlap:
+            mask |= 1 << region
+    return mask
+
+
 def random_llrs(rng):
     corner = [-128, -127, -33, -32, -31, -30, -1, 0, 1, 30, 31, 32, 33, 127]
     return [rng.choice(corner) if rng.random() < 0.3 else rng.randint(-128, 127)
@@ -98,7 +114,7 @@ class Env:
             counts |= count << (8 * r)
         dut.region_base_i.value = bases
         dut.region_count_i.value = counts
-        dut.region_overlap_i.value = 0
+        dut.region_legal_i.value = legal_mask(regions)
         dut.release_i.value = 0
         dut.force_release_i.value = 0
         dut.occasion_advance_i.value = 0
@@ -832,12 +848,12 @@ async def ecc_inject_bit_sweep(dut):
 
 @cocotb.test()
 async def overlap_cces_malformed(dut):
-    """A current CCE of a region flagged as overlapping is malformed, other regions are not
-    affected, and the region takes CCEs again once the flag clears."""
+    """A current CCE of a region flagged as illegal (here by an overlap) is malformed, other
+    regions are not affected, and the region takes CCEs again once the flag is set."""
     env = Env(dut, 15, pause=0.2)
     regions = default_regions()
     await env.start(regions)
-    dut.region_overlap_i.value = 1 << 2
+    dut.region_legal_i.value = legal_mask(regions) & ~(1 << 2)
     await ClockCycles(dut.clk_i, 2)
     refused = random_llrs(env.rng)
     good = random_llrs(env.rng)
@@ -848,7 +864,7 @@ async def overlap_cces_malformed(dut):
     assert env.valid_slots() == {regions[0][0] + 3}
     assert int(dut.malformed_count_o.value) == 1 and not env.events["stale"]
 
-    dut.region_overlap_i.value = 0
+    dut.region_legal_i.value = legal_mask(regions)
     await ClockCycles(dut.clk_i, 2)
     await env.source.send(make_frame(refused, 2, 3, 0))
     await env.drain()
@@ -1027,7 +1043,7 @@ async def range_malformed_any_tag(dut):
     quarter = SLOTS // 4
     regions = [(0, quarter), (quarter, 0), (2 * quarter, quarter), (3 * quarter, quarter)]
     await env.start(regions)
-    dut.region_overlap_i.value = 1 << 3
+    dut.region_legal_i.value = legal_mask(regions) & ~(1 << 3)
     log = BeatLog(dut)
     for _ in range(3):
         for region in (1, 3):
@@ -1112,3 +1128,166 @@ async def current_cces_full_rate(dut):
     for slot, llrs in {**again, **late}.items():
         await check_slot(env, slot, llrs)
     assert not env.events["malformed"] and not env.events["stale"]
+
+
+async def send_around(env, cases, good_region, good):
+    """Sends the CCEs of cases, each behind a good CCE of another region, with no gap."""
+    items = []
+    for index, case in enumerate(cases):
+        items.append((good_region, index, 0))
+        items.append(case)
+    items.append((good_region, len(cases), 0))
+    for region, cce, tag in items:
+        llrs = good[cce] if region == good_region else random_llrs(env.rng)
+        env.source.send_nowait(make_frame(llrs, region, cce, tag))
+    # A CCE held off here would stop the stream, so the wait is bounded.
+    return await with_timeout(counts_after_stream(env, "malformed_count_o"), 20000, "ns")
+
+
+async def require_unwritten(env, slot, words=None):
+    got = await env.read_slot(slot)
+    want = [(w, 0) for w in words] if words else [(0, 0)] * BEATS
+    assert got == want, f"slot {slot} written: {got}"
+
+
+@cocotb.test()
+async def illegal_region_any_tag(dut):
+    """Every CCE of a region inside the buffer whose legal flag is clear (as for an illegal
+    DURATION, SHIFT_INDEX or interleaver field) is malformed whatever its tag: taken to tlast
+    with no hold-off, counted and logged as malformed, never as stale, and no word is written."""
+    env = Env(dut, 20)
+    regions = default_regions()
+    await env.start(regions)
+    log = BeatLog(dut)
+    base = regions[1][0]
+    good_base = regions[0][0]
+
+    # A FORCE leaves the CCE of occasion 0 in the array but not valid.
+    kept = random_llrs(env.rng)
+    await env.source.send(make_frame(kept, 1, 2, 0))
+    await env.drain()
+    assert env.valid_slots() == {base + 2}
+    await env.pulse(dut.force_release_i, 1)
+    await ClockCycles(dut.clk_i, 2)
+    assert not env.valid_slots() and env.occasion(1) == 1
+
+    dut.region_legal_i.value = legal_mask(regions) & ~(1 << 1)
+    await ClockCycles(dut.clk_i, 2)
+    # Current on the kept slot, newer by 1 and 7, older by 1 and 8, and current again.
+    cases = [(1, cce, (1 + step) & 0xF)
+             for cce, step in ((2, 0), (3, 1), (4, 7), (5, -1), (6, -8), (7, 0))]
+    good = {cce: random_llrs(env.rng) for cce in range(len(cases) + 1)}
+    count = await send_around(env, cases, 0, good)
+    assert count == len(cases), f"malformed count {count} one clock after the stream"
+    await env.drain()
+    assert env.event_info["malformed"] == [(tuser(r, c, t), BEATS) for r, c, t in cases]
+    assert [(r, c) for r, c, _ in env.events["malformed"]] == [(r, c) for r, c, _ in cases]
+    assert not env.events["stale"] and int(dut.stale_count_o.value) == 0
+    assert all(len(log.cycles_of(tuser(r, c, t))) == BEATS for r, c, t in cases)
+    assert env.valid_slots() == {good_base + cce for cce in good}
+    assert env.occasion(1) == 1
+    await require_unwritten(env, base + 2, expected_words(kept))
+    for cce in range(3, 8):
+        await require_unwritten(env, base + cce)
+    for cce in (0, len(cases)):
+        await check_slot(env, good_base + cce, good[cce])
+
+    # With the flag set again the region takes its current CCEs.
+    dut.region_legal_i.value = legal_mask(regions)
+    await ClockCycles(dut.clk_i, 2)
+    again = random_llrs(env.rng)
+    await env.source.send(make_frame(again, 1, 2, 1))
+    await env.drain()
+    assert base + 2 in env.valid_slots()
+    assert len(env.events["malformed"]) == len(cases)
+    await check_slot(env, base + 2, again)
+
+
+@cocotb.test()
+async def past_end_region_malformed(dut):
+    """A region whose slot range runs past the end of the buffer is illegal, so its CCEs on
+    slots inside the buffer are malformed whatever their tag, like those beyond the end, and
+    none of them writes a word."""
+    env = Env(dut, 21)
+    quarter = SLOTS // 4
+    regions = [(0, quarter), (SLOTS - 4, 8), (quarter, quarter), (2 * quarter, quarter)]
+    assert legal_mask(regions) == 0b1101
+    await env.start(regions)
+    log = BeatLog(dut)
+    cases = [(1, 0, 0), (1, 1, 1), (1, 3, 0), (1, 2, 15), (1, 5, 0), (1, 6, 3), (1, 1, 0)]
+    good = {cce: random_llrs(env.rng) for cce in range(len(cases) + 1)}
+    count = await send_around(env, cases, 2, good)
+    assert count == len(cases), f"malformed count {count} one clock after the stream"
+    await env.drain()
+    assert env.event_info["malformed"] == [(tuser(r, c, t), BEATS) for r, c, t in cases]
+    assert not env.events["stale"] and int(dut.stale_count_o.value) == 0
+    assert len(log.taken) == 2 * BEATS * len(cases) + BEATS
+    assert env.valid_slots() == {quarter + cce for cce in good}
+    for slot in range(SLOTS - 4, SLOTS):
+        await require_unwritten(env, slot)
+    assert [env.occasion(r) for r in range(4)] == [0, 0, 0, 0]
+
+
+async def drive_cce(dut, beats, on_beat):
+    """Drives one CCE beat by beat. on_beat(index) runs as beat index is first offered, and the
+    number of cycles each beat waited is returned."""
+    waits = []
+    for index, (data, keep, last, user) in enumerate(beats):
+        on_beat(index)
+        waited = 0
+        while True:
+            dut.s_axis_llr_tvalid.value = 1
+            dut.s_axis_llr_tdata.value = data
+            dut.s_axis_llr_tkeep.value = keep
+            dut.s_axis_llr_tlast.value = last
+            dut.s_axis_llr_tuser.value = user
+            await ReadOnly()
+            taken = int(dut.s_axis_llr_tready.value)
+            await RisingEdge(dut.clk_i)
+            if taken:
+                break
+            waited += 1
+        waits.append(waited)
+    dut.s_axis_llr_tvalid.value = 0
+    return waits
+
+
+@cocotb.test()
+async def legal_flag_from_its_cycle(dut):
+    """The legal flag decides for a CCE whose first beat is transferred in the cycle the flag
+    changes or later. A CCE whose first beat was transferred the cycle before is written."""
+    env = Env(dut, 22)
+    regions = default_regions()
+    await env.start(regions)
+    legal = legal_mask(regions)
+    base = regions[3][0]
+
+    def clear_at(beat):
+        def action(index):
+            if index == beat:
+                dut.region_legal_i.value = legal & ~(1 << 3)
+        return action
+
+    # The flag clears in the cycle after the first beat.
+    first = random_llrs(env.rng)
+    waits = await drive_cce(dut, frame_beats(first, 3, 4, 0), clear_at(1))
+    assert waits[0] == 0, f"first beat waited {waits[0]} cycles"
+    await ClockCycles(dut.clk_i, 10)
+    assert env.valid_slots() == {base + 4} and not env.events["malformed"]
+    await check_slot(env, base + 4, first)
+
+    # A FORCE clears the slot, so the flag change leaves no valid slot behind.
+    dut.region_legal_i.value = legal
+    await env.pulse(dut.force_release_i, 3)
+    await ClockCycles(dut.clk_i, 4)
+    assert not env.valid_slots()
+
+    # The flag clears in the cycle of the first beat.
+    second = random_llrs(env.rng)
+    waits = await drive_cce(dut, frame_beats(second, 3, 5, 1), clear_at(0))
+    assert waits[0] == 0, f"first beat waited {waits[0]} cycles"
+    await ClockCycles(dut.clk_i, 10)
+    assert not env.valid_slots()
+    assert env.event_info["malformed"] == [(tuser(3, 5, 1), BEATS)]
+    assert not env.events["stale"]
+    await require_unwritten(env, base + 5)
