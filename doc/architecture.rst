@@ -458,10 +458,38 @@ not fit between ``tuser`` and ``tready``, so the check is split in two.
 
 Beats after the first beat of a CCE pass without a check. The classification
 behind the input slice (written, stale or malformed) never holds a first
-beat, and it calls a CCE outside its region's slot range malformed whatever
-its tag. Between ``tuser`` and ``tready`` the fast check has four 8-bit and
-four 4-bit compares side by side and one 4-way select, while the full check
-starts from flops.
+beat, and it calls every CCE of an illegal region malformed whatever its tag,
+as well as a CCE at or above CCE_COUNT. The host keeps a registered legal
+flag per region, which applies every rule of the interface specification
+(OVERLAP among them) and also rejects descriptors with BAD_REGION. The
+ingest gives a region whose flag is clear an empty slot range in its own
+flops. The flag is registered once more than the slot fields, so in the
+cycle in which the ingest already has a new BASE_SLOT and CCE_COUNT it may
+still use the old flag. To avoid naming a slot past the buffer in that
+cycle, the range stays clipped at the buffer end.
+
+The fast check is the path that limits the port. With a third of the period
+on each side, the logic between ``tuser`` and ``tready`` has about 530 ps at
+575 MHz. One 8-bit compare per region met that in the ingest alone by
+little, because synthesis maps each compare as a ripple, and missed it in
+``gsk_top``. We therefore built the check as follows:
+
+- every region compares its mark with the CCE index side by side, in four
+  2-bit digits that combine into two halves (above in the upper half, or
+  equal there and above in the lower half), and ``tuser`` [1:0] selects a
+  result only after the compare;
+- the tag is compared with every region's counter bits in the same way;
+- the slice's ready, the fill, the slow mode and the slow look-up come from
+  flops and join the selected result in the last gates;
+- the steps of the compare carry a ``keep`` attribute, so that synthesis
+  keeps their tree instead of remapping it as a smaller ripple.
+
+The events leave in the cycle their tlast beat is taken. A malformed or stale
+tlast beat never commits, so it can only wait for a full write slice. The
+event outputs therefore skip the commit hold. A tlast on a first beat is
+always malformed, so ``stale_o`` looks only at a CCE past its first beat, and
+the range and tag checks of a first beat compare every region side by side
+before the select.
 
 Candidate gather
 ----------------

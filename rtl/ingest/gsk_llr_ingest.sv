@@ -140,16 +140,31 @@ module gsk_llr_ingest #(
   // would not fit the cycle, so a first beat passes at once only when its tag is current and its
   // CCE index lies above every index taken in the occasion. Any other first beat waits a cycle in
   // the peek register and is looked up once the input slice is empty.
+  // Each region's mark is compared with the port's CCE index in 2-bit digits, side by side for
+  // every region, and the region field then selects a result. The steps of the compare are kept
+  // as nets so that synthesis does not fold them back into one 8-bit ripple compare behind a
+  // long select, which is smaller but misses the budget between tuser and tready.
+  localparam int unsigned Digits = 4;
+
   gsk_llr_user_t port_user;
   logic port_valid;
   logic port_take;
   logic port_mid_q;  // inside a CCE at the port
-  logic [CceW-1:0] high_q[NumRegions];  // highest CCE taken this occasion
-  logic [NumRegions-1:0] high_valid_q;
+  logic [CceW-1:0] mark_q[NumRegions];  // highest CCE taken this occasion
+  logic [NumRegions-1:0] marked_q;
   logic unsafe_q;  // a region moved while a slot was in use
+  (* keep *) logic [NumRegions-1:0][Digits-1:0] digit_above;
+  (* keep *) logic [NumRegions-1:0][Digits-1:0] digit_equal;
+  (* keep *) logic [NumRegions-1:0][1:0] half_above;  // {upper, lower} half of the index
+  (* keep *) logic [NumRegions-1:0] upper_equal;
+  (* keep *) logic [NumRegions-1:0] above_mark;
+  logic [NumRegions-1:0] region_match;
   logic [NumRegions-1:0] tag_match;
-  logic [NumRegions-1:0] above_high;
-  logic fast_pass;
+  (* keep *) logic [NumRegions-1:0] fast_open;
+  (* keep *) logic [NumRegions-1:0] fast_hit;
+  logic fast_match;
+  (* keep *) logic open_gate;
+  logic fast_gate;
   logic peek_valid_q;
   gsk_llr_user_t peek_user_q;
   logic [SlotW-1:0] peek_slot;
@@ -160,7 +175,6 @@ module gsk_llr_ingest #(
   logic peek_hold;
   logic drained;
   logic slow_pass;
-  logic pass;
   logic resync;
   logic reserve;
 
@@ -170,12 +184,23 @@ module gsk_llr_ingest #(
   // Fast path
   always_comb begin
     for (int unsigned r = 0; r < NumRegions; r++) begin
-      tag_match[r]  = (port_user.occasion == occasion_tag_i[r]);
-      above_high[r] = !high_valid_q[r] || (port_user.cce > high_q[r]);
+      for (int unsigned d = 0; d < Digits; d++) begin
+        digit_above[r][d] = (port_user.cce[2*d+:2] > mark_q[r][2*d+:2]);
+        digit_equal[r][d] = (port_user.cce[2*d+:2] == mark_q[r][2*d+:2]);
+      end
+      half_above[r][0] = digit_above[r][1] || (digit_equal[r][1] && digit_above[r][0]);
+      half_above[r][1] = digit_above[r][3] || (digit_equal[r][3] && digit_above[r][2]);
+      upper_equal[r] = digit_equal[r][3] && digit_equal[r][2];
+      above_mark[r] = !marked_q[r] || half_above[r][1] || (upper_equal[r] && half_above[r][0]);
+
+      region_match[r] = (port_user.region == RegionW'(r));
+      tag_match[r] = (port_user.occasion == occasion_tag_i[r]);
+      fast_open[r] = region_match[r] && tag_match[r] && fast_gate;
+      fast_hit[r] = fast_open[r] && above_mark[r];
     end
   end
 
-  assign fast_pass = tag_match[port_user.region] && above_high[port_user.region] && !unsafe_q;
+  assign fast_match = |(region_match & tag_match & above_mark);
 
   // Looked-up path
   assign peek_slot = SlotW'(region_base_q[peek_user_q.region] + peek_user_q.cce);
@@ -187,22 +212,20 @@ module gsk_llr_ingest #(
   assign drained = !beat_valid;
   assign slow_pass = peek_valid_q && drained && !peek_hold;
 
-  assign pass = port_mid_q || fast_pass || slow_pass;
   assign port_take = port_valid && s_axis_llr_tready_o;
 
   // The marks are cleared whenever no slot is valid and no CCE is inside the ingest, which also
   // ends the slow mode that a region write with slots in use starts.
   assign resync = (claimed_q == '0) && !beat_valid && !port_mid_q;
-  assign reserve = port_take && !port_mid_q && tag_match[port_user.region] &&
-      above_high[port_user.region];
+  assign reserve = port_take && !port_mid_q && fast_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_mid_q   <= 1'b0;
       peek_valid_q <= 1'b0;
       peek_user_q  <= '0;
-      high_q       <= '{default: '0};
-      high_valid_q <= '0;
+      mark_q       <= '{default: '0};
+      marked_q     <= '0;
       unsafe_q     <= 1'b0;
     end else begin
       if (port_take) port_mid_q <= !s_axis_llr_tlast_i;
@@ -210,19 +233,19 @@ module gsk_llr_ingest #(
       if (port_valid && !port_mid_q) peek_user_q <= port_user;
 
       if (resync) begin
-        high_valid_q <= '0;
-        unsafe_q     <= 1'b0;
+        marked_q <= '0;
+        unsafe_q <= 1'b0;
       end else if (range_change) begin
         unsafe_q <= 1'b1;
       end
 
       if (reserve) begin
-        high_q[port_user.region]       <= port_user.cce;
-        high_valid_q[port_user.region] <= 1'b1;
+        mark_q[port_user.region]   <= port_user.cce;
+        marked_q[port_user.region] <= 1'b1;
       end
 
       for (int unsigned r = 0; r < NumRegions; r++) begin
-        if (occasion_step_i[r]) high_valid_q[r] <= 1'b0;
+        if (occasion_step_i[r]) marked_q[r] <= 1'b0;
       end
     end
   end
@@ -240,15 +263,18 @@ module gsk_llr_ingest #(
           user: s_axis_llr_tuser_i
       };
 
-  // The stream stays stalled until the array has been zero-filled after reset.
-  assign s_axis_llr_tready_o = slice_ready && fill_done_i && pass;
+  // The stream stays stalled until the array has been zero-filled after reset. Terms that do not
+  // depend on tuser join the fast check at its region select.
+  assign open_gate = slice_ready && fill_done_i && (port_mid_q || slow_pass);
+  assign fast_gate = slice_ready && fill_done_i && !unsafe_q;
+  assign s_axis_llr_tready_o = open_gate || (fast_hit != '0);
 
   gsk_skid #(
       .data_t(beat_t)
   ) u_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (port_valid && pass),
+      .in_valid_i (port_take),
       .in_ready_o (slice_ready),
       .in_data_i  (in_beat),
       .out_valid_o(beat_valid),
@@ -257,32 +283,43 @@ module gsk_llr_ingest #(
   );
 
   // FIRST-BEAT CLASSIFICATION
-  logic               first;
-  logic [  SlotW-1:0] slot_sum;
-  logic               in_range;
-  logic [OccTagW-1:0] tag_diff;
-  logic               tag_current;
+  // The range and tag compares run for every region side by side and the region picks a result,
+  // to keep the event outputs short.
+  logic                  first;
+  logic [     SlotW-1:0] slot_sum;
+  logic [NumRegions-1:0] below_limit;
+  logic [NumRegions-1:0] tag_now;
+  logic                  in_range;
+  logic                  tag_current;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRegions; r++) begin
+      below_limit[r] = (CceW + 1)'(beat.user.cce) < region_limit_q[r];
+      tag_now[r]     = (beat.user.occasion == occasion_tag_i[r]);
+    end
+  end
 
   assign first       = !mid_q;
   assign slot_sum    = SlotW'(region_base_q[beat.user.region] + beat.user.cce);
-  assign in_range    = (CceW + 1)'(beat.user.cce) < region_limit_q[beat.user.region];
-  assign tag_diff    = beat.user.occasion - occasion_tag_i[beat.user.region];
-  assign tag_current = (tag_diff == '0);
+  assign in_range    = below_limit[beat.user.region];
+  assign tag_current = tag_now[beat.user.region];
 
   // BEAT CHECKS
-  logic          [BeatW-1:0] beat_index;
-  gsk_llr_user_t             cce_user;
-  logic          [SlotW-1:0] slot;
-  logic                      writing;
-  logic                      stale;
-  logic                      keep_ok;
-  logic                      tag_change;
-  logic          [      3:0] bad;
-  logic                      still_current;
-  logic                      do_write;
-  logic                      commit;
-  logic                      hold;
-  logic                      wr_ready_slice;
+  logic          [     BeatW-1:0] beat_index;
+  gsk_llr_user_t                  cce_user;
+  logic          [     SlotW-1:0] slot;
+  logic                           writing;
+  logic                           stale;
+  logic                           keep_ok;
+  logic                           tag_change;
+  logic          [           3:0] bad;
+  logic                           still_current;
+  logic          [NumRegions-1:0] tag_held;
+  logic                           held_current;  // tag of a CCE past its first beat still current
+  logic                           do_write;
+  logic                           commit;
+  logic                           hold;
+  logic                           wr_ready_slice;
 
   assign beat_index = first ? '0 : beat_q;
   assign cce_user   = first ? beat.user : cce_user_q;
@@ -308,7 +345,14 @@ module gsk_llr_ingest #(
         (beat.last && beat_index < LastBeat);
   end
 
-  assign still_current = (cce_user.occasion == occasion_tag_i[cce_user.region]);
+  always_comb begin
+    for (int unsigned r = 0; r < NumRegions; r++) begin
+      tag_held[r] = (cce_user_q.occasion == occasion_tag_i[r]);
+    end
+  end
+
+  assign held_current = tag_held[cce_user_q.region];
+  assign still_current = first ? tag_current : held_current;
   assign do_write = writing && (bad == '0) && (beat_index <= LastBeat);
   assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
 
@@ -432,11 +476,18 @@ module gsk_llr_ingest #(
   // EVENTS
   // Events leave in the cycle the tlast beat is taken, not a cycle later, so the host
   // counters already hold them when a register read follows the end of the stream.
+  // A malformed or stale tlast beat commits nothing, so only a full write slice can hold it.
+  // The events therefore skip the commit hold, which keeps them off the write path. A tlast on a
+  // first beat is always malformed, so stale_o looks only at a CCE past its first beat.
   logic cce_end;
+  logic last_seen;
+  logic stale_late;
 
   assign cce_end            = accept && beat.last;
-  assign malformed_o        = cce_end && (bad != '0);
-  assign stale_o            = cce_end && (bad == '0) && (stale || (writing && !still_current));
+  assign last_seen          = beat_valid && beat.last;
+  assign stale_late         = writing_q && !held_current && wr_ready_slice;
+  assign malformed_o        = last_seen && (bad != '0);
+  assign stale_o            = last_seen && !first && (bad == '0) && (stale_q || stale_late);
   assign malformed_region_o = cce_user.region;
   assign malformed_cce_o    = cce_user.cce;
   assign malformed_reason_o = bad;
@@ -445,6 +496,10 @@ module gsk_llr_ingest #(
   assign event_beats_o      = (beat_count == '1) ? beat_count : beat_count + 1'b1;
 
   // ASSERTIONS
+  if (CceW != 2 * Digits) begin : gen_digits_check
+    $error("the fast check compares CCE indices of %0d bits", 2 * Digits);
+  end
+
 `ifndef SYNTHESIS
   logic [OccTagW-1:0] port_diff;
   logic               port_in_range;
@@ -471,6 +526,18 @@ module gsk_llr_ingest #(
 
   commit_done_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_done_i |-> pending_q);
+
+  malformed_on_taken_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) malformed_o == (cce_end && (bad != '0)));
+
+  stale_on_taken_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stale_o == (cce_end && (bad == '0) && (stale || (writing && !still_current))));
+
+  halves_compare_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      above_mark[port_user.region] == (!marked_q[port_user.region] ||
+      (port_user.cce > mark_q[port_user.region])));
 
 `endif
 
