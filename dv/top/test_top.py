@@ -261,24 +261,11 @@ REGION_TESTS = [
     ("test_top_region_repeat_out_of_order", ("large", "small")),
 ]
 
-ILLEGAL_IN_BUFFER = ("a current-tag CCE of a region past the buffer end, on a slot inside the "
-                     "buffer, is not counted malformed")
-ILLEGAL_DURATION = ("CCEs of a region illegal by DURATION are sorted by tag: the current one is "
-                    "not malformed, the newer one is held off, the older one is counted stale")
-REGION_KNOWN_FAILING = {  # (build, testcase) -> reason
-    ("large", "test_top_region_past_end"): ILLEGAL_IN_BUFFER,
-    ("small", "test_top_region_past_end"): ILLEGAL_IN_BUFFER,
-    ("large", "test_top_region_bad_duration"): ILLEGAL_DURATION,
-    ("small", "test_top_region_bad_duration"): ILLEGAL_DURATION,
-}
-
 
 def region_cases():
     for testcase, builds in REGION_TESTS:
         for build in builds:
-            reason = REGION_KNOWN_FAILING.get((build, testcase))
-            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
-            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+            yield pytest.param(build, testcase, id=f"{build}-{testcase}")
 
 
 @pytest.mark.parametrize("build,testcase", list(region_cases()))
