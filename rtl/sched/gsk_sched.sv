@@ -84,9 +84,8 @@ module gsk_sched
   localparam int unsigned NumOpen = sched_open(Cfg);
 
   // CONNECTIONS
-  logic                               open_free_valid;
-  logic             [      OpenW-1:0] open_free_index;
-  logic             [      StopW-1:0] open_stop       [    NumOpen];
+  logic             [    NumOpen-1:0] open_valid;
+  logic             [      StopW-1:0] open_stop    [    NumOpen];
   logic             [NumJobSlots-1:0] job_busy;
   logic             [NumJobSlots-1:0] job_open;
   logic             [    EntryIdxW:0] room;
@@ -97,8 +96,8 @@ module gsk_sched
   logic             [    NumOpen-1:0] dispatch_ref;
   logic             [NumJobSlots-1:0] job_kill;
   logic             [NumJobSlots-1:0] job_drop;
-  gsk_cand_status_e                   job_code        [NumJobSlots];
-  gsk_job_param_t                     job_param       [NumJobSlots];
+  gsk_cand_status_e                   job_code     [NumJobSlots];
+  gsk_job_param_t                     job_param    [NumJobSlots];
   logic                               issue_valid;
   logic                               issue_ready;
   gsk_sched_task_t                    issue;
@@ -110,50 +109,49 @@ module gsk_sched
       .Cfg  (Cfg),
       .job_t(job_t)
   ) u_jobs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .job_valid_i      (job_valid_i),
-      .job_ready_o      (job_ready_o),
-      .job_i            (job_i),
-      .flush_i          (flush_i),
-      .ring_abort_i     (ring_abort_i),
-      .abort_start_i    (abort_start_i),
-      .watchdog_i       (watchdog_i),
-      .isolate_i        (isolate_i),
-      .region_cfg_i     (region_cfg_i),
-      .region_overlap_i (region_overlap_i),
-      .ring_mask_i      (ring_mask_i),
-      .occasion_i       (occasion_i),
-      .slot_valid_i     (slot_valid_i),
-      .release_o        (release_o),
-      .region_clear_o   (region_clear),
-      .held_valid_i     (held_valid_i),
-      .held_region_i    (held_region_i),
-      .held_occasion_i  (held_occasion_i),
-      .open_free_valid_i(open_free_valid),
-      .open_free_index_i(open_free_index),
-      .open_stop_i      (open_stop),
-      .job_busy_i       (job_busy),
-      .job_open_i       (job_open),
-      .room_i           (room),
-      .alloc_valid_o    (alloc_valid),
-      .alloc_o          (alloc),
-      .close_mask_o     (close_mask),
-      .open_ref_o       (jobs_ref),
-      .job_kill_o       (job_kill),
-      .job_drop_o       (job_drop),
-      .job_code_o       (job_code),
-      .job_seq_o        (job_seq_o),
-      .job_param_o      (job_param),
-      .job_active_o     (job_active_o),
-      .issue_valid_o    (issue_valid),
-      .issue_ready_i    (issue_ready),
-      .issue_o          (issue),
-      .job_done_valid_o (job_done_valid_o),
-      .job_done_ready_i (job_done_ready_i),
-      .job_done_ring_o  (job_done_ring_o),
-      .job_done_seq_o   (job_done_seq_o),
-      .job_done_status_o(job_done_status_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_valid_i       (job_valid_i),
+      .job_ready_o       (job_ready_o),
+      .job_i             (job_i),
+      .flush_i           (flush_i),
+      .ring_abort_i      (ring_abort_i),
+      .abort_start_i     (abort_start_i),
+      .watchdog_i        (watchdog_i),
+      .isolate_i         (isolate_i),
+      .region_cfg_i      (region_cfg_i),
+      .region_overlap_i  (region_overlap_i),
+      .ring_mask_i       (ring_mask_i),
+      .occasion_i        (occasion_i),
+      .slot_valid_i      (slot_valid_i),
+      .release_o         (release_o),
+      .region_clear_o    (region_clear),
+      .held_valid_i      (held_valid_i),
+      .held_region_i     (held_region_i),
+      .held_occasion_i   (held_occasion_i),
+      .open_entry_valid_i(open_valid),
+      .open_stop_i       (open_stop),
+      .job_busy_i        (job_busy),
+      .job_open_i        (job_open),
+      .room_i            (room),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_o           (alloc),
+      .close_mask_o      (close_mask),
+      .open_ref_o        (jobs_ref),
+      .job_kill_o        (job_kill),
+      .job_drop_o        (job_drop),
+      .job_code_o        (job_code),
+      .job_seq_o         (job_seq_o),
+      .job_param_o       (job_param),
+      .job_active_o      (job_active_o),
+      .issue_valid_o     (issue_valid),
+      .issue_ready_i     (issue_ready),
+      .issue_o           (issue),
+      .job_done_valid_o  (job_done_valid_o),
+      .job_done_ready_i  (job_done_ready_i),
+      .job_done_ring_o   (job_done_ring_o),
+      .job_done_seq_o    (job_done_seq_o),
+      .job_done_status_o (job_done_status_o)
   );
 
   gsk_sched_cands #(
@@ -165,8 +163,7 @@ module gsk_sched
       .alloc_valid_i   (alloc_valid),
       .alloc_i         (alloc),
       .close_mask_i    (close_mask),
-      .free_valid_o    (open_free_valid),
-      .free_index_o    (open_free_index),
+      .valid_o         (open_valid),
       .stop_o          (open_stop),
       .ref_i           (jobs_ref | dispatch_ref),
       .res_valid_i     (res_valid),
@@ -199,6 +196,7 @@ module gsk_sched
       .occasion_i      (occasion_i),
       .region_clear_i  (region_clear),
       .stop_i          (open_stop),
+      .job_kill_i      (job_kill),
       .ref_o           (dispatch_ref),
       .job_tasks_o     (job_tasks_o),
       .room_o          (room),

@@ -14,8 +14,7 @@ module gsk_sched_cands
     input  logic                          alloc_valid_i,
     input  gsk_open_alloc_t               alloc_i,
     input  logic            [NumOpen-1:0] close_mask_i,
-    output logic                          free_valid_o,
-    output logic            [  OpenW-1:0] free_index_o,
+    output logic            [NumOpen-1:0] valid_o,
     output logic            [  StopW-1:0] stop_o       [NumOpen],
 
     // Tasks still referring to a candidate
@@ -56,17 +55,36 @@ module gsk_sched_cands
   // Path metrics of a record that has no task result.
   localparam logic [MaxPaths-1:0][OffsetW-1:0] NoPathMetrics = '1;
 
-  // FREE ENTRY
-  always_comb begin
-    free_valid_o = 1'b0;
-    free_index_o = '0;
-    for (int unsigned i = 0; i < NumOpen; i++) begin
-      if (!valid_q[i] && !free_valid_o) begin
-        free_valid_o = 1'b1;
-        free_index_o = OpenW'(i);
-      end
-    end
+  // ENTRY VIEW
+  // The job cursors register an allocation before it reaches the table, so the entry named by
+  // alloc_i is read here as if it had been written at the last edge. This keeps the cursors'
+  // choice off every path into the table without moving a cycle.
+  logic             [ NumOpen-1:0] alloc_hit;
+  logic             [ NumOpen-1:0] valid_view;
+  logic             [ NumOpen-1:0] closed_view;
+  logic             [ NumOpen-1:0] has_rec_view;
+  logic             [ NumOpen-1:0] killed_view;
+  logic             [ NumOpen-1:0] fresh_view;
+  logic             [JobSlotW-1:0] job_view     [NumOpen];
+  logic             [   CandW-1:0] cand_view    [NumOpen];
+  logic             [   StopW-1:0] stop_view    [NumOpen];
+  gsk_cand_status_e                status_view  [NumOpen];
+
+  for (genvar i = 0; i < NumOpen; i++) begin : gen_view
+    assign alloc_hit[i] = alloc_valid_i && (alloc_i.index == OpenW'(i));
+    assign valid_view[i] = valid_q[i] || alloc_hit[i];
+    assign closed_view[i] = alloc_hit[i] ? alloc_i.closed : closed_q[i];
+    assign has_rec_view[i] = alloc_hit[i] ? alloc_i.preset : has_rec_q[i];
+    assign killed_view[i] = !alloc_hit[i] && killed_q[i];
+    assign fresh_view[i] = alloc_hit[i] || fresh_q[i];
+    assign job_view[i] = alloc_hit[i] ? alloc_i.job : job_q[i];
+    assign cand_view[i] = alloc_hit[i] ? alloc_i.cand : cand_q[i];
+    assign stop_view[i] = alloc_hit[i] ? alloc_i.stop : stop_q[i];
+    assign status_view[i] = alloc_hit[i] ? alloc_i.status : alloc_status_q[i];
   end
+
+  // The cursors pick a free entry themselves, because they know their own pending allocation.
+  assign valid_o = valid_q;
 
   // COMPLETION
   logic      [ NumOpen-1:0] res_hit;
@@ -81,9 +99,9 @@ module gsk_sched_cands
 
   for (genvar i = 0; i < NumOpen; i++) begin : gen_state
     assign res_hit[i] = res_valid_i && (res_i.open == OpenW'(i));
-    assign complete[i] = valid_q[i] && closed_q[i] && !ref_i[i] && !res_hit[i];
-    assign drop_free[i] = complete[i] && job_drop_i[job_q[i]];
-    assign stop_o[i] = job_kill_i[job_q[i]] ? '0 : stop_q[i];
+    assign complete[i] = valid_view[i] && closed_view[i] && !ref_i[i] && !res_hit[i];
+    assign drop_free[i] = complete[i] && job_drop_i[job_view[i]];
+    assign stop_o[i] = stop_view[i];
   end
 
   always_comb begin
@@ -107,9 +125,9 @@ module gsk_sched_cands
   always_comb begin
     for (int unsigned i = 0; i < NumOpen; i++) begin
       rec_view[i] = rec_q[i];
-      if (fresh_q[i]) begin
+      if (fresh_view[i]) begin
         rec_view[i]              = '0;
-        rec_view[i].status       = alloc_status_q[i];
+        rec_view[i].status       = status_view[i];
         rec_view[i].path_metrics = NoPathMetrics;
       end
     end
@@ -126,15 +144,15 @@ module gsk_sched_cands
     logic             take_miss;
     logic             take_error;
 
-    assign rec_detected = has_rec_q[i] && rec_view[i].detected;
-    assign rec_error = has_rec_q[i] && (rec_view[i].status != CandOk);
+    assign rec_detected = has_rec_view[i] && rec_view[i].detected;
+    assign rec_error = has_rec_view[i] && (rec_view[i].status != CandOk);
     assign res_stop = StopW'(res_i.size) + 1'b1;
     assign take_detect = res_hit[i] && (res_i.kind == ResTask) &&
         (res_i.result.status == TaskDone) && res_i.result.detected &&
         (!rec_detected || (res_i.size < rec_view[i].size_index));
     assign take_miss = res_hit[i] && (res_i.kind == ResTask) &&
         (res_i.result.status == TaskDone) && !res_i.result.detected && !rec_detected &&
-        !rec_error && (!has_rec_q[i] || (res_i.size >= rec_view[i].size_index));
+        !rec_error && (!has_rec_view[i] || (res_i.size >= rec_view[i].size_index));
     assign take_error = res_hit[i] && (res_i.kind == ResError) && !rec_detected &&
         (!rec_error || (res_i.size < rec_view[i].size_index));
 
@@ -149,24 +167,22 @@ module gsk_sched_cands
         stop_q[i]         <= '0;
         fresh_q[i]        <= 1'b0;
         alloc_status_q[i] <= CandOk;
-      end else if (alloc_valid_i && (alloc_i.index == OpenW'(i))) begin
-        valid_q[i]        <= 1'b1;
-        closed_q[i]       <= alloc_i.closed;
-        has_rec_q[i]      <= alloc_i.preset;
-        killed_q[i]       <= 1'b0;
-        job_q[i]          <= alloc_i.job;
-        cand_q[i]         <= alloc_i.cand;
-        stop_q[i]         <= alloc_i.stop;
-        fresh_q[i]        <= 1'b1;
-        alloc_status_q[i] <= alloc_i.status;
       end else begin
-        if (close_mask_i[i]) closed_q[i] <= 1'b1;
-        if (job_kill_i[job_q[i]] && !complete[i]) killed_q[i] <= 1'b1;
+        valid_q[i]        <= valid_view[i];
+        closed_q[i]       <= closed_view[i] || close_mask_i[i];
+        has_rec_q[i]      <= has_rec_view[i];
+        killed_q[i]       <= killed_view[i];
+        job_q[i]          <= job_view[i];
+        cand_q[i]         <= cand_view[i];
+        stop_q[i]         <= stop_view[i];
+        fresh_q[i]        <= fresh_view[i];
+        alloc_status_q[i] <= status_view[i];
+        if (job_kill_i[job_view[i]] && !complete[i]) killed_q[i] <= 1'b1;
         if (take_detect || take_miss || take_error) begin
           has_rec_q[i] <= 1'b1;
           fresh_q[i]   <= 1'b0;
         end
-        if ((take_detect || take_error) && (res_stop < stop_q[i])) stop_q[i] <= res_stop;
+        if ((take_detect || take_error) && (res_stop < stop_view[i])) stop_q[i] <= res_stop;
         if (drop_free[i] || (out_load && (out_index == OpenW'(i)))) valid_q[i] <= 1'b0;
       end
     end
@@ -201,7 +217,7 @@ module gsk_sched_cands
       out_job_q   <= '0;
     end else if (out_load) begin
       out_valid_q <= 1'b1;
-      out_job_q   <= job_q[out_index];
+      out_job_q   <= job_view[out_index];
     end else if (cand_rec_ready_i) begin
       out_valid_q <= 1'b0;
     end
@@ -209,13 +225,13 @@ module gsk_sched_cands
 
   always_ff @(posedge clk_i) begin
     if (out_load) begin
-      out_q.ring   <= job_q[out_index][JobSlotW-1];
-      out_q.seq    <= job_seq_i[job_q[out_index]];
-      out_q.cand   <= cand_q[out_index];
+      out_q.ring   <= job_view[out_index][JobSlotW-1];
+      out_q.seq    <= job_seq_i[job_view[out_index]];
+      out_q.cand   <= cand_view[out_index];
       out_q.result <= rec_view[out_index];
-      if (killed_q[out_index]) begin
+      if (killed_view[out_index]) begin
         out_q.result              <= '0;
-        out_q.result.status       <= job_code_i[job_q[out_index]];
+        out_q.result.status       <= job_code_i[job_view[out_index]];
         out_q.result.path_metrics <= NoPathMetrics;
       end
     end
@@ -229,9 +245,9 @@ module gsk_sched_cands
     job_busy_o = '0;
     job_open_o = '0;
     for (int unsigned i = 0; i < NumOpen; i++) begin
-      if (valid_q[i]) begin
-        job_open_o[job_q[i]] = 1'b1;
-        if (!closed_q[i] || ref_i[i] || res_hit[i]) job_busy_o[job_q[i]] = 1'b1;
+      if (valid_view[i]) begin
+        job_open_o[job_view[i]] = 1'b1;
+        if (!closed_view[i] || ref_i[i] || res_hit[i]) job_busy_o[job_view[i]] = 1'b1;
       end
     end
     if (out_valid_q) job_open_o[out_job_q] = 1'b1;
@@ -247,7 +263,7 @@ module gsk_sched_cands
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_i |-> valid_q[res_i.open]);
 
   ref_for_open_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_i & ~valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_i & ~valid_view) == '0);
 
   record_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,11 +21,12 @@ module gsk_sched_dispatch
     input  gsk_sched_task_t issue_i,
 
     // Job, region and candidate state
-    input gsk_job_param_t                   job_param_i   [NumJobSlots],
-    input gsk_region_cfg_t                  region_cfg_i  [ NumRegions],
-    input logic            [      OccW-1:0] occasion_i    [ NumRegions],
-    input logic            [NumRegions-1:0] region_clear_i,
-    input logic            [     StopW-1:0] stop_i        [    NumOpen],
+    input gsk_job_param_t                    job_param_i   [NumJobSlots],
+    input gsk_region_cfg_t                   region_cfg_i  [ NumRegions],
+    input logic            [       OccW-1:0] occasion_i    [ NumRegions],
+    input logic            [ NumRegions-1:0] region_clear_i,
+    input logic            [      StopW-1:0] stop_i        [    NumOpen],
+    input logic            [NumJobSlots-1:0] job_kill_i,
 
     output logic [    NumOpen-1:0] ref_o,
     output logic [NumJobSlots-1:0] job_tasks_o,
@@ -86,7 +87,8 @@ module gsk_sched_dispatch
   logic            [NumEntries-1:0] ent_withdrawn;
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_withdrawn
-    assign ent_withdrawn[e] = stop_i[ent_task_q[e].open] <= StopW'(ent_task_q[e].size);
+    assign ent_withdrawn[e] = job_kill_i[ent_task_q[e].job] ||
+        (stop_i[ent_task_q[e].open] <= StopW'(ent_task_q[e].size));
   end
 
   // SLOT TAGS, FROM THE SLOT TABLE BELOW
@@ -170,7 +172,7 @@ module gsk_sched_dispatch
           al_log2: in_task.chan_key.al_log2,
           mode: in_task.chan_key.mode
       };
-  assign in_withdrawn = (stop_i[in_task.open] <= StopW'(in_task.size)) ||
+  assign in_withdrawn = job_kill_i[in_task.job] || (stop_i[in_task.open] <= StopW'(in_task.size)) ||
       (occasion_i[in_task.chan_key.region] != in_task.chan_key.occasion);
 
   // CORE CHOICE

@@ -36,9 +36,8 @@ module gsk_sched_jobs
     input  logic            [  NumRings-1:0][    OccW-1:0] held_occasion_i,
 
     // Candidate table
-    input  logic                               open_free_valid_i,
-    input  logic             [      OpenW-1:0] open_free_index_i,
-    input  logic             [      StopW-1:0] open_stop_i      [    NumOpen],
+    input  logic             [    NumOpen-1:0] open_entry_valid_i,
+    input  logic             [      StopW-1:0] open_stop_i       [    NumOpen],
     input  logic             [NumJobSlots-1:0] job_busy_i,
     input  logic             [NumJobSlots-1:0] job_open_i,
     input  logic             [    EntryIdxW:0] room_i,
@@ -48,9 +47,9 @@ module gsk_sched_jobs
     output logic             [    NumOpen-1:0] open_ref_o,
     output logic             [NumJobSlots-1:0] job_kill_o,
     output logic             [NumJobSlots-1:0] job_drop_o,
-    output gsk_cand_status_e                   job_code_o       [NumJobSlots],
-    output logic             [       SeqW-1:0] job_seq_o        [NumJobSlots],
-    output gsk_job_param_t                     job_param_o      [NumJobSlots],
+    output gsk_cand_status_e                   job_code_o        [NumJobSlots],
+    output logic             [       SeqW-1:0] job_seq_o         [NumJobSlots],
+    output gsk_job_param_t                     job_param_o       [NumJobSlots],
     output logic             [NumJobSlots-1:0] job_active_o,
 
     // Tasks towards dispatch
@@ -73,7 +72,7 @@ module gsk_sched_jobs
   localparam logic [NLog2W-1:0] NMaxLog2High = NLog2W'(10);
 
   // JOB TABLE
-  job_t                               job_q          [NumJobSlots];
+  job_t                               job_q              [NumJobSlots];
   logic             [NumJobSlots-1:0] valid_q;
   logic             [NumJobSlots-1:0] kill_q;
   logic             [NumJobSlots-1:0] walk_q;
@@ -82,12 +81,20 @@ module gsk_sched_jobs
   logic             [NumJobSlots-1:0] cand_ok_q;
   logic             [NumJobSlots-1:0] check_done_q;
   logic             [NumJobSlots-1:0] open_valid_q;
-  logic             [ JobStatusW-1:0] status_q       [NumJobSlots];
-  gsk_cand_status_e                   code_q         [NumJobSlots];
-  logic             [ CandCountW-1:0] cand_q         [NumJobSlots];  // cursor candidate
-  logic             [      StopW-1:0] size_q         [NumJobSlots];  // cursor payload size
-  logic             [      OpenW-1:0] open_q         [NumJobSlots];
+  logic             [ JobStatusW-1:0] status_q           [NumJobSlots];
+  gsk_cand_status_e                   code_q             [NumJobSlots];
+  logic             [ CandCountW-1:0] cand_q             [NumJobSlots];  // cursor candidate
+  logic             [      StopW-1:0] size_q             [NumJobSlots];  // cursor payload size
+  logic             [      OpenW-1:0] open_q             [NumJobSlots];
   logic             [   NumRings-1:0] older_q;
+  logic             [NumJobSlots-1:0] occ_current_q;
+  logic             [NumJobSlots-1:0] occ_older_q;
+  logic             [NumJobSlots-1:0] occ_current_step_q;
+  logic             [NumJobSlots-1:0] occ_older_step_q;
+  logic                               alloc_valid_q;
+  gsk_open_alloc_t                    alloc_q;
+  logic                               free_valid;
+  logic             [      OpenW-1:0] free_index;
 
   // PER-JOB STATE
   logic             [NumJobSlots-1:0] occ_current;
@@ -103,22 +110,34 @@ module gsk_sched_jobs
   logic             [NumJobSlots-1:0] watchdog_event;
   logic             [NumJobSlots-1:0] withdraw_event;
   logic             [ NumRegions-1:0] occ_changed;
+  gsk_cand_t                          cursor_cand        [NumJobSlots];  // candidate at the cursor
+  logic             [         AW-1:0] cursor_a           [NumJobSlots];
+  logic             [NumJobSlots-1:0] cursor_nmax_high;
 
+  // The occasion flags are registered against the counters of the last cycle. A counter
+  // moves by at most one a cycle, so in the cycle of a step the flags taken for the next
+  // occasion stand in. This keeps the counter compare off the task and check selection.
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_state
-    logic [OccW-1:0] occ_diff;
-    assign occ_diff = job_q[j].occasion - occasion_i[job_q[j].region];
-    assign occ_current[j] = (occ_diff == '0);
-    assign occ_older[j] = occ_diff[OccW-1];
-    assign occ_newer[j] = !occ_diff[OccW-1] && (occ_diff != '0);
+    logic occ_step;
+    assign occ_step = occ_changed[job_q[j].region];
+    assign occ_current[j] = occ_step ? occ_current_step_q[j] : occ_current_q[j];
+    assign occ_older[j] = occ_step ? occ_older_step_q[j] : occ_older_q[j];
+    assign occ_newer[j] = !occ_current[j] && !occ_older[j];
     assign cursor_end[j] = (cand_q[j] >= job_q[j].num_cands);
-    assign advance[j] = valid_q[j] && open_valid_q[j] && (size_q[j] >= open_stop_i[open_q[j]]);
+    assign cursor_cand[j] = job_q[j].cands[cand_q[j][CandW-1:0]];
+    assign cursor_a[j] = job_q[j].sizes[size_q[j][SizeW-1:0]];
+    assign cursor_nmax_high[j] = job_q[j].n_max_log2_ten;
+    // The open entry belongs to this job, so the job's own kill flag stands for the zero stop
+    // of a killed job.
+    assign advance[j] = valid_q[j] && open_valid_q[j] &&
+        (kill_q[j] || (size_q[j] >= open_stop_i[open_q[j]]));
     // A closing job resolves only in its own occasion, so one with no candidate closes
     // nothing early. A dropped job never waits, so an abort always drains.
     assign resolved[j] = valid_q[j] && cursor_end[j] && !open_valid_q[j] && !job_busy_i[j] &&
         !(job_q[j].last_of_occasion && occ_newer[j] && !drop_q[j]);
     assign done_ready[j] = resolved[j] && !job_open_i[j];
     assign eligible[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_current[j] &&
-        cand_ok_q[j] && !advance[j] && (open_valid_q[j] || open_free_valid_i) &&
+        cand_ok_q[j] && !advance[j] && (open_valid_q[j] || free_valid) &&
         !region_overlap_i[job_q[j].region];
     assign walking[j] = valid_q[j] && kill_q[j] && walk_q[j] && !cursor_end[j] && !open_valid_q[j];
     assign abort_event[j] = valid_q[j] && flush_i[j/JobsPerRing] && !drop_q[j];
@@ -138,6 +157,20 @@ module gsk_sched_jobs
     assign intake_local[r] = valid_q[JobsPerRing*r];
     assign occ_diff = job_i[r].occasion - occasion_i[job_i[r].region];
     assign intake_stale[r] = occ_diff[OccW-1];
+  end
+
+  // FREE TABLE ENTRY
+  // The allocation of the last cycle is still on its way into the table.
+  always_comb begin
+    free_valid = 1'b0;
+    free_index = '0;
+    for (int unsigned i = 0; i < NumOpen; i++) begin
+      if (!open_entry_valid_i[i] && !(alloc_valid_q && (alloc_q.index == OpenW'(i))) &&
+          !free_valid) begin
+        free_valid = 1'b1;
+        free_index = OpenW'(i);
+      end
+    end
   end
 
   // TASK SELECTION
@@ -196,25 +229,41 @@ module gsk_sched_jobs
   assign pipeline_tasks = (EntryIdxW + 1)'(sel_valid_q) + (EntryIdxW + 1)'(issue_valid_q);
   assign sel_fire = sel_found && (!sel_valid_q || sel_advance) && (room_i > pipeline_tasks);
   assign sel_alloc = sel_fire && !open_valid_q[sel_job];
-  assign walk_fire = walk_found && open_free_valid_i && !sel_alloc;
+  assign walk_fire = walk_found && free_valid && !sel_alloc;
 
   // CANDIDATE TABLE ALLOCATION
+  gsk_open_alloc_t alloc;
+
   always_comb begin
-    alloc_valid_o = sel_alloc || walk_fire;
-    alloc_o = '0;
-    alloc_o.index = open_free_index_i;
+    alloc = '0;
+    alloc.index = free_index;
     if (sel_alloc) begin
-      alloc_o.job  = sel_job;
-      alloc_o.cand = cand_q[sel_job][CandW-1:0];
-      alloc_o.stop = job_q[sel_job].num_sizes;
+      alloc.job  = sel_job;
+      alloc.cand = cand_q[sel_job][CandW-1:0];
+      alloc.stop = job_q[sel_job].num_sizes;
     end else begin
-      alloc_o.job    = walk_job;
-      alloc_o.cand   = cand_q[walk_job][CandW-1:0];
-      alloc_o.closed = 1'b1;
-      alloc_o.preset = 1'b1;
-      alloc_o.status = code_q[walk_job];
+      alloc.job    = walk_job;
+      alloc.cand   = cand_q[walk_job][CandW-1:0];
+      alloc.closed = 1'b1;
+      alloc.preset = 1'b1;
+      alloc.status = code_q[walk_job];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= sel_alloc || walk_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_q <= alloc;
+  end
+
+  assign alloc_valid_o = alloc_valid_q;
+  assign alloc_o = alloc_q;
 
   always_comb begin
     close_mask_o = '0;
@@ -243,7 +292,14 @@ module gsk_sched_jobs
   logic [  MaxAlCces-1:0] check_window;
   logic [  MaxAlCces-1:0] check_mask;
 
+  // Every job's slot index is formed beside the pick, so the pick only selects it.
+  logic [      SlotW-1:0] check_slot    [NumJobSlots];
+  logic [        AlW-1:0] check_al      [NumJobSlots];
+
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_check_want
+    assign check_slot[j] = SlotW'(region_cfg_i[job_q[j].region].base_slot) +
+        SlotW'(cursor_cand[j].start_cce);
+    assign check_al[j] = cursor_cand[j].al_log2;
     assign check_want[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && !cand_ok_q[j] &&
         occ_current[j] &&
         !(check_valid_q && (check_job_q == JobSlotW'(j)));
@@ -284,13 +340,10 @@ module gsk_sched_jobs
   end
 
   always_ff @(posedge clk_i) begin
-    gsk_cand_t cand;
-    cand = job_q[check_pick].cands[cand_q[check_pick][CandW-1:0]];
-    check_job_q <= check_pick;
-    check_cand_q <= cand_q[check_pick];
-    check_index_q <= SlotW'(region_cfg_i[job_q[check_pick].region].base_slot) +
-        SlotW'(cand.start_cce);
-    check_al_q <= cand.al_log2;
+    check_job_q   <= check_pick;
+    check_cand_q  <= cand_q[check_pick];
+    check_index_q <= check_slot[check_pick];
+    check_al_q    <= check_al[check_pick];
   end
 
   assign check_window = MaxAlCces'(slot_valid_i >> check_index_q);
@@ -311,6 +364,31 @@ module gsk_sched_jobs
 
     always_ff @(posedge clk_i) begin
       if (take) job_q[j] <= job_i[Ring];
+    end
+
+    // OCCASION FLAGS
+    logic [RegionW-1:0] flag_region;
+    logic [   OccW-1:0] flag_occasion;
+    logic [   OccW-1:0] flag_diff;
+    logic [   OccW-1:0] flag_diff_step;
+
+    assign flag_region = take ? job_i[Ring].region : job_q[j].region;
+    assign flag_occasion = take ? job_i[Ring].occasion : job_q[j].occasion;
+    assign flag_diff = flag_occasion - occasion_i[flag_region];
+    assign flag_diff_step = flag_diff - 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        occ_current_q[j]      <= 1'b0;
+        occ_older_q[j]        <= 1'b0;
+        occ_current_step_q[j] <= 1'b0;
+        occ_older_step_q[j]   <= 1'b0;
+      end else begin
+        occ_current_q[j]      <= (flag_diff == '0);
+        occ_older_q[j]        <= flag_diff[OccW-1];
+        occ_current_step_q[j] <= (flag_diff_step == '0);
+        occ_older_step_q[j]   <= flag_diff_step[OccW-1];
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +457,7 @@ module gsk_sched_jobs
           end else if (sel_fire && (sel_job == JobSlotW'(j))) begin
             if (!open_valid_q[j]) begin
               open_valid_q[j] <= 1'b1;
-              open_q[j]       <= open_free_index_i;
+              open_q[j]       <= free_index;
             end
             size_q[j] <= size_q[j] + 1'b1;
           end else if (walk_fire && (walk_job == JobSlotW'(j))) begin
@@ -442,12 +520,12 @@ module gsk_sched_jobs
   always_ff @(posedge clk_i) begin
     if (sel_fire) begin
       sel_job_q        <= sel_job;
-      sel_open_q       <= open_valid_q[sel_job] ? open_q[sel_job] : open_free_index_i;
+      sel_open_q       <= open_valid_q[sel_job] ? open_q[sel_job] : free_index;
       sel_cand_q       <= cand_q[sel_job][CandW-1:0];
       sel_size_q       <= size_q[sel_job][SizeW-1:0];
-      sel_cand_field_q <= job_q[sel_job].cands[cand_q[sel_job][CandW-1:0]];
-      sel_a_q          <= job_q[sel_job].sizes[size_q[sel_job][SizeW-1:0]];
-      sel_nmax_high_q  <= job_q[sel_job].n_max_log2_ten;
+      sel_cand_field_q <= cursor_cand[sel_job];
+      sel_a_q          <= cursor_a[sel_job];
+      sel_nmax_high_q  <= cursor_nmax_high[sel_job];
     end
   end
 
@@ -617,7 +695,7 @@ module gsk_sched_jobs
   ));
 
   alloc_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> open_free_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_alloc || walk_fire |-> free_valid);
 
   cursor_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -626,7 +704,7 @@ module gsk_sched_jobs
   // A closing job with no candidate never takes a table entry.
   alloc_cand_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_o |-> cand_q[alloc_o.job] < job_q[alloc_o.job].num_cands);
+      sel_alloc || walk_fire |-> cand_q[alloc.job] < job_q[alloc.job].num_cands);
 
   // The tracker never reports more jobs of a ring than the ring can hold here.
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_asserts

@@ -861,3 +861,53 @@ async def release_held_while_isolated(dut):
     await env.run(100, until=lambda: env.releases)
     finish(env)
     assert [r for _, r in env.releases] == [region], env.releases
+
+
+@cocotb.test()
+async def occasion_wrap(dut):
+    """Across the counter's wrap from 255 to 0, a job of the next occasion waits for the step,
+    an unfinished job of the old occasion is withdrawn by it, and occasion 0 is released."""
+    env = await setup(dut)
+    region = 1
+    env.ring_mask[region] = 0b11
+    env.occasion[region] = 255
+    await env.run(5)
+    job_a = Job(ring=0, seq=1, cands=[Cand(0, 4)], sizes=[20], region=region, occasion=255,
+                last=True)
+    # CCEs 8 to 15 never arrive in occasion 255.
+    waiting = Job(ring=1, seq=1, cands=[Cand(8, 4), Cand(12, 4)], sizes=[20], region=region,
+                  occasion=255, last=True)
+    job_b = Job(ring=0, seq=2, cands=[Cand(4, 4)], sizes=[20], region=region, occasion=0,
+                last=True)
+    close_c = Job(ring=1, seq=2, cands=[], sizes=[20], region=region, occasion=0, last=True)
+    # Job B's CCEs are valid, but only in occasion 255.
+    env.set_valid(region, 0, 8)
+    for job in (job_a, waiting, job_b, close_c):
+        env.add_job(job)
+    await env.run(2000, until=all_done(env, [job_a]))
+    await env.run(200)
+    assert not env.releases and not env.done_of(1, 1), (env.releases, env.job_dones)
+    assert [run.key[1] for run in env.accepted] == [255], "occasion 0 ran in occasion 255"
+
+    force_cycle = env.cycle
+    env.forces[force_cycle] = {region}
+    await env.run(300, until=all_done(env, [waiting]))
+    records = env.records_of(1, 1)
+    assert sorted(records) == [0, 1], records
+    assert all(rec["status"] == CAND_WITHDRAWN for rec in records.values()), records
+    assert env.done_of(1, 1)[0][3] == JOB_OK, env.job_dones
+    await env.run(100)
+    assert len(env.accepted) == 1, "a task ran before occasion 0's CCEs came"
+
+    env.set_valid(region, 4, 4)
+    await env.run(2000, until=all_done(env, [job_b, close_c]))
+    await env.run(100)
+    finish(env)
+    late = [run for run in env.accepted if run.key[1] == 0]
+    assert len(late) == 1 and late[0].cycle > force_cycle, env.accepted
+    assert late[0].key[2] == 4, late[0].key
+    assert [r for _, r in env.releases] == [region], env.releases
+    assert env.occasion[region] == 1, env.occasion
+    for job in (job_a, job_b, close_c):
+        assert env.done_of(job.ring, job.seq)[0][3] == JOB_OK, env.job_dones
+    assert len(env.records_of(0, 1)) == 1 and len(env.records_of(0, 2)) == 1, env.records

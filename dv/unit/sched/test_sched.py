@@ -16,7 +16,8 @@ TESTS = ["expansion_order", "least_loaded", "shared_rate_recovery", "withdraw_af
          "parity_retry", "ring_flush", "watchdog", "llr_error", "forced_release_withdraws",
          "release_with_records_held", "cce_checks_rotate", "limit_fields",
          "random_traffic", "closing_per_ring", "abort_closes_ring", "empty_closing_job",
-         "force_meets_release", "overlap_never_dispatched", "release_held_while_isolated"]
+         "force_meets_release", "overlap_never_dispatched", "release_held_while_isolated",
+         "occasion_wrap"]
 
 # The cancel race needs a second core.
 LARGE_ONLY = {"cancel_while_switching"}
