@@ -893,6 +893,31 @@ occasion counter equals the job's occasion and its CCEs are valid.
   gathering gives LLR_ERROR, and the job goes on. A watchdog expiry cancels the
   job's tasks and ends the job with WATCHDOG.
 
+Scheduler timing
+~~~~~~~~~~~~~~~~
+
+The scheduler is laid out part by part (``gsk_sched_jobs``,
+``gsk_sched_cands`` and ``gsk_sched_dispatch``), and each part gives a third of
+the period to every port. A path that leaves one part and enters another in
+the same cycle must therefore stay short. We keep the choice of a task inside
+the job cursors, and none of the measures below moves a cycle at the
+scheduler's ports.
+
+- The job cursors register the candidate-table allocation. The table reads
+  the registered entry as if it had been written at the last edge, so every
+  reader sees the same state as with a direct write.
+- The cursors pick the free table entry themselves, from the table's valid
+  bits and their own pending allocation.
+- A killed job's entry is treated as exhausted from the job's own kill flag,
+  in the cursors and in dispatch, and not through the table's stop value.
+- Each job slot registers its occasion flags (current, older) against the
+  counters of the last cycle, and a second pair for the next occasion. A
+  counter moves by at most one a cycle, so in the cycle of a step the second
+  pair is used. A larger jump, which only a testbench can make, is followed
+  one cycle late.
+- The CCE check forms the slot index of every job beside its pick, and the
+  pick only selects one.
+
 Occasion release
 ~~~~~~~~~~~~~~~~
 
