@@ -905,10 +905,18 @@ descriptors posted.
 
 The block reads the descriptor at DESC_CONS while the ring is enabled, not
 empty and holds fewer than 8 accepted jobs. A descriptor is accepted when its
-64 bytes have arrived while the ring is still enabled and not aborting. On
-acceptance DESC_CONS advances by one and the job takes the ring's next
-sequence number (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every
-accepted job gets exactly one job record, whatever happens to it later.
+64 bytes have arrived while the ring is still enabled and not aborting, and
+ENABLE has read 1 in every cycle since its read was issued. On acceptance
+DESC_CONS advances by one and the job takes the ring's next sequence number
+(NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every accepted job gets
+exactly one job record, whatever happens to it later.
+
+A descriptor whose read is in flight when software clears ENABLE is
+discarded when its data arrives, even if ENABLE is set again before then,
+and DESC_CONS is not advanced for it. While ENABLE is clear software may
+move DESC_CONS or DESC_BASE, and when it sets ENABLE again fetch starts at
+the entry that DESC_CONS then holds. The ring's next descriptor read waits
+until the discarded read has ended.
 
 Job records are written to the completion ring at CPL_PROD in sequence order
 of their ring. A record is written only while the completion ring has space,
