@@ -715,6 +715,12 @@ size - 1.
      - the last write of ENABLE = 1 was refused for an illegal size
    * -
      -
+     - [4] FETCH_PENDING
+     - RO
+     - 0
+     - a descriptor read of the ring is issued and has not had its last beat
+   * -
+     -
      - [11:8] IN_FLIGHT
      - RO
      - 0
@@ -904,19 +910,26 @@ empty when DESC_PROD equals DESC_CONS, so software keeps at most 2^s - 1
 descriptors posted.
 
 The block reads the descriptor at DESC_CONS while the ring is enabled, not
-empty and holds fewer than 8 accepted jobs. A descriptor is accepted when its
-64 bytes have arrived while the ring is still enabled and not aborting, and
-ENABLE has read 1 in every cycle since its read was issued. On acceptance
+empty and holds fewer than 8 accepted jobs. A read is issued in the cycle
+the descriptor reader requests it from the DMA engine, which may be before
+its address appears on ``m_axi``. A descriptor is accepted when its 64 bytes
+have arrived while the ring is still enabled and not aborting, and ENABLE
+has read 1 in every cycle from its issue to its last beat. On acceptance
 DESC_CONS advances by one and the job takes the ring's next sequence number
 (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every accepted job gets
 exactly one job record, whatever happens to it later.
 
-A descriptor whose read is in flight when software clears ENABLE is
-discarded when its data arrives, even if ENABLE is set again before then,
-and DESC_CONS is not advanced for it. While ENABLE is clear software may
-move DESC_CONS or DESC_BASE, and when it sets ENABLE again fetch starts at
-the entry that DESC_CONS then holds. The ring's next descriptor read waits
-until the discarded read has ended.
+A read that is outstanding (issued and without its last beat) when ENABLE
+clears, by a software write, the end of an abort or a fatal stop, is
+discarded. It still completes on ``m_axi``,
+because an issued read is never withdrawn, and the descriptor reader stays
+with it until its last beat, so neither ring is read in the meantime. A
+discarded read writes no record and logs nothing, whatever its responses,
+and DESC_CONS is not advanced for it. RING_STATUS.FETCH_PENDING reads 1 while
+a read of the ring is issued and has not had its last beat. While ENABLE is
+clear, software may move DESC_BASE, and also DESC_CONS once BUSY reads 0.
+When it sets ENABLE again, fetch starts at the entry that DESC_CONS then
+holds. Software keeps the old entries readable until FETCH_PENDING reads 0.
 
 Job records are written to the completion ring at CPL_PROD in sequence order
 of their ring. A record is written only while the completion ring has space,
@@ -2104,6 +2117,10 @@ Where requests meet
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is
        in the stream
-   * - ENABLE = 0 and a descriptor arriving in the same cycle
-     - the descriptor is accepted if ENABLE was still set in the cycle of its
-       last beat
+   * - ENABLE = 0 and the last beat of a descriptor in the same cycle
+     - the descriptor is accepted, because ENABLE still read 1 in the cycle
+       of its last beat
+   * - ENABLE cleared, and possibly set again, while a descriptor read is
+       outstanding
+     - the descriptor is discarded when its last beat arrives, and the entry
+       at DESC_CONS is read again once ENABLE reads 1
