@@ -1,8 +1,12 @@
+import itertools
+import zlib
+
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge
 
-from gsk_tb.top_env import DESC_BYTES, URGENT, check_job, occasion_llrs, ring_mask
+from gsk_tb.top_env import (DESC_BYTES, NORMAL, URGENT, check_job, occasion_llrs, pause_pattern,
+                            ring_mask)
 from top_tests import LIMIT, RNTI, Candidate, Region, TopTest
 
 WAIT_LIMIT = 20_000  # cycles for a read to start or finish
@@ -42,6 +46,7 @@ class ReadLog:
     def __init__(self, bench):
         self.bench = bench
         self.bursts = []
+        self.waiting = None  # address of a read held by arready in the latest cycle
         self.beats = {}  # id -> [(cycle, last)]
         cocotb.start_soon(self._watch())
 
@@ -50,9 +55,12 @@ class ReadLog:
         while True:
             await FallingEdge(dut.clk_i)
             await ReadOnly()
+            self.waiting = None
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
                 self.bursts.append((self.bench.cycle, int(dut.m_axi_arid.value),
                                     int(dut.m_axi_araddr.value)))
+            elif int(dut.m_axi_arvalid.value):
+                self.waiting = int(dut.m_axi_araddr.value)
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
                 self.beats.setdefault(int(dut.m_axi_rid.value), []).append(
                     (self.bench.cycle, int(dut.m_axi_rlast.value)))
@@ -66,6 +74,17 @@ class ReadLog:
             await ClockCycles(self.bench.dut.clk_i, 1)
         raise TimeoutError(f"no read burst at {address:#x} within {WAIT_LIMIT} cycles")
 
+    def address_waiting_now(self, address):
+        return self.waiting == address
+
+    async def address_waiting(self, address):
+        for _ in range(WAIT_LIMIT):
+            if self.waiting == address:
+                return
+            await ClockCycles(self.bench.dut.clk_i, 1)
+        raise TimeoutError(f"no read at {address:#x} waiting on arready within {WAIT_LIMIT} "
+                           "cycles")
+
     async def beats_of(self, ident, count):
         for _ in range(WAIT_LIMIT):
             if len(self.beats.get(ident, [])) >= count:
@@ -77,8 +96,8 @@ class ReadLog:
 class FetchTest(TopTest):
     """Urgent ring with one 8-CCE region whose LLRs are in the buffer before any fetch."""
 
-    async def prepare(self):
-        setup = (await self.regions({0: Region(8)}, ring_mask(RING)))[0]
+    async def prepare(self, rings=ring_mask(RING)):
+        setup = (await self.regions({0: Region(8)}, rings))[0]
         self.cands = [Candidate(0, 4), Candidate(4, 2), Candidate(6, 2)]
         self.llrs = occasion_llrs(setup.region, [
             (self.cands[0], self.payload(40), RNTI, 8.0, 9),
@@ -298,3 +317,382 @@ class test_top_fetch_base_moved_held_read(FetchTest):
 
         await self.set_enable(1)
         await self.finish(specs, decoys)
+
+
+# DISCARDED READS
+FETCH_PENDING = 4  # RING_STATUS bit
+BEATS = DESC_BYTES // 16
+OPEN = 1 << 30
+
+
+class AddressHold:
+    """Holds m_axi_arready low until released."""
+
+    def __init__(self, bench, test):
+        self.channel = bench.ram.read_if.ar_channel
+        self.seed = zlib.crc32(type(test).__name__.encode()) + 3
+        self.backpressure = test.backpressure
+
+    def hold(self):
+        self.channel.set_pause_generator(itertools.repeat(True))
+
+    def release(self):
+        self.channel.clear_pause_generator()
+        self.channel.pause = False
+        if self.backpressure:
+            self.channel.set_pause_generator(pause_pattern(self.seed))
+
+
+class WriteLog:
+    """Cycles of the AW and W handshakes on s_axil."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.address = []
+        self.data = []
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self.address.append(self.bench.cycle)
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                self.data.append(self.bench.cycle)
+
+    def last_write(self):
+        """Cycle in which the latest write had both its address and its data."""
+        return max(self.address[-1], self.data[-1])
+
+
+class DiscardTest(FetchTest):
+    """Eight-entry rings, so four descriptors fit with DESC_CONS 0 and DESC_PROD 4."""
+
+    ring_log2 = 3
+
+    async def log_count(self):
+        return await self.bench.regs.read_field("ERRLOG_STATUS", "COUNT")
+
+    async def pending(self, ring):
+        return (await self.bench.regs.read("RING_STATUS", ring=ring) >> FETCH_PENDING) & 1
+
+    def reads_of(self, address):
+        return sum(1 for _, _, start in self.log.bursts if start == address)
+
+    def check_reads(self, label, address, count):
+        seen = self.reads_of(address)
+        if seen != count:
+            self.failures.append((label, f"{count} reads at {address:#x}", seen))
+
+    def post_decoys(self, ring, count):
+        decoys = [self.decoy() for _ in range(count)]
+        for spec in decoys:
+            self.bench.post(RING, spec)
+        self.forget(ring, count)
+        return decoys
+
+    def check_untouched(self, areas):
+        """No write burst may start inside a decoy's result area."""
+        for spec in areas:
+            hits = [address for _, address in self.bench.aw_log
+                    if spec.result_addr <= address < spec.result_addr + 64]
+            if hits:
+                self.failures.append((f"decoy tag {spec.tag:#x}", "no write to its result area",
+                                      [hex(address) for address in hits]))
+
+    async def moved_under_read(self, hold, move_base):
+        """Entries 0 and 1 must not run and 2 and 3 must. ENABLE is cleared, DESC_CONS set to
+        2 (and DESC_BASE moved to a second ring) and ENABLE set again, all while the read of
+        entry 0 is held at its address or its data."""
+        await self.prepare()
+        bench = self.bench
+        regs = bench.regs
+        ring = bench.rings[RING]
+        old_base = ring.desc_base
+        gate = ReadGate(bench.ram, old_base, DESC_BYTES)
+        address = AddressHold(bench, self)
+        decoys = self.post_decoys(ring, 4 if move_base else 2)
+        if move_base:
+            ring.desc_base = bench.allocate(DESC_BYTES * ring.size, 64)
+            bench.ram.write(ring.desc_base, bytes(DESC_BYTES * ring.size))
+            ring.prod = 0
+            decoys += self.post_decoys(ring, 2)
+        specs = [self.job(0, False), self.job(2, True)]
+        for spec in specs:
+            bench.post(RING, spec)
+        log_before = await self.log_count()
+
+        if hold == "address":
+            address.hold()
+            gate.open()
+        await bench.doorbell(RING)
+        if hold == "address":
+            await self.log.address_waiting(old_base)
+        else:
+            await self.log.burst_at(old_base)
+
+        await self.set_enable(0)
+        await self.expect_state("ENABLE cleared under the read of entry 0", busy=0)
+        if move_base:
+            await regs.write("DESC_BASE_LO", ring.desc_base, ring=RING)
+        await regs.write("DESC_CONS", 2, ring=RING)
+        await self.set_enable(1)
+        if hold == "address":
+            if self.reads_of(old_base) or not self.log.address_waiting_now(old_base):
+                self.failures.append(("arready held across the ENABLE and DESC_CONS writes",
+                                      "entry 0 read waiting on m_axi", self.log.bursts))
+            address.release()
+        else:
+            gate.open()
+
+        await self.finish(specs, decoys)
+        self.check_untouched(decoys)
+        reads = {old_base: 1, old_base + DESC_BYTES: 0}
+        if move_base:
+            reads.update({old_base + DESC_BYTES * 2: 0, old_base + DESC_BYTES * 3: 0,
+                          ring.desc_base: 0, ring.desc_base + DESC_BYTES: 0})
+        reads.update({ring.desc_base + DESC_BYTES * 2: 1, ring.desc_base + DESC_BYTES * 3: 1})
+        for entry_address, count in reads.items():
+            self.check_reads("entry read after the move", entry_address, count)
+        log_after = await self.log_count()
+        if log_after != log_before:
+            self.failures.append(("discarded read of entry 0", f"error log count {log_before}",
+                                  log_after))
+
+
+@pyuvm.test()
+class test_top_fetch_cons_moved_reenabled(DiscardTest):
+    """DESC_CONS moved from 0 to 2 and ENABLE set again before the held data of entry 0
+    arrives runs entries 2 and 3 only, with SEQ 0 and 1."""
+
+    async def body(self):
+        await self.moved_under_read("data", move_base=False)
+
+
+@pyuvm.test()
+class test_top_fetch_base_moved_reenabled(DiscardTest):
+    """As above with DESC_BASE also moved to a second ring, whose entries 2 and 3 run."""
+
+    async def body(self):
+        await self.moved_under_read("data", move_base=True)
+
+
+@pyuvm.test()
+class test_top_fetch_cons_moved_address_held(DiscardTest):
+    """DESC_CONS moved and ENABLE set again while arready holds back the address of the read
+    of entry 0 runs entries 2 and 3 only."""
+
+    async def body(self):
+        await self.moved_under_read("address", move_base=False)
+
+
+@pyuvm.test()
+class test_top_fetch_base_moved_address_held(DiscardTest):
+    """As above with DESC_BASE also moved to a second ring."""
+
+    async def body(self):
+        await self.moved_under_read("address", move_base=True)
+
+
+@pyuvm.test()
+class test_top_fetch_reenable_reads_twice(DiscardTest):
+    """ENABLE cleared and set again under the held read of entry 0, DESC_CONS unchanged: entry
+    0 is read twice and accepted once, with SEQ 0."""
+
+    async def body(self):
+        await self.prepare()
+        bench = self.bench
+        ring = bench.rings[RING]
+        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
+        specs = [self.job(0, False), self.job(2, True)]
+        for spec in specs:
+            bench.post(RING, spec)
+        await bench.doorbell(RING)
+        await self.log.burst_at(ring.desc_base)
+
+        await self.set_enable(0)
+        await ClockCycles(bench.dut.clk_i, 20)
+        await self.set_enable(1)
+        gate.open()
+        await self.finish(specs)
+        self.check_reads("entry 0 after ENABLE cleared and set", ring.desc_base, 2)
+        self.check_reads("entry 1", ring.desc_base + DESC_BYTES, 1)
+
+
+class LastBeatTest(DiscardTest):
+    """ENABLE = 0 is written so that its AXI-Lite write has address and data in the cycle of
+    the last beat of entry 0, or lead cycles before it."""
+
+    backpressure = False  # the beat and write timing must be exact
+
+    async def calibrate(self, gate, ident, writes):
+        """Cycles from a rising edge to the handshake of one released beat, and to the
+        handshake of an AXI-Lite write started there."""
+        clock = self.bench.dut.clk_i
+        beat = []
+        for count in range(1, BEATS):
+            await RisingEdge(clock)
+            start = self.bench.cycle
+            gate.open(1)
+            await self.log.beats_of(ident, count)
+            beat.append(self.log.beats[ident][count - 1][0] - start)
+        await RisingEdge(clock)
+        start = self.bench.cycle
+        await self.bench.doorbell(RING)
+        return beat, writes.last_write() - start
+
+    async def disable_at_last_beat(self, lead):
+        await self.prepare()
+        bench = self.bench
+        clock = bench.dut.clk_i
+        ring = bench.rings[RING]
+        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
+        writes = WriteLog(bench)
+        specs = [self.job(0, False), self.job(2, True)]
+        for spec in specs:
+            bench.post(RING, spec)
+        await bench.doorbell(RING)
+        ident, before = await self.log.burst_at(ring.desc_base)
+        if before:
+            raise RuntimeError("entry 0 delivered beats before the gate opened")
+
+        beat, write = await self.calibrate(gate, ident, writes)
+        if len(set(beat)) != 1:
+            raise RuntimeError(f"beat latency not constant: {beat}")
+        delay = write - beat[0] + lead
+        await RisingEdge(clock)
+        cocotb.start_soon(self.set_enable(0))
+        if delay < 0:
+            raise RuntimeError(f"write faster than a beat by {-delay} cycles")
+        if delay:
+            await ClockCycles(clock, delay)
+        gate.open()
+        await self.log.beats_of(ident, BEATS)
+        await ClockCycles(clock, 20)
+
+        last = self.log.beats[ident][BEATS - 1]
+        if not last[1]:
+            self.failures.append(("fourth beat of entry 0", "rlast", last))
+        if writes.last_write() != last[0] - lead:
+            self.failures.append(("ENABLE = 0 write against the last beat",
+                                  f"{lead} cycles before it",
+                                  f"write in cycle {writes.last_write()}, last beat {last[0]}"))
+        return specs
+
+
+@pyuvm.test()
+class test_top_fetch_disable_on_last_beat(LastBeatTest):
+    """ENABLE = 0 written in the cycle of the last beat of entry 0: the descriptor is accepted
+    and the job runs once with SEQ 0."""
+
+    async def body(self):
+        specs = await self.disable_at_last_beat(0)
+        await ClockCycles(self.bench.dut.clk_i, 200)
+        await self.expect_state("ENABLE = 0 in the cycle of the last beat", desc_cons=1,
+                                next_seq=1)
+        await self.set_enable(1)
+        await self.finish(specs)
+        self.check_reads("entry 0", self.bench.rings[RING].desc_base, 1)
+
+
+@pyuvm.test()
+class test_top_fetch_disable_before_last_beat(LastBeatTest):
+    """ENABLE = 0 written one cycle before the last beat of entry 0: the descriptor is
+    discarded, and entry 0 is read again and accepted with SEQ 0 after ENABLE is set."""
+
+    async def body(self):
+        specs = await self.disable_at_last_beat(1)
+        await ClockCycles(self.bench.dut.clk_i, 200)
+        await self.expect_state("ENABLE = 0 one cycle before the last beat", desc_cons=0,
+                                next_seq=0, cpl_prod=0, in_flight=0, busy=0)
+        await self.set_enable(1)
+        await self.finish(specs)
+        self.check_reads("entry 0", self.bench.rings[RING].desc_base, 2)
+
+
+@pyuvm.test()
+class test_top_fetch_discarded_read_error(DiscardTest):
+    """SLVERR on every beat of a discarded read writes no record and logs nothing."""
+
+    async def body(self):
+        await self.prepare()
+        bench = self.bench
+        ring = bench.rings[RING]
+        bench.ram.fail_reads(ring.desc_base, DESC_BYTES, times=BEATS)
+        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
+        specs = [self.job(0, False), self.job(2, True)]
+        for spec in specs:
+            bench.post(RING, spec)
+        log_before = await self.log_count()
+        await bench.doorbell(RING)
+        ident, before = await self.log.burst_at(ring.desc_base)
+
+        await self.set_enable(0)
+        gate.open()
+        await self.log.beats_of(ident, before + BEATS)
+        await ClockCycles(bench.dut.clk_i, 200)
+        await self.expect_state("SLVERR on the discarded read", desc_cons=0, next_seq=0,
+                                cpl_prod=0, in_flight=0, busy=0)
+        fatal = await bench.regs.read_field("RING_STATUS", "FATAL", ring=RING)
+        log_after = await self.log_count()
+        if (log_after, fatal) != (log_before, 0):
+            self.failures.append(("SLVERR on the discarded read",
+                                  f"error log count {log_before}, FATAL 0",
+                                  f"count {log_after}, FATAL {fatal}"))
+
+        await self.set_enable(1)
+        await self.finish(specs)
+        log_after = await self.log_count()
+        if log_after != log_before:
+            self.failures.append(("jobs after the discarded read", f"error log count {log_before}",
+                                  log_after))
+
+
+@pyuvm.test()
+class test_top_fetch_pending(DiscardTest):
+    """FETCH_PENDING follows the held read of its own ring, and the other ring is not read
+    until the discarded read has its last beat."""
+
+    async def body(self):
+        await self.prepare(ring_mask(URGENT, NORMAL))
+        bench = self.bench
+        urgent = bench.rings[URGENT]
+        normal = bench.rings[NORMAL]
+        gate = ReadGate(bench.ram, urgent.desc_base, DESC_BYTES)
+        specs = [self.job(0, False), self.job(2, True)]
+        for spec in specs:
+            bench.post(URGENT, spec)
+        other = self.job(1, True)
+        bench.post(NORMAL, other)
+        seen = [(await self.pending(URGENT), await self.pending(NORMAL))]
+        await bench.doorbell(URGENT)
+        ident, before = await self.log.burst_at(urgent.desc_base)
+        seen.append((await self.pending(URGENT), await self.pending(NORMAL)))
+
+        await self.set_enable(0)
+        await bench.doorbell(NORMAL)
+        await ClockCycles(bench.dut.clk_i, 500)
+        seen.append((await self.pending(URGENT), await self.pending(NORMAL)))
+        if self.reads_of(normal.desc_base):
+            self.failures.append(("normal doorbell under a discarded urgent read",
+                                  "no normal-ring read before its last beat", self.log.bursts))
+
+        gate.open(BEATS - 1)
+        await self.log.beats_of(ident, before + BEATS - 1)
+        await ClockCycles(bench.dut.clk_i, 50)
+        seen.append((await self.pending(URGENT), await self.pending(NORMAL)))
+        gate.open()
+        await self.log.beats_of(ident, before + BEATS)
+        await ClockCycles(bench.dut.clk_i, 2)
+        seen.append((await self.pending(URGENT), None))
+        want = [(0, 0), (1, 0), (1, 0), (1, 0), (0, None)]
+        if seen != want:
+            self.failures.append(("FETCH_PENDING (urgent, normal): idle, held, ENABLE clear, "
+                                  "three beats, after the last beat", want, seen))
+
+        record = (await bench.collect(NORMAL, 1, LIMIT))[0]
+        check_job(bench, other, record, self.failures)
+        await self.set_enable(1)
+        await self.finish(specs)
