@@ -1507,7 +1507,48 @@ either way.
      - DESC_BASE moved while ENABLE is clear under a held read of the old
        ring's entry 0, with ENABLE set after the last beat. The new ring's
        two jobs run, and the old ring's entries never do
+   * - ``test_top_fetch_cons_moved_reenabled``
+     - in an 8-entry ring with DESC_PROD 4, ENABLE is cleared, DESC_CONS set
+       from 0 to 2 and ENABLE set again while the data of entry 0 is held.
+       Entries 2 and 3 run with sequence numbers 0 and 1, DESC_CONS ends at
+       4, entries 0 and 1 get no record and no result write, entry 1 is
+       never read and the error log count does not change
+   * - ``test_top_fetch_base_moved_reenabled``
+     - as above, with DESC_BASE also moved to a second ring whose entries 0
+       and 1 must not run either. Only the second ring's entries 2 and 3 run
+   * - ``test_top_fetch_cons_moved_address_held``
+     - the same as ``test_top_fetch_cons_moved_reenabled``, with
+       ``m_axi_arready`` held low from before the doorbell until after
+       ENABLE is set again, so the read of entry 0 waits on the bus across
+       all three writes
+   * - ``test_top_fetch_base_moved_address_held``
+     - the same as ``test_top_fetch_base_moved_reenabled`` with
+       ``m_axi_arready`` held low
+   * - ``test_top_fetch_reenable_reads_twice``
+     - ENABLE cleared and set again under a held read of entry 0 with
+       DESC_CONS unchanged. Entry 0 is read twice on ``m_axi``, entry 1 once,
+       and both jobs run once with sequence numbers 0 and 1
+   * - ``test_top_fetch_disable_on_last_beat``
+     - without backpressure, the write of ENABLE = 0 has its address and
+       data handshakes in the cycle of the last beat of entry 0, which the
+       test checks from both ports. The descriptor is accepted (DESC_CONS
+       and NEXT_SEQ read 1) and entry 0 is read once
+   * - ``test_top_fetch_disable_before_last_beat``
+     - the same write one cycle before the last beat. The descriptor is
+       discarded with DESC_CONS, NEXT_SEQ and CPL_PROD at 0, and after ENABLE
+       is set entry 0 is read again and runs with sequence number 0
+   * - ``test_top_fetch_discarded_read_error``
+     - every beat of a read that is discarded by ENABLE = 0 gets SLVERR. No
+       record is written, FATAL stays clear and the error log count does not
+       change, and after ENABLE is set both jobs run
+   * - ``test_top_fetch_pending``
+     - FETCH_PENDING reads 1 on the urgent ring while its read is held,
+       after ENABLE clears and after three of four beats, and 0 after the
+       last beat, while the normal ring's bit reads 0. A normal-ring
+       doorbell written under the discarded read gets no read until its last
+       beat, and the normal job then runs
 
-Moving DESC_CONS or DESC_BASE under a held read and setting ENABLE again
-before its last beat is not tested, because the interface specification
-does not say which descriptor is then accepted.
+The last-beat tests take the cycle of the write as the later of its AW and
+W handshakes. The read of a descriptor before its address reaches
+``m_axi`` cannot be held at the ports, so only the held address handshake
+is tested.
