@@ -666,6 +666,60 @@ test only.
        prefix closed by the abort beat, and a descriptor discarded by the
        abort runs after ENABLE
      - DR9
+   * - ``test_top_abort_encode_handover``
+     - an uplink encode job aborted at every cycle from three before the end
+       of its descriptor read to three after its payload read address, with
+       no random backpressure. An abort written two cycles or more before the
+       last descriptor beat discards the descriptor, which runs after ENABLE.
+       One written two cycles or more after it must give JOB_ABORTED with no
+       beat
+     -
+   * - ``test_top_abort_encode_handover_busy``
+     - an urgent-ring encode job whose payload beat is held 200 cycles keeps
+       the encoder busy while a normal-ring job waits in its dispatch stage.
+       The normal ring is aborted at every cycle from twelve before its job's
+       payload read address to two after. Its job must give JOB_ABORTED with
+       no beat, and the urgent job must complete with its whole packet
+     -
+   * - ``test_top_abort_encode_interleave``
+     - a loopback job (A = 140, CRC24C with RNTI, input interleaving) aborted
+       at every cycle from its payload read address to two cycles after its
+       first codeword beat is valid. Up to eight cycles before that beat it
+       must read JOB_ABORTED with no beat
+     -
+   * - ``test_top_abort_encode_last_beats``
+     - ``tready`` held low near the end of a 19-beat packet, so that the beat
+       waiting at the abort is each of the last eight in turn, with the abort
+       0 to 30 cycles into the hold and the hold kept 64 cycles past it. The
+       packet is the stream up to the waiting beat and then the abort beat,
+       or the whole stream when the waiting beat is the last, and the record
+       reads JOB_ABORTED. Then an abort at every cycle around the end of a
+       freely flowing packet, where an abort after the last beat is valid
+       leaves the whole stream
+     - DR9
+   * - ``test_top_abort_split_read``
+     - a three-beat uplink payload laid across a 4 KiB boundary (one or two
+       beats before it), read as exactly two bursts, aborted at every cycle
+       from the end of its descriptor read to three cycles after its last
+       payload beat, also with every data beat of the first or of the second
+       burst held 24 cycles. Once accepted the job reads JOB_ABORTED with no
+       beat, every burst stays in its page and is drained, and the next job,
+       whose payload also crosses a boundary, streams its own codeword
+     - R3
+
+The ``test_top_abort_*`` tests share one round. A job is posted and
+aborted, and the ring must then read ENABLE 0, ABORT 0, ABORTED 1, BUSY 0
+and IN_FLIGHT 0. A second job is posted and its doorbell written while the
+ring is stopped, and for 200 cycles no descriptor may be read, no beat sent
+and neither DESC_CONS nor CPL_PROD may move. After ENABLE both records must
+arrive in ring order. The first reads JOB_ABORTED (INFO 0, at most one
+packet, either a prefix of the model's stream closed by the abort beat or
+the whole stream) or OK with its whole stream, and a descriptor that the
+abort discarded must run only after ENABLE. The second must read OK with a
+packet equal to the py3gpp chain. No beat of a job may follow its closing
+beat. The abort lands on a cycle counted from the doorbell's write
+handshake, and events ahead of it must repeat the timing of a calibration
+job, so that each cycle of the window is known to be hit.
 
 Early-termination limit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1174,6 +1228,21 @@ The lines left uncovered, with the reason:
 - ``gsk_host_regs``, the default read arm of a region block. The block has
   four registers at its four offsets, so the arm cannot be entered.
 
+The first four ``test_top_abort_*`` tests were then run alone on both
+builds at 2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k
+test_top_abort``, 8 runs, all passing in 9 minutes), and ``make coverage``
+read their data only. On both builds they reach the split-burst abort of
+``gsk_dma_rd``, the abort during input interleaving and the abort in StWait.
+The abort in the cycle a job is handed over is still not reached, although
+the hand-over test lands an abort on every cycle from three before the end
+of the descriptor read to three after the payload read address with the
+encoder idle. ``test_top_abort_encode_handover_busy``, added after that run
+and passing on both builds, does not reach it either with the encoder busy
+(its own data file on the small build, read with ``verilator_coverage``).
+That arm may not be reachable from the ports, which has not been checked
+against the RTL. The list above stays as the CI run left it until CI runs
+again.
+
 The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
 short test) and no run time that we could measure against the noise of a
@@ -1381,3 +1450,64 @@ These top-level tests run on both builds against the occasion model.
        within a bound taken from the latency targets. A third case per build
        starts from the random state of seed 2 and is an expected failure (an
        assertion of the planner fails at time 0, see the known issues)
+
+Scheduler and ring-fetch tests
+------------------------------
+
+These top-level tests run on both builds with backpressure on every AXI4
+channel and a pausing LLR source. The scheduler tests compare every job
+record and every candidate record with the model, and the sequence numbers
+check the order within each ring. They cannot see whether a withdrawn task
+left the queue or was cancelled on a core, since the records are the same
+either way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``test_top_sched_two_jobs_each_ring``
+     - four normal-ring decode jobs of four candidates and three sizes fill
+       the cores, then three urgent jobs are posted once two normal jobs are
+       active. Both rings complete with the model's records
+   * - ``test_top_sched_withdrawal``
+     - five candidates with PDCCHs sent at payload-size indices 0 to 3, in
+       jobs of both rings that list the sizes in opposite orders, so that
+       later sizes are still queued or running when an earlier one is
+       detected. The model must detect each PDCCH at its intended index
+   * - ``test_top_sched_equal_keys``
+     - a shared AL4 candidate in jobs of both rings with equal sizes, in
+       three consecutive occasions posted before the first CCE, with the
+       PDCCH under another RNTI in the second occasion
+   * - ``test_top_sched_release_window``
+     - two regions whose occasions alternate on the stream, three each, at
+       LLR source pause rates of 60 % and then 10 %, so that one region's
+       release falls among the dispatches of the other's jobs. The exact
+       cycle of a release against a dispatch is not controlled
+   * - ``test_top_sched_many_small``
+     - four jobs of eight AL1 candidates with payload sizes 12, 16, 20 and 24
+       at the recommended setting, mostly noise, with three PDCCHs
+   * - ``test_top_fetch_disable_held_read``
+     - ENABLE cleared while the first descriptor read is held by the memory
+       model, and still clear at its last beat. DESC_CONS, NEXT_SEQ,
+       CPL_PROD and IN_FLIGHT stay 0, then after ENABLE both jobs run once
+   * - ``test_top_fetch_reenable_before_data``
+     - under a held descriptor read, writes of DESC_CONS and DESC_BASE_LO with
+       ENABLE set are ignored, then ENABLE is cleared and set again before
+       the first beat. Three jobs run once each in ring order
+   * - ``test_top_fetch_reenable_before_last_beat``
+     - ENABLE cleared before the first beat and set again after the third of
+       the four beats. Two jobs run once each in ring order
+   * - ``test_top_fetch_cons_moved_held_read``
+     - DESC_CONS moved from 0 to 2 while ENABLE and BUSY are clear under a
+       held read of entry 0, with ENABLE set after the last beat. Entries 2
+       and 3 run with sequence numbers 0 and 1, and the result areas of
+       entries 0 and 1 stay untouched
+   * - ``test_top_fetch_base_moved_held_read``
+     - DESC_BASE moved while ENABLE is clear under a held read of the old
+       ring's entry 0, with ENABLE set after the last beat. The new ring's
+       two jobs run, and the old ring's entries never do
+
+Moving DESC_CONS or DESC_BASE under a held read and setting ENABLE again
+before its last beat is not tested, because the interface specification
+does not say which descriptor is then accepted.

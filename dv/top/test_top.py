@@ -285,3 +285,56 @@ def region_cases():
 def test_top_region(build, testcase):
     sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
     runner.run("top", build, "gsk_top", sources, HERE / "top_region_tests.py", testcase)
+
+
+SCHED_TESTS = [
+    "test_top_sched_two_jobs_each_ring",
+    "test_top_sched_withdrawal",
+    "test_top_sched_equal_keys",
+    "test_top_sched_release_window",
+    "test_top_sched_many_small",
+]
+FETCH_TESTS = [
+    "test_top_fetch_disable_held_read",
+    "test_top_fetch_reenable_before_data",
+    "test_top_fetch_reenable_before_last_beat",
+    "test_top_fetch_cons_moved_held_read",
+    "test_top_fetch_base_moved_held_read",
+]
+SCHED_KNOWN_FAILING = {}  # (build, testcase) -> reason
+
+
+def sched_cases(tests):
+    for testcase in tests:
+        for build in ("large", "small"):
+            reason = SCHED_KNOWN_FAILING.get((build, testcase))
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(sched_cases(SCHED_TESTS)))
+def test_top_sched(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_sched_tests.py", testcase)
+
+
+@pytest.mark.parametrize("build,testcase", list(sched_cases(FETCH_TESTS)))
+def test_top_fetch(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_fetch_tests.py", testcase)
+
+
+ABORT_TESTS = [
+    "test_top_abort_encode_handover",
+    "test_top_abort_encode_handover_busy",
+    "test_top_abort_encode_interleave",
+    "test_top_abort_encode_last_beats",
+    "test_top_abort_split_read",
+]
+
+
+@pytest.mark.parametrize("testcase", ABORT_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_top_abort(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_abort_tests.py", testcase)
