@@ -151,6 +151,7 @@ module gsk_host #(
   logic                     [  NumRings-1:0]                  fatal_set;
   logic                     [  NumRings-1:0]                  drain_done;
   logic                     [  NumRings-1:0]                  fetch_active;
+  logic                     [  NumRings-1:0]                  fetch_pending;
   logic                     [  NumRings-1:0][  InFlightW-1:0] in_flight;
   logic                     [  NumRings-1:0][       SeqW-1:0] next_seq;
   logic                     [  NumRings-1:0][JobsPerRing-1:0] entry_live;
@@ -221,6 +222,7 @@ module gsk_host #(
       .cpl_prod_inc_i      (cpl_prod_inc),
       .fatal_set_i         (fatal_set),
       .drain_done_i        (drain_done),
+      .fetch_pending_i     (fetch_pending),
       .in_flight_i         (in_flight),
       .next_seq_i          (next_seq),
       .ecc_corrected_i     (ecc_corrected_i),
@@ -296,6 +298,7 @@ module gsk_host #(
       .entry_live_i      (entry_live),
       .desc_cons_inc_o   (desc_cons_inc),
       .fetch_active_o    (fetch_active),
+      .fetch_pending_o   (fetch_pending),
       .clamp_i           (clamp),
       .region_cfg_i      (region_cfg),
       .region_legal_i    (region_legal),

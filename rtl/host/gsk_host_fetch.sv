@@ -31,6 +31,7 @@ module gsk_host_fetch #(
     input  logic                     [  NumRings-1:0][JobsPerRing-1:0] entry_live_i,
     output logic                     [  NumRings-1:0]                  desc_cons_inc_o,
     output logic                     [  NumRings-1:0]                  fetch_active_o,
+    output logic                     [  NumRings-1:0]                  fetch_pending_o,
     input  logic                                                       clamp_i,
     input  gsk_pkg::gsk_region_cfg_t [NumRegions-1:0]                  region_cfg_i,
     input  logic                     [NumRegions-1:0]                  region_legal_i,
@@ -98,6 +99,7 @@ module gsk_host_fetch #(
   logic                                                                ring_q;
   logic               [TableBeatW-1:0]                                 beat_q;
   logic                                                                read_error_q;
+  logic                                                                discard_q;
   logic               [ FlagCount-1:0]                                 flags_q;
   logic               [           7:0]                                 info_word_q;
   logic               [           7:0]                                 max_a_q;
@@ -278,7 +280,7 @@ module gsk_host_fetch #(
 
   assign desc_last = rd_data_valid_i && rd_data_i.last;
   assign table_last = rd_data_valid_i && rd_data_i.last;
-  assign accept_now = enable_i[ring_q] && !aborting_i[ring_q];
+  assign accept_now = enable_i[ring_q] && !aborting_i[ring_q] && !discard_q;
   assign live = entry_live_i[ring_q][entry_q[ring_q]];
   assign table_beats = TableBeatW'((cand_count + 7'd3) >> 2);
   assign decide_code = first_code(flags_q);
@@ -301,6 +303,7 @@ module gsk_host_fetch #(
       stage_q       <= '0;
       beat_q        <= '0;
       read_error_q  <= 1'b0;
+      discard_q     <= 1'b0;
       flags_q       <= '0;
       info_word_q   <= '0;
       max_a_q       <= '0;
@@ -323,15 +326,20 @@ module gsk_host_fetch #(
             ring_q       <= chosen_ring;
             beat_q       <= '0;
             read_error_q <= 1'b0;
+            discard_q    <= 1'b0;
             state_q      <= FDescCmd;
           end
         end
 
+        // The read is issued in the first cycle of FDescCmd. Any cycle with ENABLE low from then
+        // until the last beat discards it, even if ENABLE is set again before the data arrives.
         FDescCmd: begin
+          if (!enable_i[ring_q]) discard_q <= 1'b1;
           if (rd_cmd_ready_i) state_q <= FDescData;
         end
 
         FDescData: begin
+          if (!enable_i[ring_q]) discard_q <= 1'b1;
           if (rd_data_valid_i) begin
             beat_q       <= beat_q + 1'b1;
             read_error_q <= read_error_q || rd_data_i.error;
@@ -438,12 +446,23 @@ module gsk_host_fetch #(
     end
   end
 
+  // Software may move DESC_BASE or DESC_CONS once ENABLE is low, so a command still waiting
+  // for the DMA engine then keeps the address it was issued with.
+  logic [BaseW-1:0] desc_addr;
+  logic [BaseW-1:0] desc_addr_q;
+
+  assign desc_addr = desc_base_i[ring_q] + (BaseW'(cons_masked) << EntryBytesLog2);
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == FDescCmd) && !discard_q) desc_addr_q <= desc_addr;
+  end
+
   always_comb begin
     rd_cmd_o       = '0;
     rd_cmd_valid_o = 1'b0;
     if (state_q == FDescCmd) begin
       rd_cmd_valid_o = 1'b1;
-      rd_cmd_o.addr  = desc_base_i[ring_q] + (BaseW'(cons_masked) << EntryBytesLog2);
+      rd_cmd_o.addr  = discard_q ? desc_addr_q : desc_addr;
       rd_cmd_o.beats = gsk_pkg::DmaBeatsW'(DescBeats);
     end else if (state_q == FTableCmd) begin
       rd_cmd_valid_o = 1'b1;
@@ -611,6 +630,8 @@ module gsk_host_fetch #(
     assign held_region_o[ring] = ring_word[ring][1][9:8];
     assign held_occasion_o[ring] = ring_word[ring][1][7:0];
     assign fetch_active_o[ring] = ((state_q != FIdle) && (ring_q == ring[0])) || stage_q[ring];
+    assign fetch_pending_o[ring] = ((state_q == FDescCmd) || (state_q == FDescData))
+        && (ring_q == ring[0]);
   end
 
   // ASSERTIONS
@@ -648,6 +669,22 @@ module gsk_host_fetch #(
 
   single_read_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> rd_data_i.tag == '0);
+
+  discarded_read_not_accepted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == FDescData) && discard_q |-> !alloc_valid_o && !held_accept);
+
+  reader_ring_held_while_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == FDescData) && !desc_last |=> (state_q == FDescData) && $stable(
+      ring_q
+  ));
+
+  read_command_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
+      rd_cmd_o
+  ));
 
   data_only_when_reading_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -57,6 +57,7 @@ module gsk_host_regs #(
     input  logic [NumRings-1:0]                cpl_prod_inc_i,
     input  logic [NumRings-1:0]                fatal_set_i,
     input  logic [NumRings-1:0]                drain_done_i,
+    input  logic [NumRings-1:0]                fetch_pending_i,
     input  logic [NumRings-1:0][InFlightW-1:0] in_flight_i,
     input  logic [NumRings-1:0][     SeqW-1:0] next_seq_i,
 
@@ -496,7 +497,8 @@ module gsk_host_regs #(
           rd_data_o = {
             20'h0,
             4'(in_flight_i[rd_ring]),
-            4'h0,
+            3'h0,
+            fetch_pending_i[rd_ring],
             config_error_q[rd_ring],
             fatal_q[rd_ring],
             aborted_q[rd_ring],
