@@ -374,7 +374,7 @@ class HostEnv:
         self.cons = [0, 0]
         for name in ("inject_wr_error_i", "inject_rd_error_i", "buffer_init_busy_i",
                      "ecc_corrected_i", "ecc_uncorrectable_i", "malformed_cce_i", "stale_cce_i",
-                     "scrub_pass_i",
+                     "scrub_pass_i", "hold_rd_i",
                      "log_valid_i", "occasion0_i"):
             getattr(dut, name).value = 0
         dut.inject_wr_addr_i.value = 0

@@ -1402,3 +1402,307 @@ async def force_release_by_occasion(dut):
         assert sum(pulses) == count << region, (region, pulses)
     assert await env.read(region_reg(0, H["GSK_REGION_RELEASE"])) == 0
     assert await env.read(region_reg(0, H["GSK_REGION_OCCASION"])) == 0x33
+
+
+# DISCARDED DESCRIPTOR READS
+
+FETCH_PENDING = H["GSK_RING_STATUS_FETCH_PENDING_MASK"]
+ENABLE = H["GSK_RING_CTRL_ENABLE_MASK"]
+
+
+async def ring_status(env, ring):
+    return await env.read(ring_reg(ring, H["GSK_RING_STATUS"]))
+
+
+async def wait_fetch_pending(env, ring, cycles=2000):
+    for _ in range(cycles // 10):
+        if await ring_status(env, ring) & FETCH_PENDING:
+            return
+        await ClockCycles(env.dut.clk_i, 10)
+    assert False, f"ring {ring}: FETCH_PENDING never read 1"
+
+
+async def pass_beats(dut, count):
+    """Let count read beats through, one a cycle, while hold_rd_i keeps the others waiting."""
+    passed = 0
+    while passed < count:
+        await FallingEdge(dut.clk_i)
+        if int(dut.m_axi_rvalid.value):
+            assert not int(dut.m_axi_rlast.value), "last beat reached early"
+            dut.hold_rd_i.value = 0
+            await FallingEdge(dut.clk_i)
+            dut.hold_rd_i.value = 1
+            passed += 1
+
+
+async def wait_last_beat(dut):
+    while True:
+        await FallingEdge(dut.clk_i)
+        if int(dut.m_axi_rvalid.value):
+            assert int(dut.m_axi_rlast.value), "beat waiting is not the last"
+            return
+
+
+async def write_taken_next_edge(dut):
+    """Return at the falling edge before the rising edge that takes the pending AXI-Lite write."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        if (int(dut.s_axil_awvalid.value) and int(dut.s_axil_wvalid.value)
+                and not int(dut.s_axil_bvalid.value)):
+            return
+
+
+def in_flight_field(count):
+    return count << H["GSK_RING_STATUS_IN_FLIGHT_SHIFT"]
+
+
+async def log_count(env):
+    return get(await env.read(H["GSK_ERRLOG_STATUS"]), H["GSK_ERRLOG_STATUS_COUNT_MASK"])
+
+
+async def check_quiet_ring(env, ring, cons, prod, next_seq):
+    await ClockCycles(env.dut.clk_i, 200)
+    assert await env.read(ring_reg(ring, H["GSK_RING_DESC_CONS"])) == cons
+    assert await env.read(ring_reg(ring, H["GSK_RING_CPL_PROD"])) == prod
+    assert await env.read(ring_reg(ring, H["GSK_RING_NEXT_SEQ"])) == next_seq
+    assert not await ring_status(env, ring) & FETCH_PENDING
+
+
+@cocotb.test()
+async def discard_on_enable_toggle(dut):
+    """ENABLE cleared and set again while a descriptor read waits: the read is discarded and
+    fetch starts again at the DESC_CONS written meanwhile."""
+    env = HostEnv(dut, seed=61)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(1, log2=3)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    reads, writes = [], []
+    watcher = cocotb.start_soon(watch_bursts(dut, reads, writes))
+    assert not await ring_status(env, 1) & FETCH_PENDING
+
+    dut.hold_rd_i.value = 1
+    await env.post(1, [decode_descriptor(tag=0xA0 + index, cands=[(0, 2)],
+                                         result_addr=RESULT_BASE + 0x1000 * index)
+                       for index in range(4)])
+    await wait_fetch_pending(env, 1)
+    await env.write(ring_reg(1, H["GSK_RING_CTRL"]), 0)
+    status = await ring_status(env, 1)
+    assert status & FETCH_PENDING and not status & H["GSK_RING_STATUS_BUSY_MASK"], f"{status:#x}"
+    await env.write(ring_reg(1, H["GSK_RING_DESC_CONS"]), 2)
+    assert await env.read(ring_reg(1, H["GSK_RING_DESC_CONS"])) == 2
+    await env.write(ring_reg(1, H["GSK_RING_CTRL"]), ENABLE)
+    assert await ring_status(env, 1) & FETCH_PENDING
+    await ClockCycles(dut.clk_i, 20)
+    assert reads == [DESC_BASE[1]], [hex(a) for a in reads]
+
+    dut.hold_rd_i.value = 0
+    records = await env.wait_records(1, 2)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0xA2, OK), (1, 0xA3, OK)], records
+    await check_quiet_ring(env, 1, cons=4, prod=2, next_seq=2)
+    assert [job["tag"] for job in env.sched.jobs] == [0xA2, 0xA3]
+    assert [a for a in reads if a < TABLE_BASE] == [DESC_BASE[1], DESC_BASE[1] + 128,
+                                                    DESC_BASE[1] + 192]
+    assert await log_count(env) == 0
+    watcher.cancel()
+
+
+@cocotb.test()
+async def enable_clear_at_last_beat(dut):
+    """ENABLE = 0 written in the cycle before the last beat discards the descriptor, and in the
+    cycle of the last beat lets it be accepted."""
+    env = HostEnv(dut, seed=62)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(1)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    ctrl = ring_reg(1, H["GSK_RING_CTRL"])
+
+    # written one cycle before the last beat
+    dut.hold_rd_i.value = 1
+    await env.post(1, [decode_descriptor(tag=0xB0, cands=[(0, 2)])])
+    await wait_fetch_pending(env, 1)
+    await pass_beats(dut, 3)
+    write = cocotb.start_soon(env.write(ctrl, 0))
+    await write_taken_next_edge(dut)
+    await wait_last_beat(dut)
+    dut.hold_rd_i.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.hold_rd_i.value = 1
+    await write
+    await check_quiet_ring(env, 1, cons=0, prod=0, next_seq=0)
+    assert env.sched.jobs == []
+
+    # written in the cycle of the last beat
+    await env.write(ctrl, ENABLE)
+    await wait_fetch_pending(env, 1)
+    await pass_beats(dut, 3)
+    write = cocotb.start_soon(env.write(ctrl, 0))
+    await write_taken_next_edge(dut)
+    assert int(dut.m_axi_rvalid.value) and int(dut.m_axi_rlast.value)
+    dut.hold_rd_i.value = 0
+    await FallingEdge(dut.clk_i)
+    await write
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0xB0, OK)], records
+    assert await env.read(ctrl) == 0
+    await check_quiet_ring(env, 1, cons=1, prod=1, next_seq=1)
+
+
+@cocotb.test()
+async def discarded_read_error_logs_nothing(dut):
+    """An error response on a discarded descriptor read writes no record and no log entry,
+    whether ENABLE was cleared by software or by the end of an abort."""
+    env = HostEnv(dut, seed=63)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(1)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    ctrl = ring_reg(1, H["GSK_RING_CTRL"])
+
+    def job(index):
+        return decode_descriptor(tag=0xC0 + index, cands=[(0, 2)],
+                                 result_addr=RESULT_BASE + 0x1000 * index)
+
+    # ENABLE cleared and set again with the read waiting
+    dut.hold_rd_i.value = 1
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = DESC_BASE[1]
+    await env.post(1, [job(0)])
+    await wait_fetch_pending(env, 1)
+    await ClockCycles(dut.clk_i, 10)
+    dut.inject_rd_error_i.value = 0
+    await env.write(ctrl, 0)
+    await env.write(ctrl, ENABLE)
+    dut.hold_rd_i.value = 0
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0xC0, OK)], records
+    assert await log_count(env) == 0
+
+    # ENABLE cleared and left clear
+    dut.hold_rd_i.value = 1
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = DESC_BASE[1] + 64
+    await env.post(1, [job(1)])
+    await wait_fetch_pending(env, 1)
+    await ClockCycles(dut.clk_i, 10)
+    dut.inject_rd_error_i.value = 0
+    await env.write(ctrl, 0)
+    dut.hold_rd_i.value = 0
+    await check_quiet_ring(env, 1, cons=1, prod=1, next_seq=1)
+    assert await log_count(env) == 0
+    await env.write(ctrl, ENABLE)
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(1, 0xC1, OK)], records
+
+    # abort with the read waiting, which ends only after the last beat
+    dut.hold_rd_i.value = 1
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = DESC_BASE[1] + 128
+    await env.post(1, [job(2)])
+    await wait_fetch_pending(env, 1)
+    await ClockCycles(dut.clk_i, 10)
+    dut.inject_rd_error_i.value = 0
+    await env.write(ctrl, ENABLE | H["GSK_RING_CTRL_ABORT_MASK"])
+    await ClockCycles(dut.clk_i, 50)
+    assert await env.read(ctrl) & H["GSK_RING_CTRL_ABORT_MASK"]
+    assert await ring_status(env, 1) & FETCH_PENDING
+    dut.hold_rd_i.value = 0
+    for _ in range(100):
+        if await env.read(ctrl) == 0:
+            break
+    assert await env.read(ctrl) == 0
+    status = await ring_status(env, 1)
+    assert status == H["GSK_RING_STATUS_ABORTED_MASK"], f"RING_STATUS {status:#x}"
+    await check_quiet_ring(env, 1, cons=2, prod=2, next_seq=2)
+    assert await log_count(env) == 0
+    await env.write(ctrl, ENABLE)
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(2, 0xC2, OK)], records
+    assert await log_count(env) == 0
+
+
+@cocotb.test()
+async def discard_on_fatal_stop(dut):
+    """A fatal stop clears ENABLE with a descriptor read waiting: the read is discarded and
+    the log holds only JOB_WRITE_ERROR."""
+    env = HostEnv(dut, seed=64)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    env.sched.auto_reply = False
+    await env.post(0, [decode_descriptor(tag=0xD0, cands=[(0, 2)])])
+    while not env.sched.held:
+        await RisingEdge(dut.clk_i)
+
+    dut.hold_rd_i.value = 1
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = DESC_BASE[0] + 64
+    await env.post(0, [decode_descriptor(tag=0xD1, cands=[(0, 2)],
+                                         result_addr=RESULT_BASE + 0x1000)])
+    await wait_fetch_pending(env, 0)
+    await ClockCycles(dut.clk_i, 10)
+    dut.inject_rd_error_i.value = 0
+    dut.inject_wr_error_i.value = 1
+    dut.inject_wr_addr_i.value = CPL_BASE[0]
+    env.sched.reply_job(env.sched.held.pop())
+    for _ in range(200):
+        if await ring_status(env, 0) & H["GSK_RING_STATUS_FATAL_MASK"]:
+            break
+    status = await ring_status(env, 0)
+    assert status & H["GSK_RING_STATUS_FATAL_MASK"] and status & FETCH_PENDING, f"{status:#x}"
+    dut.inject_wr_error_i.value = 0
+    dut.hold_rd_i.value = 0
+    for _ in range(100):
+        if not await ring_status(env, 0) & H["GSK_RING_STATUS_BUSY_MASK"]:
+            break
+    await check_quiet_ring(env, 0, cons=1, prod=0, next_seq=1)
+    assert await log_count(env) == 1
+    code = await env.read(H["GSK_ERRLOG_CODE"])
+    assert get(code, H["GSK_ERRLOG_CODE_CODE_MASK"]) == H["GSK_ERR_JOB_WRITE_ERROR"]
+    assert await env.read(ring_reg(0, H["GSK_RING_CTRL"])) == 0
+
+    env.sched.auto_reply = True
+    await env.write(ring_reg(0, H["GSK_RING_CTRL"]), ENABLE)
+    records = await env.wait_records(0, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(1, 0xD1, OK)], records
+
+
+@cocotb.test()
+async def fetch_pending_follows_read(dut):
+    """FETCH_PENDING reads 1 from the issue of a descriptor read to its last beat, for its own
+    ring only, and not during the candidate-table read."""
+    env = HostEnv(dut, seed=65)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    assert not await ring_status(env, 0) & FETCH_PENDING
+    assert not await ring_status(env, 1) & FETCH_PENDING
+
+    dut.hold_rd_i.value = 1
+    await env.post(0, [decode_descriptor(tag=0xE0, cands=[(0, 2)])])
+    await wait_fetch_pending(env, 0)
+    assert await ring_status(env, 0) == FETCH_PENDING
+    assert await ring_status(env, 1) == 0
+    await pass_beats(dut, 3)
+    assert await ring_status(env, 0) == FETCH_PENDING
+    await wait_last_beat(dut)
+    dut.hold_rd_i.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.hold_rd_i.value = 1
+
+    # the candidate-table read now waits, and the job is accepted
+    for _ in range(50):
+        await FallingEdge(dut.clk_i)
+        if int(dut.m_axi_rvalid.value):
+            break
+    assert int(dut.m_axi_rvalid.value), "candidate-table read not seen"
+    status = await ring_status(env, 0)
+    assert status == H["GSK_RING_STATUS_BUSY_MASK"] | in_flight_field(1), f"RING_STATUS {status:#x}"
+    dut.hold_rd_i.value = 0
+    records = await env.wait_records(0, 1)
+    assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0xE0, OK)], records
+    assert await ring_status(env, 0) == 0

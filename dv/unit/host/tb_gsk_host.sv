@@ -62,6 +62,7 @@ module tb_gsk_host #(
     input logic [39:0] inject_wr_addr_i,
     input logic        inject_rd_error_i,
     input logic [39:0] inject_rd_addr_i,
+    input logic        hold_rd_i,
 
     // decode jobs
     output logic [1:0] dec_valid_o,
@@ -218,8 +219,9 @@ module tb_gsk_host #(
   assign m_axi_arsize = 3'd4;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arvalid = ar_pending_q;
-  assign m_axi_rready = dma_req.rd_data_ready;
-  assign dma_rsp.rd_data_valid = m_axi_rvalid && read_busy_q && !ar_pending_q;
+  // Read beats wait while hold_rd_i is high, so tests can place each beat in a chosen cycle.
+  assign m_axi_rready = dma_req.rd_data_ready && !hold_rd_i;
+  assign dma_rsp.rd_data_valid = m_axi_rvalid && read_busy_q && !ar_pending_q && !hold_rd_i;
   assign dma_rsp.rd_data.data = m_axi_rdata;
   assign dma_rsp.rd_data.tag = read_tag_q;
   assign dma_rsp.rd_data.last = m_axi_rlast;

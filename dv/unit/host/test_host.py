@@ -41,11 +41,17 @@ TESTS = [
     "ring_mask_checks",
     "empty_closing_jobs",
     "force_release_by_occasion",
+    "discard_on_enable_toggle",
+    "enable_clear_at_last_beat",
+    "discarded_read_error_logs_nothing",
+    "discard_on_fatal_stop",
+    "fetch_pending_follows_read",
 ]
 
 SMALL_TESTS = ["registers_reset_and_access", "ring_fetch_decode", "illegal_fields_in_order",
                "limit_fields", "region_rings_and_overlap", "ring_mask_checks", "empty_closing_jobs",
-               "force_release_by_occasion"]
+               "force_release_by_occasion", "discard_on_enable_toggle",
+               "fetch_pending_follows_read"]
 
 
 def build(small):
