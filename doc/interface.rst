@@ -914,7 +914,9 @@ empty and holds fewer than 8 accepted jobs. A read is issued in the cycle
 the descriptor reader requests it from the DMA engine, which may be before
 its address appears on ``m_axi``. A descriptor is accepted when its 64 bytes
 have arrived while the ring is still enabled and not aborting, and ENABLE
-has read 1 in every cycle from its issue to its last beat. On acceptance
+has read 1 in every cycle from its issue to its last beat. The block sees
+the last beat a few cycles after it crosses ``m_axi``, so a write of ENABLE
+close to it has the outcome given in Where requests meet. On acceptance
 DESC_CONS advances by one and the job takes the ring's next sequence number
 (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every accepted job gets
 exactly one job record, whatever happens to it later.
@@ -2117,9 +2119,13 @@ Where requests meet
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is
        in the stream
-   * - ENABLE = 0 and the last beat of a descriptor in the same cycle
-     - the descriptor is accepted, because ENABLE still read 1 in the cycle
-       of its last beat
+   * - a write of ENABLE = 0 or of RING_CTRL.ABORT = 1 whose handshake
+       completes within three cycles of a descriptor's last beat on
+       ``m_axi``, before or after it
+     - the order is free. The descriptor is either accepted, so DESC_CONS
+       advances and the job runs once, or discarded, so its entry is read
+       again once ENABLE reads 1. A write that completes earlier discards
+       it, and a later one leaves it accepted
    * - ENABLE cleared, and possibly set again, while a descriptor read is
        outstanding
      - the descriptor is discarded when its last beat arrives, and the entry
