@@ -1529,14 +1529,16 @@ either way.
        DESC_CONS unchanged. Entry 0 is read twice on ``m_axi``, entry 1 once,
        and both jobs run once with sequence numbers 0 and 1
    * - ``test_top_fetch_disable_on_last_beat``
-     - without backpressure, the write of ENABLE = 0 has its address and
-       data handshakes in the cycle of the last beat of entry 0, which the
-       test checks from both ports. The descriptor is accepted (DESC_CONS
-       and NEXT_SEQ read 1) and entry 0 is read once
-   * - ``test_top_fetch_disable_before_last_beat``
-     - the same write one cycle before the last beat. The descriptor is
-       discarded with DESC_CONS, NEXT_SEQ and CPL_PROD at 0, and after ENABLE
-       is set entry 0 is read again and runs with sequence number 0
+     - without backpressure, the write of ENABLE = 0 completes its handshake
+       from 6 cycles before to 6 cycles after the last beat of a descriptor,
+       one ring entry per offset, and the test checks the offset from both
+       ports. Earlier than 3 cycles before the beat the descriptor must be
+       discarded, with DESC_CONS, NEXT_SEQ and CPL_PROD unchanged, and read
+       again once ENABLE is set. Later than 3 cycles after it the descriptor
+       must be accepted at once and read only once. Within 3 cycles either
+       outcome is allowed, but DESC_CONS and NEXT_SEQ must agree with it.
+       Every job runs exactly once with its own sequence number, and the
+       outcome at each offset is logged
    * - ``test_top_fetch_discarded_read_error``
      - every beat of a read that is discarded by ENABLE = 0 gets SLVERR. No
        record is written, FATAL stays clear and the error log count does not

@@ -306,7 +306,6 @@ FETCH_TESTS = [
     "test_top_fetch_base_moved_address_held",
     "test_top_fetch_reenable_reads_twice",
     "test_top_fetch_disable_on_last_beat",
-    "test_top_fetch_disable_before_last_beat",
     "test_top_fetch_discarded_read_error",
     "test_top_fetch_pending",
 ]

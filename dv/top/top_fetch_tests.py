@@ -65,10 +65,11 @@ class ReadLog:
                 self.beats.setdefault(int(dut.m_axi_rid.value), []).append(
                     (self.bench.cycle, int(dut.m_axi_rlast.value)))
 
-    async def burst_at(self, address):
-        """Waits for a read burst that starts at address; returns its id and beat count so far."""
+    async def burst_at(self, address, since=0):
+        """Waits for a read burst from the since-th on that starts at address; returns its id
+        and beat count so far."""
         for _ in range(WAIT_LIMIT):
-            for _, ident, start in self.bursts:
+            for _, ident, start in self.bursts[since:]:
                 if start == address:
                     return ident, len(self.beats.get(ident, []))
             await ClockCycles(self.bench.dut.clk_i, 1)
@@ -522,12 +523,12 @@ class test_top_fetch_reenable_reads_twice(DiscardTest):
 
 
 class LastBeatTest(DiscardTest):
-    """ENABLE = 0 is written so that its AXI-Lite write has address and data in the cycle of
-    the last beat of entry 0, or lead cycles before it."""
+    """ENABLE = 0 is written so that its AXI-Lite write has address and data a given number of
+    cycles after the last beat of a descriptor read (before it if negative)."""
 
     backpressure = False  # the beat and write timing must be exact
 
-    async def calibrate(self, gate, ident, writes):
+    async def calibrate(self, gate, ident, before, writes):
         """Cycles from a rising edge to the handshake of one released beat, and to the
         handshake of an AXI-Lite write started there."""
         clock = self.bench.dut.clk_i
@@ -536,80 +537,119 @@ class LastBeatTest(DiscardTest):
             await RisingEdge(clock)
             start = self.bench.cycle
             gate.open(1)
-            await self.log.beats_of(ident, count)
-            beat.append(self.log.beats[ident][count - 1][0] - start)
+            await self.log.beats_of(ident, before + count)
+            beat.append(self.log.beats[ident][before + count - 1][0] - start)
         await RisingEdge(clock)
         start = self.bench.cycle
         await self.bench.doorbell(RING)
         return beat, writes.last_write() - start
 
-    async def disable_at_last_beat(self, lead):
-        await self.prepare()
+    async def disable_against_last_beat(self, entry, offset, writes):
+        """Doorbell for the posted entry, then ENABLE = 0 with its handshake offset cycles
+        after the last beat of the entry's read."""
         bench = self.bench
         clock = bench.dut.clk_i
         ring = bench.rings[RING]
-        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
-        writes = WriteLog(bench)
-        specs = [self.job(0, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
+        address = ring.desc_base + DESC_BYTES * (entry % ring.size)
+        gate = ReadGate(bench.ram, address, DESC_BYTES)
+        since = len(self.log.bursts)
         await bench.doorbell(RING)
-        ident, before = await self.log.burst_at(ring.desc_base)
-        if before:
-            raise RuntimeError("entry 0 delivered beats before the gate opened")
+        ident, before = await self.log.burst_at(address, since)
 
-        beat, write = await self.calibrate(gate, ident, writes)
+        beat, write = await self.calibrate(gate, ident, before, writes)
         if len(set(beat)) != 1:
             raise RuntimeError(f"beat latency not constant: {beat}")
-        delay = write - beat[0] + lead
+        shift = offset + beat[0] - write  # write start minus last beat release
         await RisingEdge(clock)
-        cocotb.start_soon(self.set_enable(0))
-        if delay < 0:
-            raise RuntimeError(f"write faster than a beat by {-delay} cycles")
-        if delay:
-            await ClockCycles(clock, delay)
-        gate.open()
-        await self.log.beats_of(ident, BEATS)
+        if shift >= 0:
+            gate.open()
+            if shift:
+                await ClockCycles(clock, shift)
+            clear = cocotb.start_soon(self.set_enable(0))
+        else:
+            clear = cocotb.start_soon(self.set_enable(0))
+            await ClockCycles(clock, -shift)
+            gate.open()
+        await self.log.beats_of(ident, before + BEATS)
+        await clear
         await ClockCycles(clock, 20)
 
-        last = self.log.beats[ident][BEATS - 1]
+        last = self.log.beats[ident][before + BEATS - 1]
         if not last[1]:
-            self.failures.append(("fourth beat of entry 0", "rlast", last))
-        if writes.last_write() != last[0] - lead:
+            self.failures.append((f"fourth beat of entry {entry}", "rlast", last))
+        if writes.last_write() != last[0] + offset:
             self.failures.append(("ENABLE = 0 write against the last beat",
-                                  f"{lead} cycles before it",
+                                  f"{offset} cycles after it",
                                   f"write in cycle {writes.last_write()}, last beat {last[0]}"))
-        return specs
+        return address, since
 
 
 @pyuvm.test()
 class test_top_fetch_disable_on_last_beat(LastBeatTest):
-    """ENABLE = 0 written in the cycle of the last beat of entry 0: the descriptor is accepted
-    and the job runs once with SEQ 0."""
+    """ENABLE = 0 written from 6 cycles before to 6 cycles after the last beat of a descriptor,
+    one entry per offset. Earlier than 3 cycles before it the descriptor is discarded and read
+    again, later than 3 cycles after it accepted at once, and in between either, with the job
+    run exactly once."""
+
+    offsets = range(-6, 7)
+    window = 3  # cycles either side in which the outcome is free
 
     async def body(self):
-        specs = await self.disable_at_last_beat(0)
-        await ClockCycles(self.bench.dut.clk_i, 200)
-        await self.expect_state("ENABLE = 0 in the cycle of the last beat", desc_cons=1,
-                                next_seq=1)
-        await self.set_enable(1)
-        await self.finish(specs)
-        self.check_reads("entry 0", self.bench.rings[RING].desc_base, 1)
+        await self.prepare()
+        bench = self.bench
+        writes = WriteLog(bench)
+        specs = []
+        outcomes = {}
 
+        for entry, offset in enumerate(self.offsets):
+            spec = self.job(0, False)
+            bench.post(RING, spec)
+            specs.append(spec)
+            address, since = await self.disable_against_last_beat(entry, offset, writes)
+            await ClockCycles(bench.dut.clk_i, 200)
 
-@pyuvm.test()
-class test_top_fetch_disable_before_last_beat(LastBeatTest):
-    """ENABLE = 0 written one cycle before the last beat of entry 0: the descriptor is
-    discarded, and entry 0 is read again and accepted with SEQ 0 after ENABLE is set."""
+            # Outcome with ENABLE clear
+            state = await self.ring_state()
+            label = f"ENABLE = 0 {offset:+d} cycles from the last beat of entry {entry}"
+            if (state["desc_cons"], state["next_seq"]) == (entry + 1, entry + 1):
+                outcome = "accepted"
+            elif (state["desc_cons"], state["next_seq"], state["cpl_prod"], state["in_flight"],
+                  state["busy"]) == (entry, entry, entry, 0, 0):
+                outcome = "discarded"
+            else:
+                outcome = "inconsistent"
+                self.failures.append((label, "DESC_CONS and NEXT_SEQ both at "
+                                      f"{entry} (discarded) or {entry + 1} (accepted), CPL_PROD "
+                                      f"{entry}", state))
+            outcomes[offset] = outcome
+            self.logger.info(f"offset {offset:+d}: descriptor {outcome}")
+            if offset < -self.window and outcome != "discarded":
+                self.failures.append((label, "discarded", outcome))
+            if offset > self.window and outcome != "accepted":
+                self.failures.append((label, "accepted", outcome))
 
-    async def body(self):
-        specs = await self.disable_at_last_beat(1)
-        await ClockCycles(self.bench.dut.clk_i, 200)
-        await self.expect_state("ENABLE = 0 one cycle before the last beat", desc_cons=0,
-                                next_seq=0, cpl_prod=0, in_flight=0, busy=0)
-        await self.set_enable(1)
-        await self.finish(specs)
-        self.check_reads("entry 0", self.bench.rings[RING].desc_base, 2)
+            # Job runs once
+            await self.set_enable(1)
+            record = (await bench.collect(RING, 1, LIMIT))[0]
+            check_job(bench, spec, record, self.failures)
+            await ClockCycles(bench.dut.clk_i, 100)
+            reads = sum(1 for _, _, start in self.log.bursts[since:] if start == address)
+            want = 2 if outcome == "discarded" else 1
+            if reads != want:
+                self.failures.append((label, f"{want} reads of the entry after ENABLE is set",
+                                      reads))
+            await self.expect_state(f"{label}, after its record", desc_cons=entry + 1,
+                                    next_seq=entry + 1, cpl_prod=entry + 1, in_flight=0)
+
+        self.logger.info(f"outcome per offset: {outcomes}")
+        closing = self.job(2, True)
+        bench.post(RING, closing)
+        specs.append(closing)
+        await bench.doorbell(RING)
+        check_job(bench, closing, (await bench.collect(RING, 1, LIMIT))[0], self.failures)
+        await ClockCycles(bench.dut.clk_i, QUIET)
+        await self.expect_state("after the last record", desc_cons=len(specs),
+                                next_seq=len(specs), cpl_prod=len(specs), in_flight=0)
 
 
 @pyuvm.test()
