@@ -1174,12 +1174,13 @@ RTL for it was written (rows S1 to S9 below).
        name another region's slot.
      - serious
      - Every CCE of an illegal region is malformed whatever its tag. The
-       ingest calls a CCE whose slot lies past the buffer end malformed, but
-       not yet another CCE of such a region, nor a CCE of a region illegal
-       only by DURATION, SHIFT_INDEX or its interleaver fields (known
-       issues).
-     - top ``test_top_region_past_end`` and ``test_top_region_bad_duration``
-       (expected failures), ``test_top_region_beyond_end``, model
+       host registers the full legality of each region, and the ingest gives
+       an illegal region an empty slot range, one cycle after OVERLAP
+       follows the write (Occasions).
+     - top ``test_top_region_past_end``, ``test_top_region_bad_duration``
+       and ``test_top_region_beyond_end``, ingest
+       ``illegal_region_any_tag``, ``past_end_region_malformed`` and
+       ``legal_flag_from_its_cycle``, model
        ``test_cces_of_an_illegal_region_are_malformed_whatever_their_tag``
    * - R2
      - Region 0 with valid slots 0 to 7 and no job is moved to slot 64, and
@@ -1301,6 +1302,188 @@ RTL for it was written (rows S1 to S9 below).
      - The microarchitecture note still named only overlapping regions and
        indices out of range as malformed.
      - minor
-     - The note describes the ingest as built. The difference is R1's
-       known issue.
+     - The note describes the ingest as built, with the legality flag of
+       R1.
      - none (text)
+
+Review of the discarded descriptor read
+---------------------------------------
+
+Software that clears ENABLE, moves DESC_CONS and sets ENABLE again while a
+descriptor read is outstanding had the old entry accepted under the new
+index, and the entry it moved to was never run. The specification now
+discards such a read (Rings, Normal operation). The change was written first
+and read, from the requirements and the specification only, by a reviewer
+who had no part in it, before its RTL was written. Every row below was fixed
+in the specification before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - F1
+     - The read is requested while all read IDs are busy or ``arready`` is
+       low, ENABLE is cleared, DESC_CONS moved and ENABLE set before the
+       address handshake. Counted from the handshake, ENABLE read 1 all the
+       time, so the old entry was accepted under the new index again.
+     - serious
+     - A read is issued when the descriptor reader requests it from the DMA
+       engine, and is outstanding from then. An issued read is never
+       withdrawn, so it still completes on ``m_axi`` and is discarded.
+     - top ``test_top_fetch_cons_moved_address_held``,
+       ``test_top_fetch_base_moved_address_held``, host
+       ``discard_on_enable_toggle``
+   * - F2
+     - The row of Where requests meet on ENABLE = 0 and a last beat in the
+       same cycle accepted a descriptor whose ENABLE had been cleared and set
+       again earlier in its read.
+     - minor
+     - A second row covers ENABLE cleared while a read is outstanding. The
+       row of the last beat leaves the outcome free for a write within three
+       cycles of the last beat on ``m_axi``, because the block sees the beat
+       some cycles after the port. That window was set when the first
+       top-level test of the cycle found the descriptor discarded.
+     - top ``test_top_fetch_disable_on_last_beat`` (a sweep of the write
+       from 6 cycles before to 6 after the last beat),
+       ``test_top_fetch_reenable_reads_twice``, host
+       ``enable_clear_at_last_beat``
+   * - F3
+     - The new text let software move DESC_CONS while ENABLE is clear, but
+       the register takes the write only while BUSY is clear too.
+     - minor
+     - The text says DESC_CONS moves once BUSY reads 0 as well.
+     - top ``test_top_fetch_cons_moved_reenabled``
+   * - F4
+     - After an abort of a ring with no accepted job, or a fatal stop, with
+       a read outstanding, the text did not say whether the next read may go
+       out before the old one ends.
+     - minor
+     - The discard and the wait hold for every way ENABLE clears.
+     - host ``discard_on_fatal_stop`` and the abort case of
+       ``discarded_read_error_logs_nothing``
+   * - F5
+     - Whether the other ring may be read while a discarded read is
+       outstanding was open, so two designs would differ at ``m_axi``.
+     - to check
+     - The descriptor reader stays with a discarded read to its last beat,
+       so neither ring is read meanwhile.
+     - top ``test_top_fetch_pending``
+   * - F6
+     - An error response on a discarded read was not covered. Software could
+       see a DESC_READ_ERROR entry for a read it had withdrawn.
+     - minor
+     - A discarded read writes no record and logs nothing, whatever its
+       responses.
+     - top ``test_top_fetch_discarded_read_error``, host
+       ``discarded_read_error_logs_nothing``
+   * - F7
+     - Nothing showed a discarded read that was still outstanding, so
+       software could move DESC_BASE and unmap the old ring while the block
+       still read it.
+     - to check
+     - RING_STATUS.FETCH_PENDING reads 1 while a read of the ring is
+       outstanding, and software keeps the old entries readable until it
+       reads 0.
+     - top ``test_top_fetch_pending``, host ``fetch_pending_follows_read``
+
+Review of a CRC gate at the weakest tail bit
+--------------------------------------------
+
+The floor of the recommended setting comes from the hard kill of the
+transmitted path at the least reliable CRC bit of the tail (p_8 at leaf 240
+of 256 at AL2, leaf 496 of 512 at AL4 and AL8). We proposed that this one
+bit take the gate as the bits before the tail do. Here the weakest tail bit
+is the tail bit whose position comes first in the reliability sequence
+restricted to N, which the planner would mark in the plan. A reviewer who had
+no part in the proposal read it with the requirements and the
+specifications, and checked its claims in the model. The proposal was not
+adopted, because of T1 and T10, and no RTL was written for it. The model
+study itself (a default-off option of the decoder model and its script) was
+not kept in the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - T1
+     - AL1, A = 40 (N = 128, weakest tail bit p_13 in a REP node), one
+       RNTI, 1,000 noise-only candidates: the false-detection estimate is
+       2.46 times that of GATE_FACTOR 0 at L = 2 and 1.94 at L = 4, above
+       the factor of 2 that the architecture allows. The study had run AL4
+       only, where the highest cell was 1.93 (L = 2, A = 140).
+     - serious
+     - Not adopted. A halved gate at that bit gave 2.05 at AL1, L = 2.
+     - model study of the proposal, AL1 and AL4 false-detection cells
+   * - T2
+     - The proposal bounded the tail gate alone by 2, but the limit is on
+       the whole gate against gate 0, and the gate before the tail already
+       costs up to 1.65 at AL1, so the bound allowed 3.3.
+     - serious (text)
+     - Not adopted. Only the measured ratio of the whole gate counts.
+     - as T1
+   * - T3
+     - Two gated tail bits with one flip a path let a noise path pass both
+       bits with chance 3/4, so the tail alone can reach a factor of 3.
+     - minor
+     - Not adopted.
+     - as T1
+   * - T4
+     - The second gate register was to be loaded from the product before
+       the zeroing at L = 1 and with the limit off, and before the clamp at
+       127, so L = 1 would not have been SC.
+     - minor
+     - Not adopted. A later proposal loads it from the gate value.
+     - none
+   * - T5
+     - The planner's second walk takes up to 8 groups of 16 over the
+       sequence restricted to N (15 over the whole table), against the 5 the
+       proposal gave. The target code needs one.
+     - minor
+     - Not adopted.
+     - scan of all 1,178 decode codes in the model
+   * - T6
+     - The termination index of a task can stay at the same leaf or land
+       on a rate-0 leaf, and result values change, against the proposal's
+       claim that the records do not change.
+     - minor (text)
+     - Not adopted.
+     - none
+   * - T7
+     - Bit 17 of word 3 is set as a reserved bit by
+       ``test_top_limit_word3_ends`` and by the host tests of word 3, which
+       would turn the gate on.
+     - minor
+     - Not adopted.
+     - none
+   * - T8
+     - With the tail gate, wrong paths of a signal frame have one CRC bit
+       fewer to match, and the floor part does not count wrong payloads on
+       their own.
+     - to check
+     - Not adopted.
+     - none
+   * - T9
+     - The four-RNTI check of the study multiplied each branch by its RNTI
+       count, so it could not fail.
+     - minor
+     - Not presented as a check.
+     - none
+   * - T10
+     - AL4 at -3.25 dB, the first 5,000 frames: the recommended setting
+       loses 19, the gate at the weakest bit 8, while the floating-point
+       decoder 0.3 dB lower loses 6 in 10,000. Seven of the 18 frames killed
+       at p_8 have the transmitted path's abs(lambda) at 9 to 21, at or
+       above the gate, so no gate within the factor of 2 recovers them.
+     - serious
+     - Not adopted. The floor stays a listed finding (known issues).
+     - model study of the proposal, AL4 floor sample
