@@ -158,14 +158,22 @@ netlist. `make synth` does this for the large build, and
 `make synth GSK_SYN_BUILD=small` for the small one. We ran the three steps of
 the small build one by one (`make -C syn core`, `netlist` and `sta` with
 `GSK_SYN_BUILD=small`). The tree column gives the commit each row was
-measured on. The latest runs took the cores at d21233b and the tops at
-78244ec (small) and 991d184 and 03ebdfe (large), while the RTL was still
-changing. The core RTL is the same from d21233b to 03ebdfe. The large
-`gsk_top` has not been timed linked with its cores since f46f7ed, because
-the linked timing takes 10.5 GB, which the machine did not have free.
+measured on. The latest runs took both cores at 953d164 and the tops at
+4ce2a19, which has the scheduler and ingest changes below but not the
+discarded descriptor read of the host, synthesized on its own at a42523f.
+The core RTL is the same from 953d164 to this tree. The large `gsk_top`
+was timed linked with both its cores for the first time since f46f7ed.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
+| `gsk_top` with the small core linked | small | 527,313 | 59,703 | +30.4 ps | top 4ce2a19, core 953d164 |
+| `gsk_top` with both large cores linked | large | 2,986,132 | 247,256 | +27.4 ps | top 4ce2a19, core 953d164 |
+| `gsk_core` | large | 1,312,735 | 101,937 | +133.4 ps | 953d164 |
+| `gsk_core` | small | 265,904 | 26,872 | +128.6 ps | 953d164 |
+| `gsk_sched` | large | | | +164.7 ps, +234.6 ps between flops | d6adf1f |
+| `gsk_host` | large | 38,985 | 6,536 | +216.6 ps | a42523f |
+| `gsk_llr_ingest` | large | 9,597 | 1,485 | +90.5 ps | d2275f7 |
+| `gsk_cand_buf` | large | 14,941 | 2,433 | +52.0 ps | d2275f7 |
 | `gsk_top` with the small core linked | small | 532,607 | 59,667 | -68.4 ps | top 78244ec, core d21233b |
 | `gsk_core` | large | 1,315,222 | 101,948 | +166.3 ps | d21233b |
 | `gsk_core` | small | 265,805 | 26,882 | +117.4 ps | d21233b |
@@ -202,10 +210,10 @@ core took 32 minutes where it had taken 12.
 
 | run | large | small |
 |---|---|---|
-| `gsk_core` synthesis | 2 h 12 min, 4.4 GB, 95 min of CPU (d21233b, at a load of 20 to 30) | 35 min, 0.9 GB (d21233b) |
-| timing of `gsk_core` alone | 4 min, 5.1 GB (d21233b) | 2 min, 1.1 GB (d21233b) |
-| `gsk_top` synthesis without the cores | 31 min, 2.8 GB (03ebdfe) | 39 min, 2.5 GB (78244ec) |
-| timing of the linked netlists | 5 min, 10.5 GB (f46f7ed) | 2 min, 2.2 GB (78244ec) |
+| `gsk_core` synthesis | 2 h 13 min, 4.3 GB (953d164, at a load of 15 to 25) | 24 min, 0.9 GB (953d164) |
+| timing of `gsk_core` alone | 4 min, 5.1 GB (953d164) | 2 min, 1.2 GB (953d164) |
+| `gsk_top` synthesis without the cores | 31 min, 2.9 GB (4ce2a19) | 23 min, 2.5 GB (4ce2a19) |
+| timing of the linked netlists | 8 min, 11.5 GB (4ce2a19) | 2 min, 2.2 GB (4ce2a19) |
 | timing of `gsk_top` with the cores as black boxes | 1 min, 1.6 GB | |
 | `gsk_sched` synthesis | 4 min, 0.2 GB | |
 | `gsk_rate_recovery` synthesis | 10 min, 0.3 GB | |
@@ -235,28 +243,33 @@ worst path of its unit run (`u_stage/copy_row_q` to `u_stage/group_sum_q`,
 +186.4 ps). In both small runs the worst path goes from the sequencer's node
 size to the sequencer's state (+102.2 ps).
 
-The small `gsk_top` at 78244ec fails on 77 endpoints. Seventy-six are in
+The small `gsk_top` at 78244ec failed on 77 endpoints. Seventy-six were in
 the scheduler's candidate table (`u_sched.u_cands`), reached from a job's
 active flag (`u_sched.u_jobs/job_active_o`) through a candidate-table
-look-up, the job cursors and the allocation in one cycle (-68.4 ps at
-`has_rec_q[3]`). The job cursors changed with the release across both rings
-after 78880e5, which met these paths. The other is the stream's `tready`,
-which the ingest's first-beat check now decides from `tuser` in the same
-cycle (-22.6 ps from `s_axis_llr_tuser[8]`, with a third of the period on
-each side of the port). The ingest alone met that path by +31.5 ps
-(`make -C syn synth GSK_SYN_TOP=gsk_llr_ingest`, 3140254). Neither is fixed.
+look-up, the job cursors and the allocation in one cycle (-68.4 ps), and the
+large `gsk_top` without its cores missed by 110.3 ps on the same path at
+03ebdfe. The job cursors now register the allocation and pick the free entry
+themselves, each job keeps registered occasion flags, and the CCE check forms
+every job's slot index beside its pick (Scheduler timing in the
+microarchitecture note). No cycle at the scheduler's ports moved, and the
+top-level latency and busy fraction are unchanged (829 and 930 cycles, 0.984
+and 1.000). The scheduler alone went from -261.5 to +164.7 ps
+(`make -C syn synth GSK_SYN_TOP=gsk_sched`), and its parts `gsk_sched_jobs`
+from -606.3 to +76.6 ps and `gsk_sched_cands` from +235.6 to +47.7 ps with
+a third of the period on each port, which leaves those two thin for layout.
+The other failing endpoint was the stream's `tready`, decided from `tuser`
+in the same cycle (-22.6 ps from `s_axis_llr_tuser[8]`). The ingest now
+compares each region's mark with the CCE index side by side and selects
+the result by region, and the unit run went from +31.5 to +90.5 ps.
+At 4ce2a19 both `gsk_top` builds meet 575 MHz linked with their cores. The
+stream's `tready` is the worst path of each (+30.4 ps small from
+`s_axis_llr_tuser[5]`, +27.4 ps large from `s_axis_llr_tuser[4]`, a third
+of the period on each side of the port), and the core's sequencer to node
+unit is the worst path between flops (+133.4 ps large).
 
 The large `gsk_top` without its cores failed at 78880e5 on the host fetch's
-descriptor check, from the ring select (`u_host.u_fetch/ring_q`) through the
-field checks into `max_a_q` (-59.0 ps). The fetch now keeps its own copy of
-the descriptor words for the reader, so the check reads no ring select, and
-at 991d184 those endpoints have +533.0 ps and the worst path (+77.5 ps) runs
-from `u_sched.u_jobs/job_active_o` into `u_sched.u_cands`. The run at
-03ebdfe, which has the ingest change but not the fetch fix, fails on 165
-endpoints: 154 in the scheduler on that same path, now at -110.3 ps, and 11
-on the old fetch path (-38.0 ps). The scheduler path met in one synthesis
-and missed by 110.3 ps in the next, with the same scheduler RTL, so it is
-fixed only by taking logic off it in the RTL.
+descriptor check (-59.0 ps), which now reads the fetch's own copy of the
+descriptor words (+533.0 ps on those endpoints at 991d184).
 
 The large core by submodule at d21233b, from the Yosys statistics of its
 hierarchical netlist (modules under 1,000 gates are counted in their parent):
@@ -376,6 +389,10 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_host` | large | 42,136, after global route | 5,642 | +39.2 setup after global route (WC) | not reached | 283 to 329 / not recorded | 0 at 10 % of the first pass | not reached | about 100 min when stopped | 4.2 GB | stopped in detailed routing (first run) | 991d184 |
 | `gsk_path_ctrl` | reduced | 15,925, after global route | 2,118.5 | +1.8 setup, +25.7 hold after global route (worst corner) | not reached | not recorded | 1,702 left at 70 % of the second pass | not reached | about 160 min when stopped | 4.84 GB | stopped in detailed routing (first run) | d21233b |
 | `gsk_step_engine` | reduced | 22,726, after the clock tree | 2,939.0 | +16.7 setup, +25.0 hold after the clock tree | not reached | not recorded | not reached | not reached | about 39 min when stopped | 0.64 GB | stopped in global routing (first run) | d21233b |
+| `gsk_path_ctrl` | reduced | 15,997 | 2,115.9 | +32.7 / +51.4 | +295.4 / +22.6 | 152 to 190 / 86 to 109 | 0 | 0 | 159.0 min | 4.93 GB | pass (second run) | 953d164 |
+| `gsk_enc_rm` | reduced | 13,213 | 1,417.5 | +130.0 / +61.9 | +394.0 / +23.5 | 118 to 147 / 68 to 88 | 0 | 0 | 157.7 min | 4.05 GB | pass (first run) | 953d164 |
+| `gsk_host` | large | after global route | | +15.4 setup after global route (WC), +57.4 after the clock tree | not reached | not recorded | 1,983 at 30 % of the first pass | not reached | about 154 min when stopped | 4.5 GB | stopped in detailed routing (second run) | 953d164 |
+| `gsk_step_engine` | reduced | after global route | | +0.4 setup after global route (WC), +16.7 after the clock tree | not reached | not recorded | 5,152 after the first pass | not reached | about 143 min when stopped | 6.5 GB | stopped in detailed routing (second run) | 953d164 |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -440,14 +457,26 @@ enable now reads the abort (+311.4 ps, `make -C syn synth
 GSK_SYN_TOP=gsk_enc_rm GSK_SYN_BUILD=reduced`), and `gsk_enc_front`
 synthesizes at +222.1 ps (d21233b). Neither has been laid out.
 
+The second runs of `gsk_path_ctrl`, `gsk_host` and `gsk_step_engine` and
+the first of `gsk_enc_rm` ran side by side at 953d164, on two threads each,
+beside the core syntheses and the tests at a load of 15 to 25. The path
+controller passed with +32.7 ps, its registered limit-step flag having taken
+the tightest path off `pass_ready_o` (+2.5 ps after global routing). The
+rate matcher passed. `gsk_host` and `gsk_step_engine` were stopped in their
+first detailed-routing pass to free memory, when the machine had none left
+and the system had already killed a gate-level build. Both had met setup
+after global routing with little to spare (+15.4 and +0.4 ps), so their
+second runs leave them without final figures, and the host's fetch has
+changed since (the discarded read, +216.6 ps in its own synthesis).
+
 Not laid out to the end yet, with the command for each: `make
 pnr-gsk_cand_buf` (second run, which takes two threads to stay within
-memory), `make pnr-gsk_host`, `make pnr-gsk_sched_dispatch`, `make
-pnr-gsk_sched_cands`, `make pnr-gsk_sched_jobs`, `make pnr-gsk_enc_rm`,
-`make pnr-gsk_path_ctrl`, `make pnr-gsk_enc_front` and `make
-pnr-gsk_step_engine`. `make pnr` runs them all. On a machine shared with
-other work, a unit of 15,000 to 40,000 cells took about two hours to reach
-detailed routing on two threads.
+memory), `make pnr-gsk_host` and `make pnr-gsk_step_engine` (third runs),
+`make pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands` and `make
+pnr-gsk_sched_jobs` (second runs, after the scheduler's timing change) and
+`make pnr-gsk_enc_front` (never laid out). `make pnr` runs them all. On a
+machine shared with other work, a unit of 15,000 to 40,000 cells took two
+to three hours on two threads.
 
 ### Gate-level checks
 
@@ -456,21 +485,23 @@ synthesis (`build/gl`) and runs the cocotb tests of `dv/gl` on it. The
 small `gsk_top` (525,793 cells) is too large to simulate at gate level here,
 while the reduced one has 266,069 cells with its core. The top keeps the
 core as a black box, so the core is synthesized in its own run and both
-netlists are simulated together. At 16bb41c the core took 6.5 minutes and
-the top 56 minutes with a peak of 2.4 GB, beside other work. At the slow
-corner before placement the reduced build misses 575 MHz by 137.8 ps, on
-seven endpoints of rate recovery's output order (`emit_index_q`,
-`symbol_q`), and the reduced build is not a product build. The fakeram
+netlists are simulated together. At 953d164 the core took 10 minutes
+(0.3 GB) and the top 27 minutes (2.4 GB), beside other work, and the two
+netlists linked have 265,084 cells and 34,709 flops. At the slow corner
+before placement they meet 575 MHz with +109.0 ps, on the path from
+`s_axis_llr_tuser[2]` to `s_axis_llr_tready` with a third of the period on
+each side, and +143.9 ps between flops (`u_sched.u_jobs/job_active_o[0]` to
+`u_sched.u_cands/closed_q[1]`). The reduced build is not a product build. The fakeram
 macros have behavioural models in `dv/gl` (`fakeram_256x128`,
 `fakeregfile_128x64`, the two that the reduced build uses), which spoil
 their contents when an enable or address is unknown.
 
-| test | simulator | what it checks | result |
-|---|---|---|---|
-| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass |
-| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass |
-| `test_gl_decode` | Icarus, netlist from X | same | pass |
-| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (550 cycles checked, 16 CCEs taken) | pass |
+| test | simulator | what it checks | result at 953d164 | last pass |
+|---|---|---|---|---|
+| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass (7 min) | 953d164 |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | not run: the system killed the Verilator build at 4.8 GB, out of memory, after 52 minutes | netlists of 16bb41c |
+| `test_gl_decode` | Icarus, netlist from X | same | pass (11 min, 2.8 GB) | 953d164 |
+| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (553 cycles checked, 16 CCEs taken) | pass (6 min) | 953d164 |
 
 `test_gl_decode` reuses the top-level bench of `dv/top`: it brings the block
 up, reads BUILD0 and BUILD1 against the reduced configuration, and decodes
@@ -496,13 +527,9 @@ The models now test each input on its own. Behind it, `m_axi_awvalid` turned
 unknown from bit 15 of a penalty sum in `gsk_node_unit`, which the RTL
 overwrites at the first write of a node but the netlist keeps through two
 gates that cancel. The sums are now reset (e4eb77d). Both Icarus runs passed
-at 130504f, in 7.4 and 6.7 minutes, with the top netlist of 16bb41c and the
-core netlist of e4eb77d. The top netlist does not change with that commit,
-because it keeps the core as a black box, but `make gl` will synthesize it
-again, since its sources are newer. After the reset the core and datapath
-unit tests passed on both builds at e4eb77d (48 passed, 8 expected
-failures, `pytest -n 2 dv/unit/core dv/unit/datapath`). The top-level tests
-and `test_gl_decode` on the RTL were not run again.
+again on the netlists of 953d164, where the tree's RTL changes after it (the
+scheduler's task choice, the legality flag of the regions and the discarded
+descriptor read) have not been simulated at gate level.
 
 In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
 from models in `dv/gl`, and every other cell from the platform. Verilator
@@ -512,7 +539,8 @@ of the old one, and `test_gl_decode` on the netlist ended after 300 cycles
 with an LLR error on the candidate, where the RTL detects it. Icarus keeps
 the platform's models, as the check from X asks. With the flop models the
 netlist detects the candidate with the model's records and ends at the same
-simulated time as the RTL (1,735 ns). With the macro models of 38d8b05 and
+simulated time as the RTL (1,735 ns at 16bb41c, where the RTL and the Icarus
+run of 953d164 end at 1,739 ns). With the macro models of 38d8b05 and
 the netlists of 16bb41c, that build and run passed in 54 minutes with a peak
 of 5.1 GB, with `GSK_CXX_OPT=-O0 GSK_BUILD_JOBS=2` on the shared machine
 (`make gl` compiles at -O1 with two jobs unless these are set).
@@ -543,16 +571,16 @@ half the CPU time in minutes, which puts this one near 76 minutes.
 
 This tree is not release 1.0. These stand between it and the release:
 
-- the BLER floor of the recommended setting at AL2, AL4 and AL8, a serious
-  finding of the rule, and the floor part of `make bler` not yet run to the
-  end at AL8 and AL16, nor its noise part at L=4 (known issues);
-- design review R1: the CCEs of a region illegal only by DURATION,
-  SHIFT_INDEX or its interleaver fields are held off until FORCE instead of
-  being taken as malformed (known issues);
-- timing at 575 MHz before placement, which the scheduler's job-to-candidate
-  path and the stream's `tready` miss (Synthesis), and the large `gsk_top`
-  linked with its cores, which has not been timed on this tree;
-- the layout runs, most of which have not passed `make pnr` (Layout).
+- the BLER floor of the recommended setting at AL2, AL4, AL8 and AL16, a
+  serious finding of the rule, for which two rules have been tried
+  (known issues);
+- the layout runs of `gsk_cand_buf`, `gsk_host`, `gsk_step_engine`,
+  `gsk_enc_front` and the scheduler's three parts, which have not passed
+  `make pnr` (Layout);
+- the error log's missing entries for descriptor and candidate-table read
+  errors (known issues);
+- `test_gl_decode` on the netlist in Verilator, which has not run on a
+  current netlist (Gate-level checks).
 
 The noise-only cycle target and the BLER gap target are missed and stay
 listed with their best figures, which a release allows.
@@ -580,33 +608,42 @@ listed with their best figures, which a release allows.
 - The recommended setting has a BLER floor, a serious finding of the rule.
   The floor part of `make bler` (10,000 frames a point, fixed point against
   floating point 0.3 dB lower) finds none at AL1 and these points above the
-  floating-point BLER at AL2 and AL4 (frame errors, fixed against float):
+  floating-point BLER at AL2, AL4 and AL8 (frame errors, fixed against
+  float):
 
   | level | Es/N0 (dB) | errors | tree |
   |---|---|---|---|
   | AL2 | 0.0 / 1.0 / 1.5 | 18 / 12, 3 / 0, 2 / 0 | 203578d |
   | AL4 | -3.75 / -3.25 / -2.75 / -2.25 / -1.75 | 77 / 48, 29 / 6, 17 / 1, 6 / 0, 2 / 0 | 5817b23 |
-  | AL8 | -7.25 / -6.75 | 214 / 198, 78 / 30 | 5817b23 |
+  | AL8 | -7.25 / -6.75 / -6.25 / -5.75 | 214 / 198, 78 / 30, 30 / 8, 13 / 0 | 5817b23 |
+  | AL8 | -5.25 / -4.75 / -4.25 | 4 / 0, 2 / 0, 1 / 0 | 1ff48c7 |
+  | AL16 | -10.25 / -9.75 / -9.25 / -8.75 / -8.25 / -7.75 | 222 / 166, 75 / 39, 30 / 7, 10 / 1, 5 / 0, 1 / 0 | 1ff48c7 |
 
-  AL4 is below at its crossing (209 against 210) and at -1.25 dB (0 and 0).
-  The other five AL8 points and AL16 had not run when this tree was landed.
-  Of the noise part (500 candidates a condition), the 69 conditions of L=8
-  ran at 5817b23: the mean cycles of a noise-only candidate range from 0.11
+  The decoder model is the same at all three trees. AL4 is below at its
+  crossing (209 against 210) and at -1.25 dB (0 and 0). Every AL8 point is
+  above, its crossing included, and every AL16 point but the last (-7.25 dB,
+  0 and 0). With these the floor part has run at every level. Of the noise
+  part (500 candidates a condition), the 69 conditions of L=8 ran at
+  5817b23, where the mean cycles of a noise-only candidate range from 0.11
   of a full decode (AL16, A=12) to 0.94 (AL16, A=140, N=1,024, four RNTIs),
-  and the L=4 conditions and the part's summary had not finished. At AL2, 14 of the 18 frames lost
-  at 0.0 dB and every frame lost at 0.5 to 1.5 dB were lost by the kill at
-  one CRC bit after the last payload bit, p_8 (leaf 240 of 256, the least
-  reliable bit of the tail). The other four were lost by the floating-point
-  decoder at the same Es/N0 too. In each of the 23 the
-  transmitted path's hard decision there had the wrong sign and the path
-  was killed. The same frames decode with the CRC bits forked, with the
-  gate on every CRC bit, and with the floating-point decoder, and are still
-  lost with the limit off, with GATE_FACTOR 0, with wider saturation and
-  with a finer LLR scale (`run_bler.py --floor-causes`, counts at 66b7e3d).
-  AL4 and AL8 have the same weakest tail bit (leaf 496 of 512), which was
-  not traced. Taking the expected bit at a cost on a mismatch at the
-  weakest tail bits, instead of killing, would spend one bit of the CRC's
-  strength. That rule has not been specified or reviewed.
+  and the 57 of L=4, 44 at 5817b23 and the other 13 at 1ff48c7, range from
+  0.18 (AL16, A=12) to 0.85 (A=84 at AL4, AL8 and AL16). The part's
+  summary was not printed, because the part ran in pieces.
+
+  Nearly every lost frame that the floating-point decoder keeps is lost by
+  the kill at the least reliable CRC bit after the last payload bit, p_8
+  (leaf 240 of 256 at AL2, 496 of 512 at AL4 and AL8), where the
+  transmitted path's hard decision has the wrong sign
+  (`run_bler.py --floor-causes` at AL2, 66b7e3d, and a trace of AL4 and AL8
+  samples). Two rules have been tried against it. The CRC gate on every tail
+  bit removed the loss but raised the false-detection estimate 3.0 to 3.4
+  times. The gate at the weakest tail bit only, studied in the model,
+  removed the AL2 floor, but its false-detection estimate is 2.46 times that
+  of GATE_FACTOR 0 at AL1 with L=2, above the factor of 2 that the
+  architecture allows, and at AL4 it leaves frames whose decision there has
+  a magnitude at or above the gate (design review, rows T1 to T10). Neither
+  was adopted, and no rule that spends at most one CRC bit is known that
+  removes the floor.
 - The false-detection estimate is above the floating-point CA-SCL's by up
   to 2^(24-t), where t is the number of CRC bits after the last payload bit
   (21 for A up to 98, 17 above). This is the cost of killing at the
@@ -614,15 +651,6 @@ listed with their best figures, which a release allows.
   is 4.2e-7, 3.6e-6 and 3.9e-5 for A=40, 84 and 140 (AL4), against 4.8e-7,
   and four RNTIs give four times that. No false detection was counted at
   the recommended setting.
-- The specification calls every CCE of an illegal region malformed,
-  whatever its tag. The ingest does so for a region that overlaps another
-  or has CCE_COUNT 0, and for a CCE whose index is at or above CCE_COUNT or
-  whose slot lies past the buffer. It sorts by tag the other CCEs of a
-  region that runs past the buffer, and the CCEs of a region that is
-  illegal only by DURATION, SHIFT_INDEX or its interleaver fields, so a
-  current one is written and a newer one held off until FORCE (design
-  review R1, `test_top_region_past_end` and `test_top_region_bad_duration`
-  are expected failures).
 - After a region write that changes a slot range while a slot is valid, the
   ingest looks up every first beat, at one idle cycle per CCE, until no slot
   is valid and the ingest is empty. Under steady traffic of other regions
@@ -631,25 +659,22 @@ listed with their best figures, which a release allows.
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
-- Timing at 575 MHz before placement fails in the small `gsk_top` linked
-  with its core (top 78244ec, core d21233b) on 77 endpoints: the
-  scheduler's path from a job's active flag through the candidate table and
-  the job cursors into the allocation (-68.4 ps), which the release across
-  both rings lengthened, and the stream's `tready`, which the first-beat
-  check decides from `tuser` (-22.6 ps). The large `gsk_top` without its
-  cores misses by 110.3 ps on the same scheduler path at 03ebdfe, and has
-  not been timed linked with its cores since f46f7ed, nor with both the
-  host fetch fix and the ingest change. Both cores meet 575 MHz alone
-  (+166.3 ps large, +117.4 ps small, d21233b).
+- Both `gsk_top` builds meet 575 MHz before placement at 4ce2a19 by a thin
+  margin on the stream's `tready` (+30.4 ps small, +27.4 ps large), which
+  the first-beat check decides from `tuser` in the same cycle. The host's
+  discarded descriptor read came after those runs and was timed in the
+  host's own synthesis only (+216.6 ps).
 - Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
-  `gsk_sequencer`, `gsk_psum` and `gsk_node_unit` (the last five reduced)
-  pass `make pnr`. `gsk_sched_jobs` fails setup by 527.7 ps after placement
-  on paths that cross two boundaries inside `gsk_sched`, and the runs of
-  `gsk_host`, `gsk_path_ctrl`, `gsk_step_engine`, `gsk_sched_dispatch` and
-  `gsk_sched_cands` were stopped before they finished, each its first run.
-  `gsk_cand_buf` was killed at 10.5 GB in detailed routing in its first run
-  and has not been laid out again, and `gsk_enc_rm` and `gsk_enc_front`
-  have not been laid out (Layout).
+  `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl` and
+  `gsk_enc_rm` (the last seven reduced) pass `make pnr`. `gsk_host` and
+  `gsk_step_engine` were stopped in detailed routing in both their runs
+  (best figures +15.4 and +0.4 ps after global routing, at 953d164), and
+  the host has changed since. The scheduler's parts were laid out once, on
+  the RTL before its timing change (`gsk_sched_jobs` failed by 527.7 ps
+  after placement), and their port margins are now +76.6 ps
+  (`gsk_sched_jobs`) and +47.7 ps (`gsk_sched_cands`) before placement.
+  `gsk_cand_buf` was killed at 10.5 GB in its first run, and `gsk_enc_front`
+  has never been laid out (Layout).
 - From the random initial state of Verilator seed 2 the first evaluation of
   the top sees a random clock and reset, and the planner's assertion
   `within_max_nodes` fails at time 0, before any reset (`test_top_soak`
@@ -664,9 +689,6 @@ listed with their best figures, which a release allows.
   falling edge. The other tests start from states in which neither shows.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
-- The reduced configuration missed 575 MHz by 137.8 ps before placement on
-  rate recovery's output order at 16bb41c, before that path was registered
-  (da5e2a2). It has not been synthesized again since.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
   with the block. Responses that arrive after the reset are not defined by the
   specification.
@@ -676,10 +698,17 @@ listed with their best figures, which a release allows.
 - CI takes 22.3 minutes on 8 cores and 9,157 s of CPU time (38ada3e). On
   two cores it was not measured, and the CPU time puts it near 76 minutes,
   inside the 120-minute limit.
-- Coverage leaves three encoder abort arms uncovered (an abort in the cycle
-  a job is handed over, during input interleaving and while the last beats
-  are in flight), the DMA's split-burst abort at the top level, and the
-  default read arm of the fully mapped region block. The test plan lists
-  them.
+- Coverage leaves the encoder's abort in the cycle a job is handed over
+  uncovered. In `gsk_top` the host withdraws an encode job's valid in the
+  cycle its ring's abort starts, so only a unit bench of the encoder could
+  reach that arm, and none does. The default read arm of the fully mapped
+  region block cannot be entered. The top-level abort tests
+  (`dv/top/top_abort_tests.py`) reach the other arms that the last CI run
+  left uncovered (the test plan lists them).
+- The error log gets no entry for a descriptor or candidate-table read that
+  ends in an error response, although the specification gives
+  DESC_READ_ERROR an entry with the descriptor's address. The job's error
+  record is written. Only the tracker's JOB_WRITE_ERROR reaches the log.
+  This was found by reading the RTL and has no test yet.
 - The walk counter of the encoder's frozen-set walk still repeats the
   planner's, although both now share one pre-frozen function.
