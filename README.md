@@ -499,7 +499,7 @@ their contents when an enable or address is unknown.
 | test | simulator | what it checks | result at 953d164 | last pass |
 |---|---|---|---|---|
 | `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass (7 min) | 953d164 |
-| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | not run: the system killed the Verilator build at 4.8 GB, out of memory, after 52 minutes | netlists of 16bb41c |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass (31 min with the build, 5.1 GB, `GSK_CXX_OPT=-O0`), at the RTL's simulated time (1,739 ns) | 953d164 |
 | `test_gl_decode` | Icarus, netlist from X | same | pass (11 min, 2.8 GB) | 953d164 |
 | `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (553 cycles checked, 16 CCEs taken) | pass (6 min) | 953d164 |
 
@@ -527,9 +527,11 @@ The models now test each input on its own. Behind it, `m_axi_awvalid` turned
 unknown from bit 15 of a penalty sum in `gsk_node_unit`, which the RTL
 overwrites at the first write of a node but the netlist keeps through two
 gates that cancel. The sums are now reset (e4eb77d). Both Icarus runs passed
-again on the netlists of 953d164, where the tree's RTL changes after it (the
-scheduler's task choice, the legality flag of the regions and the discarded
-descriptor read) have not been simulated at gate level.
+again on the netlists of 953d164, and so did the Verilator run of the
+netlist, whose first build the system had killed out of memory at 4.8 GB
+while three layouts ran. The tree's RTL changes after 953d164 (the
+scheduler's task choice, the legality flag of the regions and the
+discarded descriptor read) have not been simulated at gate level.
 
 In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
 from models in `dv/gl`, and every other cell from the platform. Verilator
@@ -579,8 +581,9 @@ This tree is not release 1.0. These stand between it and the release:
   `make pnr` (Layout);
 - the error log's missing entries for descriptor and candidate-table read
   errors (known issues);
-- `test_gl_decode` on the netlist in Verilator, which has not run on a
-  current netlist (Gate-level checks).
+- the gate-level checks of the scheduler, ingest and host changes made
+  after 953d164, which have not been synthesized at the reduced
+  configuration and simulated (Gate-level checks).
 
 The noise-only cycle target and the BLER gap target are missed and stay
 listed with their best figures, which a release allows.
