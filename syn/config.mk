@@ -37,7 +37,11 @@ export PLACE_DENSITY      = 0.55
 
 # Rate recovery's reorder and gather multiplexers left 2,763 violations in
 # detailed routing at the common density, so its cells are spread wider.
-ifeq ($(GSK_SYN_TOP),gsk_rate_recovery)
+# The scheduler's dispatch and candidate parts and the candidate buffer were
+# left with hundreds to thousands of violations in their first detailed-routing
+# passes at the common density, so their second runs spread them the same way.
+PNR_SPREAD := gsk_rate_recovery gsk_sched_dispatch gsk_sched_cands gsk_cand_buf
+ifneq ($(filter $(GSK_SYN_TOP),$(PNR_SPREAD)),)
 export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.45
 endif
