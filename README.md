@@ -103,11 +103,13 @@ make lint test coverage elab formal mutants
 
 ## Measured results
 
-Every figure below was measured by the make target named with it. Cycle
+Every figure below was measured by the make target or command named with
+it. Cycle
 counts come from Verilator simulation of the RTL, at the recommended setting
 (BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32), with the CRC gate kept out
 of the CRC bits after the last payload bit. The RTL rows are those of the CI
-run at commit d00d8a2 (see CI below).
+run at commit d00d8a2. The later CI run at 38ada3e (see CI below) gave the
+same coverage over both builds.
 
 | figure | large | small | requirement | target |
 |---|---|---|---|---|
@@ -120,38 +122,92 @@ run at commit d00d8a2 (see CI below).
 | same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) |
 | same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) |
 | AL4 noise-only with CRC kills only, one / four RNTIs (other levels in the test plan) | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) |
-| noise-only mean CYCLES over full decodes of the same candidates, 64-candidate blind set of mixed levels with each level's noise at its crossing, one RNTI (noise-only / full mean cycles) | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported beside the per-level rows | `make test` (`test_top_noise_mixed`) |
+| noise-only over full mean CYCLES, mixed 64-candidate blind set, one RNTI | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported beside the per-level rows | `make test` (`test_top_noise_mixed`) |
 | busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
-| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / more than 0.55 dB | | at most 0.3 dB | `make bler` (gap part) |
-| RTL line coverage after exclusions, both builds 99.8 % | 99.7 % | 99.6 % | at least 90 % | `make coverage` |
-| RTL branch coverage after exclusions, both builds 98.3 % | 98.1 % | 97.9 % | at least 90 % | `make coverage` |
+| fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / more than 0.55 dB | | at most 0.3 dB | `dv/bler/sweep.py --parts gap` (the gap part of `make bler`) |
+| RTL line coverage after exclusions | 99.7 % | 99.7 % | at least 90 % | `make coverage` |
+| same, both builds together | 99.8 % | | at least 90 % | `make coverage` |
+| RTL branch coverage after exclusions | 98.1 % | 97.9 % | at least 90 % | `make coverage` |
+| same, both builds together | 98.3 % | | at least 90 % | `make coverage` |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` |
 
 The noise-fraction tests decode 24 noise-only candidates a row near each
 level's crossing, and the small build runs them at L=4. The blind-set row
-does not replace them, and the test plan gives its method and its split by
-level. The gap row comes
-from `python3 dv/bler/sweep.py --parts gap --gap-frames 2000 --setting
-11,56,32 --workers 2` at 203578d (N=512, K=64, L=8, QPSK over AWGN, one
-RNTI, 2,000 frames a point), the first part of `make bler`, with the CRC
-gate kept out of the CRC bits after the last payload bit. At AL8 the
-fixed-point BLER is still 1.00 % at -6.75 dB, the last point of the grid,
-so only a bound is given. With the gate on every CRC bit the same run gave
-0.14 / 0.22 dB, and with the gate off and the limit at (13, 61) 0.38 /
-0.52 dB. Against the earlier CI run with the gate on every CRC bit, the
-RTL's noise-only rows moved by at most 0.018. The top-level latency rose by
-one cycle with the buffer of issued tasks in the scheduler.
-Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were
-all detected (`make bler`, clean part, 20 each). The other figures of the
-model (noise-only cycles over every level, payload size, N and LLR scale, and
-the false-detection estimate) are in the microarchitecture specification,
-with what was and was not run.
+gives the mean CYCLES of its noise-only candidates over the mean CYCLES of
+full decodes of the same candidates, with both means in parentheses and
+each level's noise at its crossing. It does not replace the per-level rows.
+The test plan
+gives its method and its split by level from an earlier run at b13e062
+(0.641 large, 0.624 small).
+
+The gap row comes from `python3 dv/bler/sweep.py --parts gap --gap-frames
+2000 --setting 11,56,32 --workers 2` at 203578d (N=512, K=64, L=8, QPSK
+over AWGN, one RNTI, 2,000 frames a point), which runs the first part of
+`make bler`, with the CRC gate kept out of the CRC bits after the last
+payload bit. At AL8 the fixed-point BLER is still 1.00 % at -6.75 dB, the
+last point of the grid, so only a bound is given. With the gate on every
+CRC bit the same run gave 0.14 / 0.22 dB, and with the gate off and the
+limit at (13, 61) 0.38 / 0.52 dB. Against the earlier CI run with the gate
+on every CRC bit, the RTL's noise-only rows moved by at most 0.018. The
+top-level latency rose by one cycle with the buffer of issued tasks in the
+scheduler.
+
+Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were all
+detected (`python3 dv/bler/run_bler.py --parts clean`, 20 each, at 817660b,
+where the recommended limit was still (13, 61) without the gate). The model
+test `test_n1024_clean_codeword_recommended` detects one such codeword with
+A=100 at each level at the current recommended limit. The other figures of
+the model (noise-only cycles over every level, payload size, N and LLR
+scale, and the false-detection estimate) are in the microarchitecture
+specification, with what was and was not run.
+
+### BLER floor
+
+The floor part of `make bler` (10,000 frames a point, fixed point against
+floating point 0.3 dB lower) finds no floor at AL1. At AL2, AL4, AL8 and
+AL16 it finds these points above the floating-point BLER (frame errors,
+fixed against float):
+
+| level | Es/N0 (dB) | errors | tree |
+|---|---|---|---|
+| AL2 | 0.0 / 1.0 / 1.5 | 18 / 12, 3 / 0, 2 / 0 | 203578d |
+| AL4 | -3.75 / -3.25 / -2.75 / -2.25 / -1.75 | 77 / 48, 29 / 6, 17 / 1, 6 / 0, 2 / 0 | 5817b23 |
+| AL8 | -7.25 / -6.75 / -6.25 / -5.75 | 214 / 198, 78 / 30, 30 / 8, 13 / 0 | 5817b23 |
+| AL8 | -5.25 / -4.75 / -4.25 | 4 / 0, 2 / 0, 1 / 0 | 1ff48c7 |
+| AL16 | -10.25 / -9.75 / -9.25 / -8.75 / -8.25 / -7.75 | 222 / 166, 75 / 39, 30 / 7, 10 / 1, 5 / 0, 1 / 0 | 1ff48c7 |
+
+The decoder model is the same at all three trees. AL4 is below at its
+crossing (209 against 210) and at -1.25 dB (0 and 0). Every AL8 point is
+above, its crossing included, and every AL16 point but the last (-7.25 dB,
+0 and 0). With these the floor part has run at every level.
+
+Of the noise part of `make bler` (500 candidates a condition), the 69
+conditions of L=8 ran at 5817b23, where the mean cycles of a noise-only
+candidate range from 0.11 of a full decode (AL16, A=12) to 0.94 (AL16,
+A=140, N=1,024, four RNTIs). The 57 of L=4, 44 at 5817b23 and the other 13
+at 1ff48c7, range from 0.18 (AL16, A=12) to 0.85 (A=84 at AL4, AL8 and
+AL16). The part's summary was not printed, because the part ran in pieces.
+
+Nearly every lost frame that the floating-point decoder keeps is lost by
+the kill at the least reliable CRC bit after the last payload bit, p_8
+(leaf 240 of 256 at AL2, 496 of 512 at AL4 and AL8), where the
+transmitted path's hard decision has the wrong sign
+(`run_bler.py --floor-causes` at AL2, 66b7e3d, and a trace of AL4 and AL8
+samples). Two rules have been tried against it. The CRC gate on every tail
+bit removed the loss but raised the false-detection estimate 3.0 to 3.4
+times. The gate at the weakest tail bit only, studied in the model,
+removed the AL2 floor, but its false-detection estimate is 2.46 times that
+of GATE_FACTOR 0 at AL1 with L=2, above the factor of 2 that the
+architecture allows, and at AL4 it leaves frames whose decision there has
+a magnitude at or above the gate (design review, rows T1 to T10). Neither
+was adopted, and no rule that spends at most one CRC bit is known that
+removes the floor.
 
 ### Synthesis
 
-Synthesis on ASAP7 (`make synth`, the OpenROAD flow's synthesis, timed with
-OpenSTA at the slow corner at 575 MHz, ideal clock and no wires, before
-placement). The decoder core is synthesized once in its own run, the
+We synthesize on ASAP7 with `make synth`, which runs the OpenROAD flow's
+synthesis and times the netlist with OpenSTA at the slow corner at 575 MHz,
+with an ideal clock and no wires, before placement. The decoder core is synthesized once in its own run, the
 `gsk_top` run keeps both core instances as black boxes, and OpenSTA links the
 two netlists, so the paths through the core ports are timed as in a flat
 netlist. `make synth` does this for the large build, and
@@ -187,13 +243,19 @@ was timed linked with both its cores for the first time since f46f7ed.
 | `gsk_core` | small | 266,949 | 26,902 | +102.2 ps | 16bb41c |
 | `gsk_sched` | large | 54,225 | 9,312 | -228.0 ps, +26.4 ps between flops | 78880e5 |
 | `gsk_rate_recovery` | large | 94,597 | 10,012 | +186.4 ps | 447290a |
-| `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | before the CRC update and the prefix-counter change |
+| `gsk_enc` | large | 104,352 | 7,833 | +119.3 ps | ba3a433 |
 | `gsk_enc` | small | 74,572 | 5,747 | +216.8 ps | 4fef2f5 |
 | `gsk_cand_buf` | large | 14,071 | 2,411 | +181.3 ps | f46f7ed |
 | `gsk_cand_buf` | small | 10,588 | 1,799 | +233.0 ps | f46f7ed |
-| `gsk_host` | large | 31,721 | 5,025 | +234.5 ps | before the encoder, the CRC rule fields, the release counting and the per-ring dispatch stage |
-| `gsk_planner` | large | 49,654 | 5,875 | +705.1 ps | before the prefix-counter change |
-| `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps | unchanged since |
+| `gsk_host` | large | 31,721 | 5,025 | +234.5 ps | 7d9a461 |
+| `gsk_planner` | large | 49,654 | 5,875 | +705.1 ps | e8864d5 |
+| `gsk_dma` | large | 7,974 | 1,164 | +183.5 ps | 094c30d |
+
+The `gsk_dma`, `gsk_host` and `gsk_planner` rows were run on working copies
+during development. Their tree is the last commit of the unit's files
+before the figures were first given at 70be510. The `gsk_enc` large row
+was run on the encoder files of ba3a433, which did not change until the
+figures were first given at db334fd.
 
 Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
 macros among them. The small `gsk_top` counts include its core. A unit run
@@ -251,12 +313,14 @@ large `gsk_top` without its cores missed by 110.3 ps on the same path at
 03ebdfe. The job cursors now register the allocation and pick the free entry
 themselves, each job keeps registered occasion flags, and the CCE check forms
 every job's slot index beside its pick (Scheduler timing in the
-microarchitecture note). No cycle at the scheduler's ports moved, and the
-top-level latency and busy fraction are unchanged (829 and 930 cycles, 0.984
-and 1.000). The scheduler alone went from -261.5 to +164.7 ps
-(`make -C syn synth GSK_SYN_TOP=gsk_sched`), and its parts `gsk_sched_jobs`
-from -606.3 to +76.6 ps and `gsk_sched_cands` from +235.6 to +47.7 ps with
-a third of the period on each port, which leaves those two thin for layout.
+microarchitecture note). The change was made at d6adf1f and merged at
+4ce2a19, and the scheduler's RTL has not changed since. No cycle at the
+scheduler's ports moved, and at d6adf1f the top-level latency and busy
+fraction were unchanged (829 and 930 cycles, 0.984 and 1.000). The
+scheduler alone went from -261.5 to +164.7 ps at d6adf1f (`make -C syn
+synth GSK_SYN_TOP=gsk_sched`), and its parts `gsk_sched_jobs` from -606.3
+to +76.6 ps and `gsk_sched_cands` from +235.6 to +47.7 ps with a third of
+the period on each port, which leaves those two thin for layout.
 The other failing endpoint was the stream's `tready`, decided from `tuser`
 in the same cycle (-22.6 ps from `s_axis_llr_tuser[8]`). The ingest now
 compares each region's mark with the CCE index side by side and selects
@@ -333,17 +397,21 @@ report gives the shortest and longest insertion delay of each corner, and
 the check fails without them.
 
 Every unit is placed at 40 % core utilization and a placement density of
-0.55, except `gsk_rate_recovery` at 30 % and 0.45. Its reorder and gather
-multiplexers left 2,763 violations in detailed routing at the common
-setting. `gsk_cand_buf` is routed on two threads, because its detailed
-routing passed 10 GB on four.
+0.55, except `gsk_rate_recovery`, `gsk_sched_dispatch`, `gsk_sched_cands`
+and `gsk_cand_buf` at 30 % and 0.45. The reorder and gather multiplexers of
+rate recovery left 2,763 violations in detailed routing at the common
+setting. The first runs of the other three were left with hundreds to
+thousands of violations in detailed routing (410, 826 and 1,676 in the
+table below), and they have not been laid out at the lower density yet.
+`gsk_cand_buf` is routed on two threads, because its detailed routing
+passed 10 GB on four.
 
 Units up to 40,000 cells are laid out whole at the large build. Larger units
 are laid out at the reduced configuration (`gsk_pkg::GskCfgReduced`: L=2,
 one core, 4 elements per path, N_MAX 128, a 128-word candidate buffer), which
 keeps every structure of a unit at smaller widths and depths. The scheduler,
 the encoder and the core stay past 40,000 cells even there (42,687, 54,988
-and 62,779 cells in the reduced `gsk_top`), so we lay out their submodules
+and 62,779 cells in the reduced `gsk_top` at 7f20641), so we lay out their submodules
 one by one. The encoder's own logic and buffer (4,118 cells) and the core's
 own logic, channel slots, plan RAMs and bank tables (16,592 cells) are not
 laid out on their own. Synthesis flattened the scheduler's top module into
@@ -351,18 +419,20 @@ laid out on their own. Synthesis flattened the scheduler's top module into
 
 | unit | laid out | cells in synthesis |
 |---|---|---|
-| `gsk_err_ctrl` | whole, large | 1,400 (reduced) |
-| `gsk_dma` | whole, large | 7,974 |
-| `gsk_cand_buf` | whole, large, with its fakeram macros | 14,398 |
-| `gsk_rate_recovery` | whole, reduced | 22,754 (94,597 large) |
-| `gsk_planner` | whole, reduced | 24,440 (49,654 large) |
-| `gsk_host` | whole, large | 31,721 |
-| `gsk_sched` | by submodule, large: `gsk_sched_dispatch`, `gsk_sched_cands`, `gsk_sched_jobs` | 42,687 (reduced) |
-| `gsk_enc` | by submodule, reduced: `gsk_enc_rm`, `gsk_enc_front` | 54,988 (reduced), 104,352 large |
-| `gsk_core` | by submodule, reduced: `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl`, `gsk_step_engine` | 62,779 (reduced), 1,281,847 large |
+| `gsk_err_ctrl` | whole, large | 1,400 (reduced, 7f20641) |
+| `gsk_dma` | whole, large | 7,974 (094c30d) |
+| `gsk_cand_buf` | whole, large, with its fakeram macros | 14,941 (d2275f7) |
+| `gsk_rate_recovery` | whole, reduced | 22,754 (reduced, 7f20641), 94,597 large (447290a) |
+| `gsk_planner` | whole, reduced | 24,440 (reduced, 7f20641), 49,654 large (e8864d5) |
+| `gsk_host` | whole, large | 38,985 (a42523f) |
+| `gsk_sched` | by submodule, large: `gsk_sched_dispatch`, `gsk_sched_cands`, `gsk_sched_jobs` | 42,687 (reduced, 7f20641) |
+| `gsk_enc` | by submodule, reduced: `gsk_enc_rm`, `gsk_enc_front` | 54,988 (reduced, 7f20641), 104,352 large (ba3a433) |
+| `gsk_core` | by submodule, reduced: `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl`, `gsk_step_engine` | 62,779 (reduced, 7f20641), 1,312,735 large (953d164) |
 
-The reduced figures come from the hierarchy of the reduced `gsk_top`
-synthesis (`make gl`), the others from the `make synth` table above. The
+The reduced figures come from the hierarchy of the first reduced `gsk_top`
+synthesis (`make gl`) on the RTL of 7f20641, which did not change until
+those figures were given. The others are the latest rows of the `make
+synth` table above. The
 reduced configuration accepts N up to 128 only, so it decodes AL1
 candidates and no more, and it is not a product build.
 
@@ -383,7 +453,7 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_psum` | reduced | 3,750 | 479.3 | +350.5 / +50.7 | +478.0 / +24.1 | 132 to 151 / 66 to 77 | 0 | 0 | 24.0 min | 2.38 GB | pass | 758e591 |
 | `gsk_node_unit` | reduced | 6,911, after global route | 754.6 | -198.5 setup, +30.7 hold after global route (worst corner) | not reached | not recorded | not reached | not reached | 37.5 min when stopped | 2.92 GB | fail, stopped in detailed routing | 758e591 |
 | `gsk_node_unit` | reduced | 6,061 | 706.5 | +161.0 / +60.4 | +357.6 / +26.7 | 125 to 143 / 64 to 74 | 0 | 0 | 118.3 min | 2.32 GB | pass (second run, pass fields registered) | d21233b |
-| `gsk_sched_dispatch` | large | 13,426, after global route | 1,671.7 | +49.7 / +39.1 after global route | +340.7 / +25.1 after global route | 162 to 192 / 93 to 115 | 410 left at 50 % of the third pass | not reached | about 117 min when landed | 3.98 GB | not finished (first run) | 5817b23 |
+| `gsk_sched_dispatch` | large | 13,426, after global route | 1,671.7 | +49.7 / +39.1 after global route | +340.7 / +25.1 after global route | 162 to 192 / 93 to 115 | 410 left at 50 % of the third pass | not reached | about 117 min when taken | 3.98 GB | not finished (first run) | 5817b23 |
 | `gsk_sched_cands` | large | 18,257, after global route | 2,785.4 | +46.6 / +64.1 after global route | +301.5 / +29.2 after global route | 192 to 227 / 115 to 138 | 826 left at 30 % of the first pass | not reached | 125.8 min when stopped | 4.84 GB | stopped in detailed routing (first run) | 5817b23 |
 | `gsk_sched_jobs` | large | 28,987, after placement | 3,613.1 | -527.7 setup after detailed placement | not reached | not reached | not reached | not reached | 26.3 min when stopped | 0.72 GB | fail, stopped before the clock tree (first run) | 5817b23 |
 | `gsk_host` | large | 42,136, after global route | 5,642 | +39.2 setup after global route (WC) | not reached | 283 to 329 / not recorded | 0 at 10 % of the first pass | not reached | about 100 min when stopped | 4.2 GB | stopped in detailed routing (first run) | 991d184 |
@@ -431,15 +501,16 @@ ports through job eligibility and task selection to its allocation outputs
 (`occasion_i` to `alloc_o` at -606 ps in its synthesis) and from
 `occasion_i` into the job cursors (-289 ps). Inside `gsk_sched` these paths
 go from one submodule through another into a third, and a third of the
-period on each side of each boundary leaves too little for them. They meet
-575 MHz in `gsk_top` (the scheduler holds the worst path of the large
-`gsk_top` at +77.5 ps). Registering `occasion_i` or the allocation interface
+period on each side of each boundary leaves too little for them. They met
+575 MHz in the run of the large `gsk_top` without its cores at 991d184,
+where the scheduler held the worst path (+77.5 ps). Registering `occasion_i` or the allocation interface
 would add a cycle at the scheduler's ports, and laying `gsk_sched` out whole
 would take it past 40,000 cells. Neither has been done. One path between
 flops also fails after placement (`job_q[2]` to `check_index_q[7]`,
 -49.2 ps), where the CCE check picks a job before it adds the base slot.
 `gsk_sched_cands` was stopped in detailed routing to free memory, and
-`gsk_sched_dispatch` had not finished routing when this tree was landed.
+`gsk_sched_dispatch` had not finished routing when these figures were
+taken.
 
 The second `gsk_rate_recovery` run, at 30 % utilization, passed. Global
 routing had no overflow (28 % of M2 used), and detailed routing went from
@@ -447,15 +518,16 @@ routing had no overflow (28 % of M2 used), and detailed routing went from
 500, 183 and 2 after the next three, and none at its end. Its setup slack was +5.2 ps after
 global routing and +61.8 ps in the final layout.
 
-The `gsk_host` and `gsk_path_ctrl` runs were stopped in detailed routing
-and `gsk_step_engine` in global routing, when the session that ran them
-ended. The path controller's tightest path was `pass_leaf_i` to
+The first runs of `gsk_host` and `gsk_path_ctrl` were in detailed routing
+and that of `gsk_step_engine` in global routing when they were stopped. The
+path controller's tightest path was `pass_leaf_i` to
 `pass_ready_o`, which has since been shortened (a registered flag per limit
 step). The encoder's rate matcher kept the ring abort on its buffer write
 data, a port-to-port path at +16.4 ps in its synthesis. Only the write
-enable now reads the abort (+311.4 ps, `make -C syn synth
+enable now reads the abort (+311.4 ps at 06cd5f9, `make -C syn synth
 GSK_SYN_TOP=gsk_enc_rm GSK_SYN_BUILD=reduced`), and `gsk_enc_front`
-synthesizes at +222.1 ps (d21233b). Neither has been laid out.
+synthesizes at +222.1 ps (d21233b). The rate matcher was laid out
+afterwards (below), and `gsk_enc_front` has not been.
 
 The second runs of `gsk_path_ctrl`, `gsk_host` and `gsk_step_engine` and
 the first of `gsk_enc_rm` ran side by side at 953d164, on two threads each,
@@ -482,8 +554,8 @@ to three hours on two threads.
 
 `make gl` synthesizes `gsk_top` at the reduced configuration with the flow's
 synthesis (`build/gl`) and runs the cocotb tests of `dv/gl` on it. The
-small `gsk_top` (525,793 cells) is too large to simulate at gate level here,
-while the reduced one has 266,069 cells with its core. The top keeps the
+small `gsk_top` (527,313 cells linked with its core, top 4ce2a19 and core
+953d164) is too large to simulate at gate level here. The top keeps the
 core as a black box, so the core is synthesized in its own run and both
 netlists are simulated together. At 953d164 the core took 10 minutes
 (0.3 GB) and the top 27 minutes (2.4 GB), beside other work, and the two
@@ -491,8 +563,8 @@ netlists linked have 265,084 cells and 34,709 flops. At the slow corner
 before placement they meet 575 MHz with +109.0 ps, on the path from
 `s_axis_llr_tuser[2]` to `s_axis_llr_tready` with a third of the period on
 each side, and +143.9 ps between flops (`u_sched.u_jobs/job_active_o[0]` to
-`u_sched.u_cands/closed_q[1]`). The reduced build is not a product build. The fakeram
-macros have behavioural models in `dv/gl` (`fakeram_256x128`,
+`u_sched.u_cands/closed_q[1]`). The reduced build is not a product build.
+The fakeram macros have behavioural models in `dv/gl` (`fakeram_256x128`,
 `fakeregfile_128x64`, the two that the reduced build uses), which spoil
 their contents when an enable or address is unknown.
 
@@ -530,7 +602,8 @@ gates that cancel. The sums are now reset (e4eb77d). Both Icarus runs passed
 again on the netlists of 953d164, and so did the Verilator run of the
 netlist, whose first build the system had killed out of memory at 4.8 GB
 while three layouts ran. The tree's RTL changes after 953d164 (the
-scheduler's task choice, the legality flag of the regions and the
+scheduler's task choice, the legality flag of the regions, the shorter
+first-beat check in front of the stream's `tready` at d2275f7 and the
 discarded descriptor read) have not been simulated at gate level.
 
 In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
@@ -561,13 +634,14 @@ and 26, each proved equal by eqy with the mutated register left unmatched).
 Row 2 left the table when the region registers moved into their own module,
 and row 38 was drawn from the host files in its place.
 
-CI (`.ci/run` on a clean clone with an empty HOME) on 8 cores passed at
-commit 38ada3e in 22.3 minutes, beside other work: 2,014 tests passed with 28
-expected failures, lint, elab, the six proofs and coverage passed (lines
-99.8 %, branches 98.3 % over both builds, every cover point hit), and all 30
-mutant rows were killed, proved equivalent or waived. It used 9,157 s of
-CPU time. A two-core run was not made. Runs on two cores have taken about
-half the CPU time in minutes, which puts this one near 76 minutes.
+CI (`.ci/run` on a clean clone with an empty HOME) passed on 8 cores at
+commit 38ada3e in 22.3 minutes, beside other work. In that run 2,014 tests
+passed with 28 expected failures, and lint, elab and the six proofs passed.
+Coverage reached 99.8 % of lines and 98.3 % of branches over both builds,
+with every cover point hit, and all 30 mutant rows were killed, proved
+equivalent or waived. The run used 9,157 s of CPU time. A two-core run was
+not made. Runs on two cores have taken about half the CPU time in minutes,
+which puts this one near 76 minutes.
 
 ## Release status
 
@@ -591,74 +665,48 @@ listed with their best figures, which a release allows.
 ## Known issues
 
 - The noise-only cycle target is missed at the recommended setting for AL1,
-  AL2 and AL4 with A=40 (0.67 to 0.75 of a full decode in the core tests) and
-  for AL4 with A=100 (0.86 to 0.91), on both builds (`test_noise_fraction`,
-  `_al1`, `_al2`, `_a100` and the model's `test_noise_cycles_*` are expected
-  failures). AL8 and AL16 meet it (0.31 to 0.40). The best noise-only path
-  and the correct path near a level's crossing follow similar courses when
-  both are divided by the LLR scale, so a limit that keeps the BLER stops
-  noise late.
-- The BLER gap target is missed since the CRC gate was kept out of the CRC
-  bits after the last payload bit: 0.38 dB at AL4 and more than 0.55 dB at
-  AL8 against 0.3 dB (`make bler`, gap part, at 203578d). With the gate on
-  those bits the gap was 0.14 / 0.22 dB, but the false-detection estimate
-  was 3.0 to 3.4 times that of GATE_FACTOR 0 at L=8, 4 and 2, above the
-  factor of 2 that the architecture allows. A second attempt with three
-  looser limits lost exactly the same frames at every AL4 point it ran, so
-  the loss comes from the hard tail and not from the limit. The recommended
-  word 3 (11, 56, 32) was chosen with the gate on the tail and is kept as
-  provisional (interface specification, decode descriptor).
-- The recommended setting has a BLER floor, a serious finding of the rule.
-  The floor part of `make bler` (10,000 frames a point, fixed point against
-  floating point 0.3 dB lower) finds none at AL1 and these points above the
-  floating-point BLER at AL2, AL4 and AL8 (frame errors, fixed against
-  float):
-
-  | level | Es/N0 (dB) | errors | tree |
-  |---|---|---|---|
-  | AL2 | 0.0 / 1.0 / 1.5 | 18 / 12, 3 / 0, 2 / 0 | 203578d |
-  | AL4 | -3.75 / -3.25 / -2.75 / -2.25 / -1.75 | 77 / 48, 29 / 6, 17 / 1, 6 / 0, 2 / 0 | 5817b23 |
-  | AL8 | -7.25 / -6.75 / -6.25 / -5.75 | 214 / 198, 78 / 30, 30 / 8, 13 / 0 | 5817b23 |
-  | AL8 | -5.25 / -4.75 / -4.25 | 4 / 0, 2 / 0, 1 / 0 | 1ff48c7 |
-  | AL16 | -10.25 / -9.75 / -9.25 / -8.75 / -8.25 / -7.75 | 222 / 166, 75 / 39, 30 / 7, 10 / 1, 5 / 0, 1 / 0 | 1ff48c7 |
-
-  The decoder model is the same at all three trees. AL4 is below at its
-  crossing (209 against 210) and at -1.25 dB (0 and 0). Every AL8 point is
-  above, its crossing included, and every AL16 point but the last (-7.25 dB,
-  0 and 0). With these the floor part has run at every level. Of the noise
-  part (500 candidates a condition), the 69 conditions of L=8 ran at
-  5817b23, where the mean cycles of a noise-only candidate range from 0.11
-  of a full decode (AL16, A=12) to 0.94 (AL16, A=140, N=1,024, four RNTIs),
-  and the 57 of L=4, 44 at 5817b23 and the other 13 at 1ff48c7, range from
-  0.18 (AL16, A=12) to 0.85 (A=84 at AL4, AL8 and AL16). The part's
-  summary was not printed, because the part ran in pieces.
-
-  Nearly every lost frame that the floating-point decoder keeps is lost by
-  the kill at the least reliable CRC bit after the last payload bit, p_8
-  (leaf 240 of 256 at AL2, 496 of 512 at AL4 and AL8), where the
-  transmitted path's hard decision has the wrong sign
-  (`run_bler.py --floor-causes` at AL2, 66b7e3d, and a trace of AL4 and AL8
-  samples). Two rules have been tried against it. The CRC gate on every tail
-  bit removed the loss but raised the false-detection estimate 3.0 to 3.4
-  times. The gate at the weakest tail bit only, studied in the model,
-  removed the AL2 floor, but its false-detection estimate is 2.46 times that
-  of GATE_FACTOR 0 at AL1 with L=2, above the factor of 2 that the
-  architecture allows, and at AL4 it leaves frames whose decision there has
-  a magnitude at or above the gate (design review, rows T1 to T10). Neither
-  was adopted, and no rule that spends at most one CRC bit is known that
-  removes the floor.
+  AL2 and AL4 with A=40 (0.66 to 0.75 of a full decode in the core tests) and
+  for AL4 with A=100 (0.86 to 0.91), on both builds. The core tests
+  `test_noise_fraction`, `_al1`, `_al2` and `_a100` are expected failures,
+  and so are the model tests `test_noise_cycles_al4`, `_al4_in_mixed_job`,
+  `_al4_at_al4_point`, `_al4_at_al8_point`, `_al4_large_payload` and
+  `_low_levels`. AL8 and AL16 meet it (0.31 to 0.40). The best noise-only
+  path and the correct path near a level's crossing follow similar courses
+  when both are divided by the LLR scale, so a limit that keeps the BLER
+  stops noise late.
+- Since the CRC gate was kept out of the CRC bits after the last payload
+  bit, the BLER gap is 0.38 dB at AL4 and more than 0.55 dB at AL8, which
+  misses the target of 0.3 dB (gap part of `make bler`, at 203578d). With
+  the gate on those bits the gap was 0.14 / 0.22 dB, but the
+  false-detection estimate was 3.0 to 3.4 times that of GATE_FACTOR 0 at
+  L=8, 4 and 2, above the factor of 2 that the architecture allows. A
+  second attempt with three looser limits lost exactly the same frames at
+  every AL4 point it ran, so the loss comes from the hard tail and not from
+  the limit. The recommended word 3 (11, 56, 32) was chosen with the gate
+  on the tail and is kept as provisional (interface specification, decode
+  descriptor).
+- The recommended setting has a BLER floor at AL2, AL4, AL8 and AL16, a
+  serious finding of the rule (BLER floor). Nearly every frame that the
+  floating-point decoder keeps and the fixed-point decoder loses there is
+  killed at the least reliable CRC bit after the last payload bit. Two rules
+  have been tried against it, the CRC gate on every tail bit and the gate at
+  the weakest tail bit only. Neither was adopted, because each raised the
+  false-detection estimate above the factor of 2 that the architecture
+  allows.
 - The false-detection estimate is above the floating-point CA-SCL's by up
   to 2^(24-t), where t is the number of CRC bits after the last payload bit
   (21 for A up to 98, 17 above). This is the cost of killing at the
   interleaved CRC bits. At the recommended setting with one RNTI at L=8 it
   is 4.2e-7, 3.6e-6 and 3.9e-5 for A=40, 84 and 140 (AL4), against 4.8e-7,
-  and four RNTIs give four times that. No false detection was counted at
-  the recommended setting.
+  and four RNTIs give four times that (`python3 dv/bler/run_bler.py --parts
+  false --false-frames 1000 --workers 2` at 203578d). No false detection was
+  counted at the recommended setting.
 - After a region write that changes a slot range while a slot is valid, the
   ingest looks up every first beat, at one idle cycle per CCE, until no slot
   is valid and the ingest is empty. Under steady traffic of other regions
-  that may not happen (design review R4). No register shows why the stream
-  is held (R6).
+  that may not happen (design review, Review of the first-beat hold-off,
+  row R4). No register shows why the stream is held (row R6 of the same
+  review).
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
@@ -669,13 +717,20 @@ listed with their best figures, which a release allows.
   host's own synthesis only (+216.6 ps).
 - Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
   `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl` and
-  `gsk_enc_rm` (the last seven reduced) pass `make pnr`. `gsk_host` and
+  `gsk_enc_rm` (the last seven reduced) have passed `make pnr`, each at the
+  tree given in the Layout table. `gsk_dma` (5206641), `gsk_err_ctrl`
+  (6b6cc55), `gsk_planner` (f814cc6) and `gsk_sequencer` (16bb41c) passed
+  with the port clock at 120 ps, before the port delays followed the unit's
+  own clock tree. The RTL of `gsk_err_ctrl` has changed since its run
+  (e16d6be), and so has that of `gsk_rate_recovery` since its run at
+  c0bc8f9 (da5e2a2). None of these has been laid out again. `gsk_host` and
   `gsk_step_engine` were stopped in detailed routing in both their runs
   (best figures +15.4 and +0.4 ps after global routing, at 953d164), and
   the host has changed since. The scheduler's parts were laid out once, on
   the RTL before its timing change (`gsk_sched_jobs` failed by 527.7 ps
   after placement), and their port margins are now +76.6 ps
-  (`gsk_sched_jobs`) and +47.7 ps (`gsk_sched_cands`) before placement.
+  (`gsk_sched_jobs`) and +47.7 ps (`gsk_sched_cands`) before placement, at
+  d6adf1f.
   `gsk_cand_buf` was killed at 10.5 GB in its first run, and `gsk_enc_front`
   has never been laid out (Layout).
 - From the random initial state of Verilator seed 2 the first evaluation of
@@ -711,7 +766,8 @@ listed with their best figures, which a release allows.
 - The error log gets no entry for a descriptor or candidate-table read that
   ends in an error response, although the specification gives
   DESC_READ_ERROR an entry with the descriptor's address. The job's error
-  record is written. Only the tracker's JOB_WRITE_ERROR reaches the log.
+  record is written. Of the host's events only the tracker's
+  JOB_WRITE_ERROR reaches the log.
   This was found by reading the RTL and has no test yet.
 - The walk counter of the encoder's frozen-set walk still repeats the
   planner's, although both now share one pre-frozen function.
