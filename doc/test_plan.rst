@@ -238,7 +238,7 @@ runs in 3 min 53 s). Every result of every task was bit-exact to the model.
 ``test_first_crc_kill``, ``test_first_crc_kill_limited``,
 ``test_crc_gate_boundary``, ``test_single_path_rule``, ``test_limit_ends``
 and ``test_latency_target`` passed. The other core-level tests were not run
-on this tree.
+at 97dd0fe, the tree of this run.
 
 With the gate kept out of the tail (commit afe2733) we ran every core test
 on both builds (``python3 -m pytest -n 2 dv/unit/core``, 15 min 24 s). Every
@@ -740,7 +740,7 @@ test_top_latency or test_top_busy_fraction or test_top_rntis"``, 13 runs in
 was 828, 745 and 745 cycles (large) and 929, 858 and 858 (small), and the
 busy fraction 0.989 on the large build. In the LLR scale test the model gave
 the same detection and payload at both scales for all four candidates. The
-other top-level tests were not run on this tree.
+other top-level tests were not run at 97dd0fe, the tree of this run.
 
 Noise-only cycles of a blind set
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -769,7 +769,9 @@ candidates), so the figure is not an average of the per-level rows.
 We ran it on both builds at commit b13e062 (``python3 -m pytest -n 2
 dv/top/test_top.py -k test_top_noise_mixed``, 2 runs in 2 min 24 s). Every
 record matched the model, every candidate was measured in both parts, and the
-model detected none of the noise-only candidates.
+model detected none of the noise-only candidates. The CI run at d00d8a2 gave
+0.638 (397.1 / 622.9) on the large build and 0.621 (424.7 / 683.5) on the
+small one for all 64, and its split by level is not given here.
 
 .. list-table:: Mean CYCLES of the mixed blind set, recommended setting, one RNTI
    :header-rows: 1
@@ -1239,9 +1241,11 @@ of the descriptor read to three after the payload read address with the
 encoder idle. ``test_top_abort_encode_handover_busy``, added after that run
 and passing on both builds, does not reach it either with the encoder busy
 (its own data file on the small build, read with ``verilator_coverage``).
-That arm may not be reachable from the ports, which has not been checked
-against the RTL. The list above stays as the CI run left it until CI runs
-again.
+That arm cannot be reached from the ports. Reading the RTL of the host
+showed that it withdraws an encode job's valid (``enc_job_valid_o``) in
+every cycle in which the job's ring aborts, from the cycle the abort
+starts, and the encoder sees that same flag as its ring abort. The list
+above stays as the CI run left it until CI runs again.
 
 The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
