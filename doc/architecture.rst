@@ -1522,9 +1522,10 @@ tail, and the gate at p_0 to p_2 (A = 40) recovers little. At AL8 every point
 is above the hard rule at (13, 61), as the lower base and slope lose correct
 frames below the crossing (table above).
 
-The noise-only part and the false-detection estimate at the recommended
-setting come only from the scratch search (10 candidates in each of seven
-cells at L = 8). The mean budgeted cycles there were 0.66 (AL4, A = 40),
+The noise-only figures of this paragraph come from the scratch search (10
+candidates in each of seven cells at L = 8). The noise part of ``make bler``
+ran later (below), and its false part gives the table under false detection
+above. The mean budgeted cycles of the search were 0.66 (AL4, A = 40),
 0.34 (AL8), 0.34 (AL16), 0.83 (AL8 with A = 84 at -4.25 dB), 0.93 (AL16
 with A = 140 and N = 1,024), 0.83 (AL2 at +3.25 dB) and 0.77 (AL1), so the
 target of 0.60 is met at AL8 and AL16 with A = 40 and missed in the other
@@ -1570,9 +1571,18 @@ with the floating-point BLER 0.3 dB lower.
 
 AL1 shows no floor. AL2 is above the shifted floating-point BLER at three
 points (+0.0, +1.0 and +1.5 dB), which by the floor criterion is a floor of
-the rule, although the counts above +0.5 dB are 3 and 2 frames. AL4, AL8
-and AL16 and the 500-candidate noise part were not run. On this machine a
-level of the floor part takes one to two hours with two workers.
+the rule, although the counts above +0.5 dB are 3 and 2 frames. On this
+machine a level of the floor part takes one to two hours with two workers.
+
+The floor part ran later at AL4 and AL8 at 5817b23 and at the other AL8
+points and AL16 at 1ff48c7, with the same decoder model. AL4, AL8 and AL16
+have points above the floating-point BLER 0.3 dB lower, so the floor of the
+rule exists at every level from AL2 to AL16. The measured results of the
+overview give the points. The 500-candidate noise part ran in pieces over
+its 126 conditions, the 69 of L = 8 and 44 of L = 4 at 5817b23 and the
+other 13 of L = 4 at 1ff48c7. The mean cycles of a noise-only candidate
+range from 0.11 to 0.94 of a full decode at L = 8 and from 0.18 to 0.85 at
+L = 4, and the part's summary was not printed.
 
 A second attempt at the gap target under the hard tail ran the gap part
 with three looser limits, (14, 68, 32), (18, 86, 32) and (255, 255, 32)
