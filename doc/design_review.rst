@@ -36,8 +36,8 @@ test names under ``dv/``.
      - A path whose absolute metric exceeds the descriptor threshold is
        killed. With a threshold ramp the limit rises along the leaves, so the
        kill is no longer exact, and ``make bler`` measures its cost.
-     - ``test_threshold_terminates_noise_early`` (model), path manager
-       ``threshold_kill``, core ``test_noise_fraction``, ``make bler``
+     - ``test_limit_terminates_noise_early`` (model), path manager
+       ``limit_kill``, core ``test_noise_fraction``, ``make bler``
    * - DR3
      - Slot valid bits cannot tell one monitoring occasion from the next. A
        second job on the same CORESET decodes the previous slot's LLRs, and
@@ -199,7 +199,9 @@ otherwise. Expected CRCs come from py3gpp and expected decisions from a
 separate leaf-by-leaf SC written for the review. Four faults could be shown
 (E1 to E4). Every other case held, and the last rows list them. Cycle
 fractions come from the budget model of the specification, and the
-noise-only runs use fixed seeds apart from the BLER run.
+noise-only runs use fixed seeds apart from the BLER run. Several tests named
+in this table were later merged or renamed, and the table of rows E1 to E11
+and L1 to L12 under the scaled limit gives their current names.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +371,9 @@ keeps the AL8 BLER of ``make bler`` at 0.80 % from -5.0 to -3.0 dB but
 misses the AL8 noise-only target. The AL8 and AL16 frames of the L1 test
 were then found again at these values (seeds (6248, 67) and (6116, 363),
 killed at leaf 351 with final metrics 521 and 519 without the threshold).
+Several tests named in the table below were later merged or renamed, and
+the table of rows E1 to E11 and L1 to L12 under the scaled limit gives
+their current names.
 
 .. list-table::
    :header-rows: 1
@@ -723,7 +728,7 @@ rule's own review follows this table.
    * - E8, L2
      - Fixed. The limit is unsigned, so a clean codeword survives every
        setting, and at N = 1,024 the recommended limit keeps it.
-     - ``test_recommended_limit``, ``test_clean_codeword_survives_every_setting``,
+     - ``test_limit_at_13_61``, ``test_clean_codeword_survives_every_setting``,
        ``test_n1024_first_pass_limit``,
        ``test_n1024_clean_codeword_recommended``,
        ``test_n1024_clean_codeword_without_limit``
@@ -1208,7 +1213,7 @@ RTL for it was written (rows S1 to S9 below).
        issues).
      - none
    * - R5
-     - The README, row RV6 and the test plan still described the beats taken
+     - The overview, row RV6 and the test plan still described the beats taken
        early.
      - minor
      - Updated.
