@@ -13,7 +13,6 @@ from gsk_tb import runner  # noqa: E402
 from gsk_tb.pkg import REPO, package  # noqa: E402
 
 BUILD_ROOT = Path(os.environ.get("GSK_GL_BUILD", REPO / "build" / "gl"))
-CELLS = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
 MACROS = sorted(HERE.glob("fake*.sv"))
 FLOPS = sorted(HERE.glob("DFF*.sv"))
 SEED = 1
@@ -33,10 +32,15 @@ def netlists():
 def cell_models(simulator):
     """The platform's ASAP7 cell models. Verilator takes the flops from dv/gl instead,
     because it updates the platform's sequential UDPs before other flops sample the edge."""
-    models = sorted(CELLS.glob("*RVT*.v")) + [CELLS / "empty.v"]
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        pytest.fail("FLOW_HOME is not set. Point it at the flow directory of the OpenROAD flow, "
+                    "which holds the ASAP7 cell models.")
+    cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
     missing = [str(path) for path in models if not path.exists()]
     if missing or len(models) < 6:
-        pytest.fail(f"ASAP7 cell models missing under {CELLS}: {missing}")
+        pytest.fail(f"ASAP7 cell models missing under {cells}: {missing}")
     if simulator == "verilator":
         models = [path for path in models if "_SEQ_" not in path.name] + FLOPS
     return models

@@ -1,4 +1,4 @@
-// Gresik-SCL top level: host interface, DMA, LLR ingest, scheduler, front end, decoder cores, encoder.
+// Top level of the Gresik-SCL codec.
 module gsk_top
   import gsk_pkg::*;
 #(

@@ -1,4 +1,4 @@
-"""Expected plan slot contents of a request, from the team model."""
+"""Expected plan slot contents of a request, from the Python model."""
 
 import sys
 from pathlib import Path

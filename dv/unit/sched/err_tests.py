@@ -1,5 +1,3 @@
-"""Recovery controller tests: watchdog, parity events and injection, ring flush."""
-
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer

@@ -1,9 +1,3 @@
-"""Scheduler tests against behavioural cores, planner and rate recovery.
-
-Every expected value follows from the scheduling rules of the interface specification:
-task order, core choice, slot sharing, withdrawal, ring priority and occasion release.
-"""
-
 import os
 import random
 

@@ -79,7 +79,8 @@ interface specification.
 ## Running
 
 The checks run on a Debian machine with Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys, eqy and the OpenROAD flow on the path. Python
+`read_slang`, SymbiYosys and eqy on the path, and the OpenROAD flow, whose
+`flow` directory `FLOW_HOME` must name. Python
 packages are pinned in `dv/requirements.txt`. `.ci/run` installs what it
 needs and runs every check of CI.
 
