@@ -1549,6 +1549,22 @@ either way.
        last beat, while the normal ring's bit reads 0. A normal-ring
        doorbell written under the discarded read gets no read until its last
        beat, and the normal job then runs
+   * - ``test_top_fetch_abort_on_last_beat``
+     - as the ENABLE = 0 sweep, with RING_CTRL written as ABORT = 1 and
+       ENABLE = 1, on each ring after its own reset. Region 0 is carried by
+       both rings, so the abort leaves occasion 0 current. Earlier than 3
+       cycles before the beat the descriptor must be discarded, later than 3
+       cycles after it accepted. Within 3 cycles either is allowed. After
+       the abort a discarded descriptor leaves DESC_CONS, NEXT_SEQ and
+       CPL_PROD unchanged and ``irq_o`` low, and an accepted one advances all
+       three and gets exactly one JOB_ABORTED record with ``irq_o`` high.
+       Either way ABORTED reads 1, FETCH_PENDING, BUSY and IN_FLIGHT 0 and
+       the error log count is unchanged. A probe job posted on the stopped
+       ring is not fetched until ENABLE is set, and from the job's doorbell
+       on the ring's reads are exactly its entry (twice when discarded) and
+       then the probe's entry. Before the sweep one abort is written with
+       the last beat held for 300 cycles. FETCH_PENDING must read 1, and a
+       doorbell of the other ring must get no read until that beat
 
 The last-beat tests take the cycle of the write as the later of its AW and
 W handshakes. The read of a descriptor before its address reaches

@@ -295,6 +295,7 @@ FETCH_TESTS = [
     "test_top_fetch_disable_on_last_beat",
     "test_top_fetch_discarded_read_error",
     "test_top_fetch_pending",
+    "test_top_fetch_abort_on_last_beat",
 ]
 SCHED_KNOWN_FAILING = {}  # (build, testcase) -> reason
 
@@ -325,6 +326,7 @@ ABORT_TESTS = [
     "test_top_abort_encode_interleave",
     "test_top_abort_encode_last_beats",
     "test_top_abort_split_read",
+    "test_top_abort_payload_held",
 ]
 
 

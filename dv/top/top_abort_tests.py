@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from gsk_tb.top_env import NORMAL, URGENT, check_job
 from top_encode_tests import CodewordMonitor, EncodeTest, with_garbage
+from top_fetch_tests import ReadGate
 from top_tests import RNTI, TopTest
 
 from gsk_model import encoder
@@ -596,3 +597,139 @@ class test_top_abort_split_read(AbortTest):
             await self.sweep(lambda: self.split_job(before, slow_first, slow), window,
                              reference, judge, label)
         self.bench.ram.slow_ranges.clear()
+
+
+# ABORT UNDER A HELD PAYLOAD READ
+@pyuvm.test()
+class test_top_abort_payload_held(EncodeTest):
+    """An uplink job aborted on each ring while the second and third beats of its payload read
+    are held. The job gets one JOB_ABORTED record and no beat, and the ring registers, irq_o
+    and the descriptor reads agree with that."""
+
+    A = 300
+    E = 400
+    HELD = 300  # cycles the payload beats stay held after the abort write
+
+    async def state(self, ring):
+        regs = self.bench.regs
+        decode = self.bench.map.decode
+        status = await regs.read("RING_STATUS", ring=ring)
+        control = await regs.read("RING_CTRL", ring=ring)
+        seen = dict(desc_cons=await regs.read("DESC_CONS", ring=ring),
+                    next_seq=await regs.read("NEXT_SEQ", ring=ring),
+                    cpl_prod=await regs.read("CPL_PROD", ring=ring),
+                    control=control,
+                    busy=decode("RING_STATUS", status, "BUSY"),
+                    aborted=decode("RING_STATUS", status, "ABORTED"),
+                    fatal=decode("RING_STATUS", status, "FATAL"),
+                    fetch_pending=decode("RING_STATUS", status, "FETCH_PENDING"),
+                    in_flight=decode("RING_STATUS", status, "IN_FLIGHT"),
+                    log=await regs.read_field("ERRLOG_STATUS", "COUNT"))
+        await FallingEdge(cocotb.top.clk_i)
+        seen["irq"] = int(cocotb.top.irq_o.value) >> ring & 1
+        return seen
+
+    def ring_reads(self, after):
+        found = []
+        for cycle, address, _, _ in self.log.reads:
+            for index, ring in self.bench.rings.items():
+                if cycle > after and ring.desc_base <= address < ring.desc_base + 64 * ring.size:
+                    found.append((index, (address - ring.desc_base) // 64))
+        return found
+
+    async def run_phase(self):
+        self.log = PortLog(cocotb.top, self.bench.map)
+        await super().run_phase()
+
+    async def body(self):
+        for ring in (URGENT, NORMAL):
+            await self.abort_held(ring)
+        ends = sum(1 for _, _, last in self.log.data if last)
+        if ends != len(self.log.reads):
+            self.failures.append(("AXI4 reads at the end of the test", "every burst drained",
+                                  f"{len(self.log.reads)} bursts, {ends} last beats"))
+
+    async def abort_held(self, ring):
+        bench = self.bench
+        dut = cocotb.top
+        code = bench.map.code
+        state = bench.rings[ring]
+        index = state.prod
+        entry = index % state.size
+        label = f"ring {ring} abort with payload beats 1 and 2 held"
+        job = self.encode_spec(self.A, self.E)
+        gate = ReadGate(bench.ram, job.payload_addr + BEAT_BYTES, 2 * BEAT_BYTES)
+        self.post_encode(ring, job)
+        before = await self.state(ring)
+        start = self.log.cycle
+
+        # Abort with the payload read open
+        await bench.doorbell(ring)
+        for _ in range(ABORT_WAIT):
+            if self.log.read_of(job.payload_addr, job.payload_addr + 3 * BEAT_BYTES, start):
+                break
+            await RisingEdge(dut.clk_i)
+        else:
+            self.failures.append((label, "a payload read", "none"))
+            return
+        await ClockCycles(dut.clk_i, 20)
+        await bench.regs.write_fields("RING_CTRL", ring=ring, ENABLE=1, ABORT=1)
+        await ClockCycles(dut.clk_i, self.HELD)
+        held = await self.state(ring)
+        seen = {key: held[key] for key in ("desc_cons", "next_seq", "fetch_pending", "fatal")}
+        want = dict(desc_cons=(index + 1) % 4096, next_seq=(job.seq + 1) & 0xFFFF,
+                    fetch_pending=0, fatal=0)
+        if seen != want:
+            self.failures.append((f"{label}, while held", want, seen))
+
+        # Stopped ring
+        gate.open()
+        for _ in range(ABORT_WAIT // 10):
+            if not await bench.regs.read("RING_CTRL", ring=ring) & 0x3:
+                break
+            await ClockCycles(dut.clk_i, 10)
+        await ClockCycles(dut.clk_i, 20)
+        seen = await self.state(ring)
+        want = dict(desc_cons=(index + 1) % 4096, next_seq=(job.seq + 1) & 0xFFFF,
+                    cpl_prod=(index + 1) % 4096, control=0, busy=0, aborted=1, fatal=0,
+                    fetch_pending=0, in_flight=0, log=before["log"], irq=1)
+        if seen != want:
+            self.failures.append((f"{label}, abort ended", want, seen))
+        records = await self.records(ring, [job])
+        if records:
+            job.expect_status = code("JOB_ABORTED")
+            job.expect_info = 0
+            check_job(bench, job, records[0], self.failures)
+        await ClockCycles(dut.clk_i, 4)
+        if (int(dut.irq_o.value) >> ring) & 1:
+            self.failures.append((f"{label}, CPL_CONS written", "irq_o low", 1))
+
+        # Probe after ENABLE
+        probe = self.encode_spec(40, 200)
+        self.post_encode(ring, probe)
+        quiet = self.log.cycle
+        await bench.doorbell(ring)
+        await ClockCycles(dut.clk_i, STOPPED_CYCLES)
+        if self.ring_reads(quiet):
+            self.failures.append((f"{label}, doorbell before ENABLE", "no descriptor read",
+                                  self.ring_reads(quiet)))
+        await bench.regs.write_fields("RING_CTRL", ring=ring, ENABLE=1)
+        for record in await self.records(ring, [probe]):
+            self.check_encode_record(probe, record)
+        await self.wait_packet(probe.tag)
+        self.check_packets([probe])
+        await ClockCycles(dut.clk_i, 20)
+        beats = [v for v in self.log.valid if v[1] == job.tag]
+        if beats:
+            self.failures.append((label, "no codeword beat of the aborted job",
+                                  f"{len(beats)} cycles with a beat valid"))
+        want = [(ring, entry), (ring, (entry + 1) % state.size)]
+        if self.ring_reads(start) != want:
+            self.failures.append((f"{label}, descriptor reads", want, self.ring_reads(start)))
+        seen = await self.state(ring)
+        seen = {key: seen[key] for key in ("desc_cons", "cpl_prod", "in_flight", "busy",
+                                           "irq", "log")}
+        want = dict(desc_cons=(index + 2) % 4096, cpl_prod=(index + 2) % 4096, in_flight=0,
+                    busy=0, irq=0, log=before["log"])
+        if seen != want:
+            self.failures.append((f"{label}, after the probe", want, seen))

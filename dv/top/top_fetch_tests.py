@@ -736,3 +736,301 @@ class test_top_fetch_pending(DiscardTest):
         check_job(bench, other, record, self.failures)
         await self.set_enable(1)
         await self.finish(specs)
+
+
+# ABORT AGAINST THE LAST BEAT
+ABORT_WAIT = 20_000  # cycles for an abort to end
+STOPPED = 200  # cycles a doorbell waits on the stopped ring
+HELD = 300  # cycles the last beat is held under an abort
+
+
+class AbortLastBeatTest(LastBeatTest):
+    """RING_CTRL is written with ABORT = 1 and ENABLE = 1 against the last beat of a descriptor
+    read, so that the abort alone can discard the descriptor.
+
+    Region 0 is carried by both rings. An abort then closes only its own ring's part of
+    occasion 0, which stays current for the ring's later jobs. Each ring is swept after its
+    own reset, because an abort of the second ring would otherwise release the occasion.
+    """
+
+    offsets = range(-6, 7)
+    window = 3  # cycles either side in which the outcome is free
+    control = dict(ENABLE=1, ABORT=1)
+
+    def entry_address(self, ring_index, index):
+        ring = self.bench.rings[ring_index]
+        return ring.desc_base + DESC_BYTES * (index % ring.size)
+
+    def ring_reads(self, since):
+        """Descriptor-ring reads of either ring from the since-th burst on, as (ring, entry)."""
+        found = []
+        for _, _, start in self.log.bursts[since:]:
+            for index, ring in self.bench.rings.items():
+                if ring.desc_base <= start < ring.desc_base + DESC_BYTES * ring.size:
+                    found.append((index, (start - ring.desc_base) // DESC_BYTES))
+        return found
+
+    async def irq(self, ring_index):
+        await FallingEdge(self.bench.dut.clk_i)
+        return int(self.bench.dut.irq_o.value) >> ring_index & 1
+
+    async def state(self, ring_index):
+        regs = self.bench.regs
+        decode = self.bench.map.decode
+        status = await regs.read("RING_STATUS", ring=ring_index)
+        control = await regs.read("RING_CTRL", ring=ring_index)
+        return dict(desc_cons=await regs.read("DESC_CONS", ring=ring_index),
+                    next_seq=await regs.read("NEXT_SEQ", ring=ring_index),
+                    cpl_prod=await regs.read("CPL_PROD", ring=ring_index),
+                    control=control,
+                    busy=decode("RING_STATUS", status, "BUSY"),
+                    aborted=decode("RING_STATUS", status, "ABORTED"),
+                    fatal=decode("RING_STATUS", status, "FATAL"),
+                    fetch_pending=decode("RING_STATUS", status, "FETCH_PENDING"),
+                    in_flight=decode("RING_STATUS", status, "IN_FLIGHT"),
+                    irq=await self.irq(ring_index),
+                    log=await self.log_count())
+
+    async def wait_abort_end(self, ring_index, label):
+        regs = self.bench.regs
+        mask = (self.bench.map.value("RING_CTRL_ENABLE_MASK")
+                | self.bench.map.value("RING_CTRL_ABORT_MASK"))
+        for _ in range(ABORT_WAIT // 10):
+            if not await regs.read("RING_CTRL", ring=ring_index) & mask:
+                return
+            await ClockCycles(self.bench.dut.clk_i, 10)
+        self.failures.append((label, "ENABLE and ABORT clear when the abort ends",
+                              f"still set after {ABORT_WAIT} cycles"))
+
+    def outcome(self, label, state, index, seq, log):
+        """accepted, discarded or inconsistent, from the stopped ring's registers and irq_o."""
+        common = dict(control=0, busy=0, aborted=1, fatal=0, fetch_pending=0, in_flight=0,
+                      log=log)
+        accepted = dict(common, desc_cons=(index + 1) % 4096, next_seq=(seq + 1) & 0xFFFF,
+                        cpl_prod=(index + 1) % 4096, irq=1)
+        discarded = dict(common, desc_cons=index, next_seq=seq, cpl_prod=index, irq=0)
+        if state == accepted:
+            return "accepted"
+        if state == discarded:
+            return "discarded"
+        self.failures.append((label, f"accepted {accepted} or discarded {discarded}", state))
+        return "inconsistent"
+
+    def check_aborted(self, spec, record, label):
+        want = dict(seq=spec.seq, tag=spec.tag, status=self.bench.map.code("JOB_ABORTED"),
+                    opcode=spec.opcode, info=0)
+        seen = {key: record[key] for key in want}
+        if seen != want:
+            self.failures.append((f"{label}, job record", want, seen))
+        if any(record["rest"]):
+            self.failures.append((f"{label}, job record", "words 4 to 15 zero", record["rest"]))
+
+    async def abort_against_last_beat(self, ring_index, address, offset, writes):
+        """Doorbell for the entry at address, then the abort write with its handshake offset
+        cycles after the last beat of the entry's read. Returns the burst count before the
+        read."""
+        bench = self.bench
+        clock = bench.dut.clk_i
+        gate = ReadGate(bench.ram, address, DESC_BYTES)
+        since = len(self.log.bursts)
+        await bench.doorbell(ring_index)
+        ident, before = await self.log.burst_at(address, since)
+
+        # Beat and write latency
+        beat = []
+        for count in range(1, BEATS):
+            await RisingEdge(clock)
+            start = bench.cycle
+            gate.open(1)
+            await self.log.beats_of(ident, before + count)
+            beat.append(self.log.beats[ident][before + count - 1][0] - start)
+        await RisingEdge(clock)
+        start = bench.cycle
+        await bench.doorbell(ring_index)
+        write = writes.last_write() - start
+        if len(set(beat)) != 1:
+            raise RuntimeError(f"beat latency not constant: {beat}")
+
+        # Abort placed against the last beat
+        shift = offset + beat[0] - write
+        await RisingEdge(clock)
+        if shift >= 0:
+            gate.open()
+            if shift:
+                await ClockCycles(clock, shift)
+            abort = cocotb.start_soon(bench.regs.write_fields("RING_CTRL", ring=ring_index,
+                                                              **self.control))
+        else:
+            abort = cocotb.start_soon(bench.regs.write_fields("RING_CTRL", ring=ring_index,
+                                                              **self.control))
+            await ClockCycles(clock, -shift)
+            gate.open()
+        await self.log.beats_of(ident, before + BEATS)
+        await abort
+        last = self.log.beats[ident][before + BEATS - 1]
+        if not last[1]:
+            self.failures.append((f"fourth beat at {address:#x}", "rlast", last))
+        if writes.last_write() != last[0] + offset:
+            self.failures.append(("abort write against the last beat",
+                                  f"{offset} cycles after it",
+                                  f"write in cycle {writes.last_write()}, last beat {last[0]}"))
+        return since
+
+    async def restart(self, ring_index, label, expect_stopped):
+        """Posts a probe on the stopped ring, checks that nothing is fetched, sets ENABLE and
+        returns the probe."""
+        bench = self.bench
+        probe = self.job(2, False)
+        bench.post(ring_index, probe)
+        since = len(self.log.bursts)
+        await bench.doorbell(ring_index)
+        await ClockCycles(bench.dut.clk_i, STOPPED)
+        seen = dict(reads=self.ring_reads(since),
+                    desc_cons=await bench.regs.read("DESC_CONS", ring=ring_index))
+        want = dict(reads=[], desc_cons=expect_stopped)
+        if seen != want:
+            self.failures.append((f"{label}, doorbell on the stopped ring", want, seen))
+        await bench.regs.write_fields("RING_CTRL", ring=ring_index, ENABLE=1)
+        aborted = await bench.regs.read_field("RING_STATUS", "ABORTED", ring=ring_index)
+        if aborted:
+            self.failures.append((f"{label}, ENABLE set", "ABORTED 0", aborted))
+        return probe
+
+    async def abort_round(self, ring_index, offset, writes):
+        """One job aborted against its last beat, judged, and followed by a probe job."""
+        bench = self.bench
+        ring = bench.rings[ring_index]
+        index = ring.prod
+        entry = index % ring.size
+        address = self.entry_address(ring_index, index)
+        spec = self.job(0, False)
+        bench.post(ring_index, spec)
+        log = await self.log_count()
+        label = f"ring {ring_index} ABORT {offset:+d} cycles from the last beat of entry {entry}"
+
+        since = await self.abort_against_last_beat(ring_index, address, offset, writes)
+        await self.wait_abort_end(ring_index, label)
+        await ClockCycles(bench.dut.clk_i, 20)
+        outcome = self.outcome(label, await self.state(ring_index), index, spec.seq, log)
+        if offset < -self.window and outcome != "discarded":
+            self.failures.append((label, "discarded", outcome))
+        if offset > self.window and outcome != "accepted":
+            self.failures.append((label, "accepted", outcome))
+
+        # Record of an accepted job
+        if outcome == "accepted":
+            record = (await bench.collect(ring_index, 1, LIMIT))[0]
+            self.check_aborted(spec, record, label)
+            await ClockCycles(bench.dut.clk_i, 4)
+            if await self.irq(ring_index):
+                self.failures.append((f"{label}, CPL_CONS written", "irq_o low", 1))
+
+        # Re-enable and probe
+        stopped = (index + int(outcome == "accepted")) % 4096
+        probe = await self.restart(ring_index, label, stopped)
+        specs = [probe] if outcome == "accepted" else [spec, probe]
+        for job, record in zip(specs, await bench.collect(ring_index, len(specs), LIMIT)):
+            check_job(bench, job, record, self.failures)
+        await ClockCycles(bench.dut.clk_i, 100)
+        want = [(ring_index, entry)] * (1 if outcome == "accepted" else 2)
+        want.append((ring_index, (entry + 1) % ring.size))
+        seen = self.ring_reads(since)
+        if seen != want:
+            self.failures.append((f"{label}, descriptor reads from its doorbell on", want, seen))
+        end = await self.state(ring_index)
+        seen = {key: end[key] for key in ("desc_cons", "next_seq", "cpl_prod", "in_flight",
+                                          "busy", "fetch_pending", "irq", "log")}
+        want = dict(desc_cons=(index + 2) % 4096, next_seq=(spec.seq + 2) & 0xFFFF,
+                    cpl_prod=(index + 2) % 4096, in_flight=0, busy=0, fetch_pending=0, irq=0,
+                    log=log)
+        if seen != want:
+            self.failures.append((f"{label}, after the probe record", want, seen))
+        return outcome
+
+    async def held_round(self, ring_index):
+        """The abort ends while the last beat of a descriptor is held. The read stays pending
+        and holds the reader, so the other ring's doorbell is fetched only after that beat."""
+        bench = self.bench
+        clock = bench.dut.clk_i
+        other = NORMAL if ring_index == URGENT else URGENT
+        ring = bench.rings[ring_index]
+        index = ring.prod
+        entry = index % ring.size
+        address = self.entry_address(ring_index, index)
+        spec = self.job(0, False)
+        bench.post(ring_index, spec)
+        log = await self.log_count()
+        label = f"ring {ring_index} ABORT with the last beat of entry {entry} held"
+
+        gate = ReadGate(bench.ram, address, DESC_BYTES)
+        since = len(self.log.bursts)
+        await bench.doorbell(ring_index)
+        ident, before = await self.log.burst_at(address, since)
+        gate.open(BEATS - 1)
+        await self.log.beats_of(ident, before + BEATS - 1)
+        await bench.regs.write_fields("RING_CTRL", ring=ring_index, **self.control)
+        neighbour = self.job(1, False)
+        bench.post(other, neighbour)
+        await bench.doorbell(other)
+        await ClockCycles(clock, HELD)
+        # The abort may end before the held beat or wait for it
+        both = (bench.map.value("RING_CTRL_ENABLE_MASK")
+                | bench.map.value("RING_CTRL_ABORT_MASK"))
+        held = await self.state(ring_index)
+        running = held["control"] == both
+        seen = dict(held, reads=self.ring_reads(since))
+        want = dict(desc_cons=index, next_seq=spec.seq, cpl_prod=index,
+                    control=both if running else 0, busy=int(running), aborted=int(not running),
+                    fatal=0, fetch_pending=1, in_flight=0, irq=0, log=log,
+                    reads=[(ring_index, entry)])
+        if seen != want:
+            self.failures.append((f"{label}, while held", want, seen))
+
+        gate.open()
+        await self.log.beats_of(ident, before + BEATS)
+        last = self.log.beats[ident][before + BEATS - 1][0]
+        await self.wait_abort_end(ring_index, label)
+        await ClockCycles(clock, 20)
+        if self.outcome(label, await self.state(ring_index), index, spec.seq, log) != "discarded":
+            self.failures.append((label, "discarded", "not discarded"))
+        neighbour_reads = [cycle for cycle, _, start in self.log.bursts[since:]
+                           if start == self.entry_address(other, bench.rings[other].prod - 1)]
+        if not neighbour_reads or neighbour_reads[0] <= last:
+            self.failures.append((f"{label}, ring {other} doorbell while held",
+                                  f"its descriptor read after the last beat in cycle {last}",
+                                  neighbour_reads))
+        check_job(bench, neighbour, (await bench.collect(other, 1, LIMIT))[0], self.failures)
+
+        probe = await self.restart(ring_index, label, index)
+        for job, record in zip([spec, probe], await bench.collect(ring_index, 2, LIMIT)):
+            check_job(bench, job, record, self.failures)
+        await ClockCycles(clock, 100)
+        want = [(ring_index, entry), (other, (bench.rings[other].prod - 1) % ring.size),
+                (ring_index, entry), (ring_index, (entry + 1) % ring.size)]
+        seen = self.ring_reads(since)
+        if seen != want:
+            self.failures.append((f"{label}, descriptor reads from its doorbell on", want, seen))
+
+
+@pyuvm.test()
+class test_top_fetch_abort_on_last_beat(AbortLastBeatTest):
+    """RING_CTRL.ABORT = 1 written from 6 cycles before to 6 cycles after the last beat of a
+    descriptor, one job per offset, on each ring. Earlier than 3 cycles before it the
+    descriptor is discarded and read again after ENABLE is set, later than 3 cycles after it
+    accepted and given one JOB_ABORTED record, and in between either, with registers, irq_o
+    and descriptor reads agreeing with the outcome."""
+
+    async def body(self):
+        bench = self.bench
+        writes = WriteLog(bench)
+        outcomes = {}
+        for ring_index in (URGENT, NORMAL):
+            if ring_index != URGENT:
+                await bench.bring_up(log2=self.ring_log2)
+            await self.prepare(ring_mask(URGENT, NORMAL))
+            await self.held_round(ring_index)
+            for offset in self.offsets:
+                outcome = await self.abort_round(ring_index, offset, writes)
+                outcomes[f"ring {ring_index} {offset:+d}"] = outcome
+                self.logger.info(f"ring {ring_index} offset {offset:+d}: descriptor {outcome}")
+        self.figures["outcomes"] = outcomes
