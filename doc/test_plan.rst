@@ -706,6 +706,16 @@ test only.
        beat, every burst stays in its page and is drained, and the next job,
        whose payload also crosses a boundary, streams its own codeword
      - R3
+   * - ``test_top_abort_payload_held``
+     - on each ring, an uplink job (A = 300, three payload beats) aborted
+       with ABORT = 1 and ENABLE = 1 while its second and third payload beats
+       are held for 300 cycles. The job must read JOB_ABORTED with no beat.
+       Once the abort ends, DESC_CONS, NEXT_SEQ and CPL_PROD are one up,
+       ABORTED reads 1, FETCH_PENDING, BUSY and IN_FLIGHT 0, ``irq_o`` is
+       high until CPL_CONS is written and the error log count is unchanged.
+       The ring's descriptor reads are exactly the job's entry and then the
+       entry of a probe job, which runs after ENABLE with its own codeword
+     -
 
 The ``test_top_abort_*`` tests share one round. A job is posted and
 aborted, and the ring must then read ENABLE 0, ABORT 0, ABORTED 1, BUSY 0

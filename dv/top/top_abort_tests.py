@@ -666,7 +666,8 @@ class test_top_abort_payload_held(EncodeTest):
         # Abort with the payload read open
         await bench.doorbell(ring)
         for _ in range(ABORT_WAIT):
-            if self.log.read_of(job.payload_addr, job.payload_addr + 3 * BEAT_BYTES, start):
+            read = self.log.read_of(job.payload_addr, job.payload_addr + 3 * BEAT_BYTES, start)
+            if read:
                 break
             await RisingEdge(dut.clk_i)
         else:
@@ -676,6 +677,12 @@ class test_top_abort_payload_held(EncodeTest):
         await bench.regs.write_fields("RING_CTRL", ring=ring, ENABLE=1, ABORT=1)
         await ClockCycles(dut.clk_i, self.HELD)
         held = await self.state(ring)
+        arrived = sum(1 for cycle, ident, _ in self.log.data if cycle > read[0]
+                      and ident == read[3])
+        if arrived != 1:
+            self.failures.append((f"{label}, payload beats before the release", 1, arrived))
+        self.figures[f"ring {ring} while held"] = dict(control=held["control"],
+                                                       cpl_prod=held["cpl_prod"])
         seen = {key: held[key] for key in ("desc_cons", "next_seq", "fetch_pending", "fatal")}
         want = dict(desc_cons=(index + 1) % 4096, next_seq=(job.seq + 1) & 0xFFFF,
                     fetch_pending=0, fatal=0)

@@ -978,6 +978,7 @@ class AbortLastBeatTest(LastBeatTest):
                 | bench.map.value("RING_CTRL_ABORT_MASK"))
         held = await self.state(ring_index)
         running = held["control"] == both
+        self.figures[f"ring {ring_index} abort still running with the beat held"] = running
         seen = dict(held, reads=self.ring_reads(since))
         want = dict(desc_cons=index, next_seq=spec.seq, cpl_prod=index,
                     control=both if running else 0, busy=int(running), aborted=int(not running),
