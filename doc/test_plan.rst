@@ -1580,3 +1580,13 @@ The last-beat tests take the cycle of the write as the later of its AW and
 W handshakes. The read of a descriptor before its address reaches
 ``m_axi`` cannot be held at the ports, so only the held address handshake
 is tested.
+
+``test_top_fetch_abort_on_last_beat`` and ``test_top_abort_payload_held``
+were run alone on both builds (``python3 -m pytest -n 2
+dv/top/test_top.py -k`` with each name), and all four runs passed. On both
+rings and both builds the ABORT write discarded the descriptor up to the
+cycle of the last beat and left it accepted from one cycle after it. With
+the last descriptor beat held, the abort was still running (ENABLE and
+ABORT read 1) until that beat. With the payload beats held, the abort had
+already ended and the JOB_ABORTED record was written before the beats were
+released.
