@@ -706,6 +706,16 @@ test only.
        beat, every burst stays in its page and is drained, and the next job,
        whose payload also crosses a boundary, streams its own codeword
      - R3
+   * - ``test_top_abort_payload_held``
+     - on each ring, an uplink job (A = 300, three payload beats) aborted
+       with ABORT = 1 and ENABLE = 1 while its second and third payload beats
+       are held for 300 cycles. The job must read JOB_ABORTED with no beat.
+       Once the abort ends, DESC_CONS, NEXT_SEQ and CPL_PROD are one up,
+       ABORTED reads 1, FETCH_PENDING, BUSY and IN_FLIGHT 0, ``irq_o`` is
+       high until CPL_CONS is written and the error log count is unchanged.
+       The ring's descriptor reads are exactly the job's entry and then the
+       entry of a probe job, which runs after ENABLE with its own codeword
+     -
 
 The ``test_top_abort_*`` tests share one round. A job is posted and
 aborted, and the ring must then read ENABLE 0, ABORT 0, ABORTED 1, BUSY 0
@@ -1553,8 +1563,34 @@ either way.
        last beat, while the normal ring's bit reads 0. A normal-ring
        doorbell written under the discarded read gets no read until its last
        beat, and the normal job then runs
+   * - ``test_top_fetch_abort_on_last_beat``
+     - as the ENABLE = 0 sweep, with RING_CTRL written as ABORT = 1 and
+       ENABLE = 1, on each ring after its own reset. Region 0 is carried by
+       both rings, so the abort leaves occasion 0 current. Earlier than 3
+       cycles before the beat the descriptor must be discarded, later than 3
+       cycles after it accepted. Within 3 cycles either is allowed. After
+       the abort a discarded descriptor leaves DESC_CONS, NEXT_SEQ and
+       CPL_PROD unchanged and ``irq_o`` low, and an accepted one advances all
+       three and gets exactly one JOB_ABORTED record with ``irq_o`` high.
+       Either way ABORTED reads 1, FETCH_PENDING, BUSY and IN_FLIGHT 0 and
+       the error log count is unchanged. A probe job posted on the stopped
+       ring is not fetched until ENABLE is set, and from the job's doorbell
+       on the ring's reads are exactly its entry (twice when discarded) and
+       then the probe's entry. Before the sweep one abort is written with
+       the last beat held for 300 cycles. FETCH_PENDING must read 1, and a
+       doorbell of the other ring must get no read until that beat
 
 The last-beat tests take the cycle of the write as the later of its AW and
 W handshakes. The read of a descriptor before its address reaches
 ``m_axi`` cannot be held at the ports, so only the held address handshake
 is tested.
+
+``test_top_fetch_abort_on_last_beat`` and ``test_top_abort_payload_held``
+were run alone on both builds (``python3 -m pytest -n 2
+dv/top/test_top.py -k`` with each name), and all four runs passed. On both
+rings and both builds the ABORT write discarded the descriptor up to the
+cycle of the last beat and left it accepted from one cycle after it. With
+the last descriptor beat held, the abort was still running (ENABLE and
+ABORT read 1) until that beat. With the payload beats held, the abort had
+already ended and the JOB_ABORTED record was written before the beats were
+released.
