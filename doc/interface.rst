@@ -1730,6 +1730,22 @@ SOURCE 2 is not used. The scheduler reports its outcomes in job and
 candidate records only (STALE_OCCASION, WITHDRAWN, LLR_ERROR and the
 others), so no log event comes from it.
 
+The entries of the host and the encoder name their job. SEQ_VALID is set,
+and RING and SEQ give the job's ring and the sequence number that its job
+record carries. A read error gets one entry for its job, however many beats
+of the read have an error response. Its INFO holds bits [31:0] of the
+read's address as the job gave it:
+
+- DESC_READ_ERROR, the descriptor's address, DESC_BASE + 64 times the entry;
+- TABLE_READ_ERROR, TABLE_ADDR of the descriptor;
+- PAYLOAD_READ_ERROR, PAYLOAD_ADDR of the descriptor.
+
+A discarded descriptor read logs nothing (Normal operation). When a read
+error and a JOB_WRITE_ERROR of the host meet in one cycle, both are logged,
+the JOB_WRITE_ERROR first. The host holds an event that the log does not
+take in its cycle and offers it again, so no host event is lost before the
+log itself is full.
+
 LLR stream
 ----------
 
@@ -2109,6 +2125,8 @@ Where requests meet
        first
    * - two error-log events in one cycle
      - both are logged, in a fixed order by source (lower SOURCE first)
+   * - a read error and a JOB_WRITE_ERROR of the host in one cycle
+     - both are logged, the JOB_WRITE_ERROR first
    * - the end of a malformed or stale CCE and an uncorrectable buffer read
        in one cycle
      - both are logged, the CCE event first
