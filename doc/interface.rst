@@ -1686,11 +1686,15 @@ OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
    * - 0x2C
      - JOB_WRITE_ERROR
      - host
-     - completion-ring index
-   * - 0x28 to 0x2A
-     - read errors
-     - host, encoder
-     - [31:0] of the address
+     - completion-ring entry of the record
+   * - 0x28, 0x29
+     - descriptor and table read errors
+     - host
+     - [31:0] of the read's address
+   * - 0x2A
+     - PAYLOAD_READ_ERROR
+     - encoder
+     - [31:0] of the read's address
    * - 0x32
      - WATCHDOG
      - recovery
@@ -1730,21 +1734,31 @@ SOURCE 2 is not used. The scheduler reports its outcomes in job and
 candidate records only (STALE_OCCASION, WITHDRAWN, LLR_ERROR and the
 others), so no log event comes from it.
 
+Each cycle the log takes one event, the waiting one of the lowest SOURCE,
+and an event that is not taken waits for a later cycle. When the log is
+full, the event it takes is dropped and sets OVERFLOW. ERRLOG_POP removes an
+entry held at the start of its cycle and is ignored when the log is empty.
+
 The entries of the host and the encoder name their job. SEQ_VALID is set,
-and RING and SEQ give the job's ring and the sequence number that its job
-record carries. A read error gets one entry for its job, however many beats
-of the read have an error response. Its INFO holds bits [31:0] of the
-read's address as the job gave it:
+and RING and SEQ give the job's ring and sequence number. A read error gets
+one entry for its job, made when the block sees the last beat of the whole
+read (both bursts of a read split at a 4 KiB boundary), however many beats
+have an error response. Its INFO holds bits [31:0] of the read's first
+address:
 
-- DESC_READ_ERROR, the descriptor's address, DESC_BASE + 64 times the entry;
-- TABLE_READ_ERROR, TABLE_ADDR of the descriptor;
-- PAYLOAD_READ_ERROR, PAYLOAD_ADDR of the descriptor.
+- DESC_READ_ERROR (SOURCE 0), the descriptor's address, DESC_BASE + 64
+  times the entry;
+- TABLE_READ_ERROR (SOURCE 0), TABLE_ADDR of the descriptor;
+- PAYLOAD_READ_ERROR (SOURCE 4), PAYLOAD_ADDR of the descriptor.
 
-A discarded descriptor read logs nothing (Normal operation). When a read
-error and a JOB_WRITE_ERROR of the host meet in one cycle, both are logged,
-the JOB_WRITE_ERROR first. The host holds an event that the log does not
-take in its cycle and offers it again, so no host event is lost before the
-log itself is full.
+JOB_WRITE_ERROR (SOURCE 0) gives in INFO the completion-ring entry that the
+record was written to. A read whose job is withdrawn by the time its last
+beat is seen logs nothing, whatever its responses. These are a discarded
+descriptor read (Normal operation), and a table or payload read while its
+ring aborts or stops or an engine soft reset runs. An entry once made
+stays, whatever status the job's record gets later (JOB_ABORTED, for
+example). When the host has a JOB_WRITE_ERROR and a read error in one
+cycle, the JOB_WRITE_ERROR is offered first and the read error waits.
 
 LLR stream
 ----------
@@ -2125,8 +2139,19 @@ Where requests meet
        first
    * - two error-log events in one cycle
      - both are logged, in a fixed order by source (lower SOURCE first)
-   * - a read error and a JOB_WRITE_ERROR of the host in one cycle
-     - both are logged, the JOB_WRITE_ERROR first
+   * - the last beat of a read with an error response and the error
+       response of a job-record write, within 4 cycles of each other on
+       ``m_axi``
+     - both are logged, in either order. Further apart, they are logged
+       in the order of their responses on ``m_axi``
+   * - the last beat of a read with an error response and a ring abort,
+       a fatal stop or ENGINE_RESET.START, within 4 cycles of each other
+     - the read error may be logged or not. Earlier, it is logged, and
+       later it is not
+   * - the last beat of a descriptor read and the error response of the
+       ring's job-record write (fatal stop), within 4 cycles of each other
+     - the read may be discarded or accepted. An accepted job is withdrawn
+       with the ring's later jobs, without a record
    * - the end of a malformed or stale CCE and an uncorrectable buffer read
        in one cycle
      - both are logged, the CCE event first
