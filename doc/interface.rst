@@ -682,7 +682,7 @@ size - 1.
      - [0] ENABLE
      - RW
      - 0
-     - ring runs, cleared by hardware at the end of an abort or a fatal stop
+     - ring runs, cleared by hardware at the end of an abort and at a fatal stop
    * -
      -
      - [1] ABORT
@@ -694,7 +694,8 @@ size - 1.
      - [0] BUSY
      - RO
      - 0
-     - the ring holds accepted jobs without a written record, or ABORT reads 1
+     - the ring holds accepted jobs that are neither recorded nor withdrawn by a
+       fatal stop, or ABORT reads 1
    * -
      -
      - [1] ABORTED
@@ -919,7 +920,8 @@ the last beat a few cycles after it crosses ``m_axi``, so a write of ENABLE
 close to it has the outcome given in Where requests meet. On acceptance
 DESC_CONS advances by one and the job takes the ring's next sequence number
 (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every accepted job gets
-exactly one job record, whatever happens to it later.
+exactly one job record, whatever happens to it later, unless a fatal stop
+withdraws it (Fatal stop).
 
 A read that is outstanding (issued and without its last beat) when ENABLE
 clears, by a software write, the end of an abort or a fatal stop, is
@@ -1030,7 +1032,8 @@ Fatal stop
 
 When the write of a job record gets an error response, CPL_PROD is not
 advanced, RING_STATUS.FATAL is set, ENABLE clears and fetch stops. The error
-log gets JOB_WRITE_ERROR with the job's sequence number. The ring's later
+log gets JOB_WRITE_ERROR, with the job's ring and sequence number in RING and
+SEQ and the completion-ring entry in INFO. The ring's later
 jobs are withdrawn like an abort, but their records are not written, since
 the completion ring can no longer be trusted. RING_CTRL.ABORT reads 1 until
 they are withdrawn, and RING_STATUS.ABORTED stays clear. The ring's part of
@@ -2085,7 +2088,7 @@ Where requests meet
        yet accepted stay in the ring
    * - abort and a job record being written
      - a record write already started keeps its status, later ones read
-       ABORTED
+       JOB_ABORTED
    * - both rings ready to fetch
      - the urgent ring goes first, unless its dispatch stage holds a job
    * - both dispatch stages holding an encode job
