@@ -682,7 +682,7 @@ size - 1.
      - [0] ENABLE
      - RW
      - 0
-     - ring runs, cleared by hardware at the end of an abort or a fatal stop
+     - ring runs, cleared by hardware at the end of an abort and at a fatal stop
    * -
      -
      - [1] ABORT
@@ -694,7 +694,8 @@ size - 1.
      - [0] BUSY
      - RO
      - 0
-     - the ring holds accepted jobs without a written record, or ABORT reads 1
+     - the ring holds accepted jobs that are neither recorded nor withdrawn by a
+       fatal stop, or ABORT reads 1
    * -
      -
      - [1] ABORTED
@@ -919,7 +920,8 @@ the last beat a few cycles after it crosses ``m_axi``, so a write of ENABLE
 close to it has the outcome given in Where requests meet. On acceptance
 DESC_CONS advances by one and the job takes the ring's next sequence number
 (NEXT_SEQ, 16 bits, wrapping, 0 after ``rst_ni``). Every accepted job gets
-exactly one job record, whatever happens to it later.
+exactly one job record, whatever happens to it later, unless a fatal stop
+withdraws it (Fatal stop).
 
 A read that is outstanding (issued and without its last beat) when ENABLE
 clears, by a software write, the end of an abort or a fatal stop, is
@@ -1030,7 +1032,8 @@ Fatal stop
 
 When the write of a job record gets an error response, CPL_PROD is not
 advanced, RING_STATUS.FATAL is set, ENABLE clears and fetch stops. The error
-log gets JOB_WRITE_ERROR with the job's sequence number. The ring's later
+log gets JOB_WRITE_ERROR, with the job's ring and sequence number in RING and
+SEQ and the completion-ring entry in INFO. The ring's later
 jobs are withdrawn like an abort, but their records are not written, since
 the completion ring can no longer be trusted. RING_CTRL.ABORT reads 1 until
 they are withdrawn, and RING_STATUS.ABORTED stays clear. The ring's part of
@@ -1686,11 +1689,15 @@ OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
    * - 0x2C
      - JOB_WRITE_ERROR
      - host
-     - completion-ring index
-   * - 0x28 to 0x2A
-     - read errors
-     - host, encoder
-     - [31:0] of the address
+     - completion-ring entry of the record
+   * - 0x28, 0x29
+     - descriptor and table read errors
+     - host
+     - [31:0] of the read's address
+   * - 0x2A
+     - PAYLOAD_READ_ERROR
+     - encoder
+     - [31:0] of the read's address
    * - 0x32
      - WATCHDOG
      - recovery
@@ -1729,6 +1736,32 @@ OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
 SOURCE 2 is not used. The scheduler reports its outcomes in job and
 candidate records only (STALE_OCCASION, WITHDRAWN, LLR_ERROR and the
 others), so no log event comes from it.
+
+Each cycle the log takes one event, the waiting one of the lowest SOURCE,
+and an event that is not taken waits for a later cycle. When the log is
+full, the event it takes is dropped and sets OVERFLOW. ERRLOG_POP removes an
+entry held at the start of its cycle and is ignored when the log is empty.
+
+The entries of the host and the encoder name their job. SEQ_VALID is set,
+and RING and SEQ give the job's ring and sequence number. A read error gets
+one entry for its job, made when the block sees the last beat of the whole
+read (both bursts of a read split at a 4 KiB boundary), however many beats
+have an error response. Its INFO holds bits [31:0] of the read's first
+address:
+
+- DESC_READ_ERROR (SOURCE 0), the descriptor's address, DESC_BASE + 64
+  times the entry;
+- TABLE_READ_ERROR (SOURCE 0), TABLE_ADDR of the descriptor;
+- PAYLOAD_READ_ERROR (SOURCE 4), PAYLOAD_ADDR of the descriptor.
+
+JOB_WRITE_ERROR (SOURCE 0) gives in INFO the completion-ring entry that the
+record was written to. A read whose job is withdrawn by the time its last
+beat is seen logs nothing, whatever its responses. These are a discarded
+descriptor read (Normal operation), and a table or payload read while its
+ring aborts or stops or an engine soft reset runs. An entry once made
+stays, whatever status the job's record gets later (JOB_ABORTED, for
+example). When the host has a JOB_WRITE_ERROR and a read error in one
+cycle, the JOB_WRITE_ERROR is offered first and the read error waits.
 
 LLR stream
 ----------
@@ -2055,7 +2088,7 @@ Where requests meet
        yet accepted stay in the ring
    * - abort and a job record being written
      - a record write already started keeps its status, later ones read
-       ABORTED
+       JOB_ABORTED
    * - both rings ready to fetch
      - the urgent ring goes first, unless its dispatch stage holds a job
    * - both dispatch stages holding an encode job
@@ -2109,6 +2142,19 @@ Where requests meet
        first
    * - two error-log events in one cycle
      - both are logged, in a fixed order by source (lower SOURCE first)
+   * - the last beat of a read with an error response and the error
+       response of a job-record write, within 4 cycles of each other on
+       ``m_axi``
+     - both are logged, in either order. Further apart, they are logged
+       in the order of their responses on ``m_axi``
+   * - the last beat of a read with an error response and a ring abort,
+       a fatal stop or ENGINE_RESET.START, within 4 cycles of each other
+     - the read error may be logged or not. Earlier, it is logged, and
+       later it is not
+   * - the last beat of a descriptor read and the error response of the
+       ring's job-record write (fatal stop), within 4 cycles of each other
+     - the read may be discarded or accepted. An accepted job is withdrawn
+       with the ring's later jobs, without a record
    * - the end of a malformed or stale CCE and an uncorrectable buffer read
        in one cycle
      - both are logged, the CCE event first
