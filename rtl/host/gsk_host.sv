@@ -275,12 +275,14 @@ module gsk_host #(
   );
 
   // FETCH AND VALIDATION
-  logic                                    alloc_valid;
-  gsk_alloc_t                              alloc;
-  logic                                    resolve_valid;
-  gsk_resolve_t                            resolve;
-  logic         [NumRings-1:0]             dispatch_valid;
-  logic         [NumRings-1:0][EntryW-1:0] dispatch_entry;
+  logic                                      alloc_valid;
+  gsk_alloc_t                                alloc;
+  logic                                      resolve_valid;
+  gsk_resolve_t                              resolve;
+  logic           [NumRings-1:0]             dispatch_valid;
+  logic           [NumRings-1:0][EntryW-1:0] dispatch_entry;
+  gsk_log_event_t                            read_log;
+  logic                                      read_log_valid;
 
   gsk_host_fetch #(
       .Cfg      (Cfg),
@@ -317,6 +319,8 @@ module gsk_host #(
       .resolve_o         (resolve),
       .dispatch_valid_o  (dispatch_valid),
       .dispatch_entry_o  (dispatch_entry),
+      .read_log_o        (read_log),
+      .read_log_valid_o  (read_log_valid),
       .held_valid_o      (held_valid_o),
       .held_region_o     (held_region_o),
       .held_occasion_o   (held_occasion_o),
@@ -329,9 +333,9 @@ module gsk_host #(
   );
 
   // TRACKER
-  gsk_log_event_t host_log;
-  logic           host_log_valid;
-  logic           host_log_ready;
+  gsk_log_event_t record_log;
+  logic           record_log_valid;
+  logic           record_log_ready;
 
   gsk_host_tracker #(
       .Cfg       (Cfg),
@@ -372,9 +376,9 @@ module gsk_host #(
       .wr_rsp_i        (dma_rsp_i.wr_rsp),
       .wr_rsp_valid_i  (dma_rsp_i.wr_rsp_valid),
       .wr_rsp_ready_o  (dma_req_o.wr_rsp_ready),
-      .log_event_o     (host_log),
-      .log_valid_o     (host_log_valid),
-      .log_ready_i     (host_log_ready),
+      .log_event_o     (record_log),
+      .log_valid_o     (record_log_valid),
+      .log_ready_i     (record_log_ready),
       .job_record_o    (job_record),
       .cand_record_o   (cand_record)
   );
@@ -383,6 +387,23 @@ module gsk_host #(
   assign dma_req_o.orphan = 1'b0;
 
   // ERROR LOG
+  gsk_log_event_t host_log;
+  logic           host_log_valid;
+  logic           host_log_ready;
+
+  gsk_host_logmerge u_logmerge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .record_event_i(record_log),
+      .record_valid_i(record_log_valid),
+      .record_ready_o(record_log_ready),
+      .read_event_i  (read_log),
+      .read_valid_i  (read_log_valid),
+      .event_o       (host_log),
+      .valid_o       (host_log_valid),
+      .ready_i       (host_log_ready)
+  );
+
   gsk_log_event_t [NumLogSources-1:0] log_events;
   logic           [NumLogSources-1:0] log_valids;
   logic           [NumLogSources-1:0] log_readies;

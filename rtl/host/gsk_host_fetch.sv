@@ -53,6 +53,10 @@ module gsk_host_fetch #(
     output logic                       [NumRings-1:0]             dispatch_valid_o,
     output logic                       [NumRings-1:0][EntryW-1:0] dispatch_entry_o,
 
+    // error log
+    output gsk_host_pkg::gsk_log_event_t read_log_o,
+    output logic                         read_log_valid_o,
+
     // accepted decode jobs not yet taken by the scheduler
     output logic [NumRings-1:0]                       held_valid_o,
     output logic [NumRings-1:0][gsk_pkg::RegionW-1:0] held_region_o,
@@ -515,6 +519,31 @@ module gsk_host_fetch #(
     end
   end
 
+  // READ ERROR EVENTS
+  // A read is logged at its last beat, and only while its job is accepted and live then.
+  logic desc_read_failed;
+  logic table_read_failed;
+
+  assign desc_read_failed = alloc_valid_o && alloc_o.read_error;
+  assign table_read_failed = (state_q == FTableData) && table_last && live
+      && (read_error_q || rd_data_i.error);
+  assign read_log_valid_o = desc_read_failed || table_read_failed;
+
+  always_comb begin
+    read_log_o           = '0;
+    read_log_o.seq_valid = 1'b1;
+    read_log_o.ring      = ring_q;
+    if (state_q == FTableData) begin
+      read_log_o.code = ErrTableRead;
+      read_log_o.seq  = seq_q[ring_q];
+      read_log_o.info = table_addr[WordW-1:0];
+    end else begin
+      read_log_o.code = ErrDescRead;
+      read_log_o.seq  = next_seq_i[ring_q];
+      read_log_o.info = desc_addr_q[WordW-1:0];
+    end
+  end
+
   // DISPATCH STAGES
 
   for (genvar ring = 0; ring < NumRings; ring++) begin : gen_stage
@@ -685,6 +714,11 @@ module gsk_host_fetch #(
       rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
       rd_cmd_o
   ));
+
+  read_log_needs_error_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_log_valid_o |-> rd_data_valid_i && rd_data_i.last && !discard_q
+      && (read_error_q || rd_data_i.error));
 
   data_only_when_reading_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
