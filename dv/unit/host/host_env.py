@@ -372,13 +372,15 @@ class HostEnv:
         self.sched = Scheduler(dut, seed)
         self.prod = [0, 0]
         self.cons = [0, 0]
-        for name in ("inject_wr_error_i", "inject_rd_error_i", "buffer_init_busy_i",
+        for name in ("inject_wr_error_i", "inject_rd_error_i", "inject_rd_one_i",
+                     "buffer_init_busy_i",
                      "ecc_corrected_i", "ecc_uncorrectable_i", "malformed_cce_i", "stale_cce_i",
                      "scrub_pass_i", "hold_rd_i",
                      "log_valid_i", "occasion0_i"):
             getattr(dut, name).value = 0
         dut.inject_wr_addr_i.value = 0
         dut.inject_rd_addr_i.value = 0
+        dut.inject_rd_beat_i.value = 0
         dut.log_code_i.value = 0
         dut.log_info_i.value = 0
 

@@ -1706,3 +1706,359 @@ async def fetch_pending_follows_read(dut):
     records = await env.wait_records(0, 1)
     assert [(r.seq, r.tag, r.status) for r in records] == [(0, 0xE0, OK)], records
     assert await ring_status(env, 0) == 0
+
+
+# READ ERRORS IN THE ERROR LOG
+
+async def read_log(env):
+    """Pop every entry of the error log, oldest first."""
+    entries = []
+    for _ in range(await log_count(env)):
+        code = await env.read(H["GSK_ERRLOG_CODE"])
+        entries.append(dict(code=get(code, H["GSK_ERRLOG_CODE_CODE_MASK"]),
+                            source=get(code, H["GSK_ERRLOG_CODE_SOURCE_MASK"]),
+                            ring=get(code, H["GSK_ERRLOG_CODE_RING_MASK"]),
+                            seq_valid=get(code, H["GSK_ERRLOG_CODE_SEQ_VALID_MASK"]),
+                            seq=get(code, H["GSK_ERRLOG_CODE_SEQ_MASK"]),
+                            info=await env.read(H["GSK_ERRLOG_INFO"])))
+        await env.write(H["GSK_ERRLOG_POP"], 1)
+    return entries
+
+
+def host_entry(code, ring, seq, info):
+    return dict(code=H[code], source=H["GSK_SOURCE_HOST"], ring=ring, seq_valid=1, seq=seq,
+                info=info)
+
+
+def inject_read(dut, addr, beat=None):
+    dut.inject_rd_error_i.value = 1
+    dut.inject_rd_addr_i.value = addr
+    dut.inject_rd_one_i.value = 0 if beat is None else 1
+    dut.inject_rd_beat_i.value = 0 if beat is None else beat
+
+
+@cocotb.test()
+async def read_error_log_entries(dut):
+    """One error beat in a descriptor or a table read gives DESC_READ_ERROR or
+    TABLE_READ_ERROR with the job's ring and sequence number and the read's address."""
+    env = HostEnv(dut, seed=71)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    six = [(0, 2), (2, 2), (4, 2), (6, 2), (8, 4), (12, 4)]
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    env.ram.write(TABLE_BASE + 0x240, candidate_table(six))
+    env.ram.write(TABLE_BASE + 0x480, candidate_table(six))
+
+    # ring 1, descriptor entry 2 with its third beat in error
+    inject_read(dut, DESC_BASE[1] + 128, beat=2)
+    await env.post(1, [decode_descriptor(tag=0x10 + i, cands=[(0, 2)],
+                                         result_addr=RESULT_BASE + 0x1000 * i) for i in range(4)])
+    records = await env.wait_records(1, 4)
+    assert [r.status for r in records] == [OK, OK, H["GSK_ERR_DESC_READ_ERROR"], OK], records
+    assert await read_log(env) == [host_entry("GSK_ERR_DESC_READ_ERROR", 1, 2, DESC_BASE[1] + 128)]
+
+    # ring 1, table read of two beats with the second one in error
+    inject_read(dut, TABLE_BASE + 0x240, beat=1)
+    await env.post(1, [decode_descriptor(tag=0x20, cands=six, table_addr=TABLE_BASE + 0x240)])
+    records = await env.wait_records(1, 1)
+    assert [(r.seq, r.status) for r in records] == [(4, H["GSK_ERR_TABLE_READ_ERROR"])], records
+    assert await read_log(env) == [
+        host_entry("GSK_ERR_TABLE_READ_ERROR", 1, 4, TABLE_BASE + 0x240)]
+
+    # ring 0, table read with its first beat in error, behind a clean job
+    inject_read(dut, TABLE_BASE + 0x480, beat=0)
+    await env.post(0, [decode_descriptor(tag=0x30, cands=[(0, 2)]),
+                       decode_descriptor(tag=0x31, cands=six, table_addr=TABLE_BASE + 0x480)])
+    records = await env.wait_records(0, 2)
+    assert [r.status for r in records] == [OK, H["GSK_ERR_TABLE_READ_ERROR"]], records
+    assert await read_log(env) == [
+        host_entry("GSK_ERR_TABLE_READ_ERROR", 0, 1, TABLE_BASE + 0x480)]
+    dut.inject_rd_error_i.value = 0
+    dut.inject_rd_one_i.value = 0
+
+    # clean jobs log nothing
+    await env.post(0, [decode_descriptor(tag=0x32, cands=six, table_addr=TABLE_BASE + 0x240)])
+    await env.wait_records(0, 1)
+    assert await log_count(env) == 0
+
+
+@cocotb.test()
+async def read_error_every_beat(dut):
+    """A read with an error response on every beat gives one entry for its job."""
+    env = HostEnv(dut, seed=72)
+    await env.start()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    nine = [(0, 1), (1, 1), (2, 1), (3, 1), (4, 1), (5, 1), (6, 1), (7, 1), (8, 8)]
+    env.ram.write(TABLE_BASE + 0x100, candidate_table(nine))
+    inject_read(dut, DESC_BASE[0])
+    await env.post(0, [decode_descriptor(tag=0x40, cands=nine, table_addr=TABLE_BASE + 0x100)])
+    records = await env.wait_records(0, 1)
+    assert records[0].status == H["GSK_ERR_DESC_READ_ERROR"], records
+    inject_read(dut, TABLE_BASE + 0x100)
+    await env.post(0, [decode_descriptor(tag=0x41, cands=nine, table_addr=TABLE_BASE + 0x100)])
+    records = await env.wait_records(0, 1)
+    assert records[0].status == H["GSK_ERR_TABLE_READ_ERROR"], records
+    dut.inject_rd_error_i.value = 0
+    await ClockCycles(dut.clk_i, 50)
+    status = await env.read(H["GSK_ERRLOG_STATUS"])
+    assert not status & H["GSK_ERRLOG_STATUS_OVERFLOW_MASK"]
+    assert await read_log(env) == [
+        host_entry("GSK_ERR_DESC_READ_ERROR", 0, 0, DESC_BASE[0]),
+        host_entry("GSK_ERR_TABLE_READ_ERROR", 0, 1, TABLE_BASE + 0x100)]
+
+
+class Timeline:
+    """Cycle count at the ports. The last beat of the read from target waits until the cycle
+    that arm() or release_at() sets, and the handshakes of interest are noted. With ingest
+    set to an address, an ingest event is offered from the cycle after the first B response
+    that follows an AW to that address, until the log takes it."""
+
+    def __init__(self, dut, target, ingest=None):
+        self.dut = dut
+        self.target = target
+        self.ingest = ingest
+        self.ingest_armed = False
+        self.cycle = 0
+        self.release = None
+        self.armed = None
+        self.waiting = False
+        self.r_last = []
+        self.b = []
+        self.aw = []
+        self.lite_w = []
+        self.ingest_at = None
+        self.ingest_taken = False
+        self.ingest_held = 0
+        self.task = cocotb.start_soon(self._run())
+
+    def arm(self, addr, delay):
+        """Release the beat delay cycles after the AW handshake to addr."""
+        self.armed = (addr, delay)
+
+    def release_at(self, cycle):
+        self.release = cycle
+
+    async def _run(self):
+        d = self.dut
+        while True:
+            await FallingEdge(d.clk_i)
+            self.cycle += 1
+            last = (int(d.m_axi_rvalid.value) and int(d.m_axi_rlast.value)
+                    and int(d.m_axi_araddr.value) == self.target)
+            self.waiting = bool(last) and self.release is None
+            hold = last and (self.release is None or self.cycle < self.release)
+            d.hold_rd_i.value = 1 if hold else 0
+            offering = (self.ingest_at is not None and self.cycle >= self.ingest_at
+                        and not self.ingest_taken)
+            d.log_valid_i.value = 1 if offering else 0
+            d.log_code_i.value = H["GSK_LOG_STALE_CCE"]
+            d.log_info_i.value = 0x5A5
+            await ReadOnly()
+            if int(d.m_axi_rvalid.value) and int(d.m_axi_rready.value) and int(d.m_axi_rlast.value):
+                self.r_last.append((self.cycle, int(d.m_axi_araddr.value)))
+            if int(d.m_axi_bvalid.value) and int(d.m_axi_bready.value):
+                self.b.append(self.cycle)
+                if self.ingest_armed and self.ingest_at is None:
+                    self.ingest_at = self.cycle + 1
+            if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
+                addr = int(d.m_axi_awaddr.value)
+                self.aw.append((self.cycle, addr))
+                if self.armed and self.armed[0] == addr and self.release is None:
+                    self.release = self.cycle + self.armed[1]
+                if addr == self.ingest:
+                    self.ingest_armed = True
+            if int(d.s_axil_wvalid.value) and int(d.s_axil_wready.value):
+                self.lite_w.append(self.cycle)
+            if offering:
+                if int(d.log_ready_o.value):
+                    self.ingest_taken = True
+                else:
+                    self.ingest_held += 1
+
+    def read_end(self):
+        return next(cycle for cycle, addr in self.r_last if addr == self.target)
+
+    def responded(self, addr):
+        starts = [cycle for cycle, seen in self.aw if seen == addr]
+        return bool(starts) and any(cycle > starts[0] for cycle in self.b)
+
+    def response_after(self, addr):
+        start = next(cycle for cycle, seen in self.aw if seen == addr)
+        return next(cycle for cycle in self.b if cycle > start)
+
+    async def stop(self):
+        self.task.cancel()
+        await FallingEdge(self.dut.clk_i)
+        self.dut.hold_rd_i.value = 0
+        self.dut.log_valid_i.value = 0
+
+
+async def wait_for(predicate, dut, cycles=3000):
+    for _ in range(cycles):
+        if predicate():
+            return
+        await RisingEdge(dut.clk_i)
+    assert False, "timed out"
+
+
+async def record_error_trial(env, delay):
+    """Ring 0 job record with an error response, and a descriptor read of ring 1 with an error
+    response whose last beat is placed delay cycles after the AW handshake of the job's
+    candidate record, which comes ahead of the job record.
+    Returns the last beat's cycle minus the B response's cycle, and the log."""
+    dut = env.dut
+    await env.reset()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(0)
+    await env.setup_ring(1)
+    env.prod = [0, 0]
+    env.cons = [0, 0]
+    env.sched.auto_reply = False
+    env.sched.held.clear()
+    env.sched.replies.clear()
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    await env.post(0, [decode_descriptor(tag=0x50, cands=[(0, 2)])])
+    await wait_for(lambda: env.sched.held, dut)
+
+    timeline = Timeline(dut, DESC_BASE[1], ingest=CPL_BASE[0])
+    inject_read(dut, DESC_BASE[1])
+    dut.inject_wr_error_i.value = 1
+    dut.inject_wr_addr_i.value = CPL_BASE[0]
+    await env.post(1, [decode_descriptor(tag=0x51, cands=[(0, 2)])])
+    await wait_for(lambda: timeline.waiting, dut)
+    timeline.arm(RESULT_BASE, delay)
+    env.sched.reply_job(env.sched.held.pop())
+    await wait_for(lambda: timeline.ingest_taken and timeline.r_last, dut)
+    await ClockCycles(dut.clk_i, 20)
+    response = timeline.response_after(CPL_BASE[0])
+    held = timeline.ingest_held
+    offset = timeline.read_end() - response
+    await timeline.stop()
+    dut.inject_rd_error_i.value = 0
+    dut.inject_wr_error_i.value = 0
+    status = await env.read(H["GSK_ERRLOG_STATUS"])
+    assert not status & H["GSK_ERRLOG_STATUS_OVERFLOW_MASK"]
+    return offset, held, await read_log(env)
+
+
+@cocotb.test()
+async def read_and_record_errors_meet(dut):
+    """A descriptor read error and a JOB_WRITE_ERROR swept over each other on m_axi, with an
+    ingest event offered the cycle after the B response: every event is logged, the two host
+    events in m_axi order outside the specification's window and JOB_WRITE_ERROR first when
+    both responses reach the host in one cycle."""
+    env = HostEnv(dut, seed=73)
+    await env.start()
+    record = host_entry("GSK_ERR_JOB_WRITE_ERROR", 0, 0, 0)
+    read = host_entry("GSK_ERR_DESC_READ_ERROR", 1, 0, DESC_BASE[1])
+    ingest = dict(code=H["GSK_LOG_STALE_CCE"], source=H["GSK_SOURCE_INGEST"], ring=0,
+                  seq_valid=0, seq=0, info=0x5A5)
+    orders = {}
+    held_total = 0
+    for delay in range(4, 26):
+        offset, held, log = await record_error_trial(env, delay)
+        held_total += held
+        host = [entry for entry in log if entry["source"] == H["GSK_SOURCE_HOST"]]
+        assert ingest in log and len(log) == 3, (offset, log)
+        assert sorted(host, key=lambda e: e["code"]) == [read, record], (offset, log)
+        first = "read" if host[0] == read else "record"
+        orders[offset] = first
+        if offset < -4:
+            assert first == "read", (offset, log)
+        if offset > 4 or offset == 0:
+            assert first == "record", (offset, log)
+    dut._log.info("read last beat minus B response, in cycles, and the first host entry: %s",
+                  sorted(orders.items()))
+    assert min(orders) < -4 and max(orders) > 4 and 0 in orders, sorted(orders)
+    assert held_total > 0, "the ingest event never waited for the host's events"
+
+
+async def withdrawal_trial(env, kind, delay):
+    """A table read with an error response on every beat, its last beat placed delay cycles
+    after a chosen start, against a ring abort, ENGINE_RESET.START or the fatal stop of a
+    job-record write error. For the fatal stop the start is the AW handshake of the failing
+    job's candidate record. Returns the last beat's cycle minus the cycle of the other
+    request on its port (the AXI-Lite W handshake or the m_axi B response), and the log."""
+    dut = env.dut
+    ring = 0 if kind == "fatal" else 1
+    table = TABLE_BASE + 0x240
+    await env.reset()
+    await env.setup_region(0, base=0, count=16)
+    await env.setup_ring(ring)
+    env.prod = [0, 0]
+    env.cons = [0, 0]
+    env.sched.auto_reply = kind != "fatal"
+    env.sched.held.clear()
+    env.sched.replies.clear()
+    env.ram.write(TABLE_BASE, candidate_table([(0, 2)]))
+    env.ram.write(table, candidate_table([(0, 2), (2, 2), (4, 2), (6, 2), (8, 4), (12, 4)]))
+    job = decode_descriptor(tag=0x60, cands=[(0, 2), (2, 2), (4, 2), (6, 2), (8, 4), (12, 4)],
+                            table_addr=table, result_addr=RESULT_BASE + 0x1000)
+    if kind == "fatal":
+        await env.post(0, [decode_descriptor(tag=0x5F, cands=[(0, 2)])])
+        await wait_for(lambda: env.sched.held, dut)
+
+    timeline = Timeline(dut, table)
+    inject_read(dut, table)
+    await env.post(ring, [job])
+    await wait_for(lambda: timeline.waiting, dut)
+    if kind == "fatal":
+        dut.inject_wr_error_i.value = 1
+        dut.inject_wr_addr_i.value = CPL_BASE[0]
+        timeline.arm(RESULT_BASE, delay)
+        env.sched.reply_job(env.sched.held.pop())
+        await wait_for(lambda: timeline.r_last and timeline.responded(CPL_BASE[0]), dut)
+        other = timeline.response_after(CPL_BASE[0])
+    else:
+        start = timeline.cycle
+        timeline.release_at(start + delay)
+        while timeline.cycle < start + 8:
+            await RisingEdge(dut.clk_i)
+        if kind == "abort":
+            await env.write(ring_reg(ring, H["GSK_RING_CTRL"]),
+                            ENABLE | H["GSK_RING_CTRL_ABORT_MASK"])
+        else:
+            await env.write(H["GSK_ENGINE_RESET"], H["GSK_ENGINE_RESET_START_MASK"])
+        other = timeline.lite_w[-1]
+        await wait_for(lambda: timeline.r_last, dut)
+    await ClockCycles(dut.clk_i, 60)
+    offset = timeline.read_end() - other
+    await timeline.stop()
+    dut.inject_rd_error_i.value = 0
+    dut.inject_wr_error_i.value = 0
+    log = await read_log(env)
+    if kind != "fatal":
+        records = await env.wait_records(ring, 1)
+        withdrawn = H["GSK_ERR_JOB_ABORTED" if kind == "abort" else "GSK_ERR_ENGINE_RESET"]
+        assert records[0].status in (withdrawn, H["GSK_ERR_TABLE_READ_ERROR"]), records
+    return offset, log
+
+
+@cocotb.test()
+async def read_error_against_withdrawal(dut):
+    """A table read error swept over a ring abort, a fatal stop and ENGINE_RESET.START: it is
+    logged when its last beat comes well before them and not when it comes well after."""
+    env = HostEnv(dut, seed=74)
+    await env.start()
+    for kind in ("abort", "reset", "fatal"):
+        ring = 0 if kind == "fatal" else 1
+        entry = host_entry("GSK_ERR_TABLE_READ_ERROR", ring, 1 if kind == "fatal" else 0,
+                           TABLE_BASE + 0x240)
+        outcomes = {}
+        delays = range(4, 26) if kind == "fatal" else range(1, 19)
+        for delay in delays:
+            offset, log = await withdrawal_trial(env, kind, delay)
+            reads = [e for e in log if e["code"] == H["GSK_ERR_TABLE_READ_ERROR"]]
+            assert reads in ([], [entry]), (kind, offset, log)
+            logged = bool(reads)
+            outcomes[offset] = logged
+            if offset < -4:
+                assert logged, (kind, offset, log)
+            if offset > 4:
+                assert not logged, (kind, offset, log)
+        dut._log.info("%s: read last beat minus the other request, in cycles, and logged: %s",
+                      kind, sorted(outcomes.items()))
+        assert min(outcomes) < -4 and max(outcomes) > 4, (kind, sorted(outcomes))

@@ -62,6 +62,8 @@ module tb_gsk_host #(
     input logic [39:0] inject_wr_addr_i,
     input logic        inject_rd_error_i,
     input logic [39:0] inject_rd_addr_i,
+    input logic        inject_rd_one_i,
+    input logic [ 7:0] inject_rd_beat_i,
     input logic        hold_rd_i,
 
     // decode jobs
@@ -169,6 +171,7 @@ module tb_gsk_host #(
   logic                             [ 2:0]      log_readies;
   logic                             [ 3:0][7:0] occasions;
   gsk_pkg::gsk_region_cfg_t         [ 3:0]      region_cfg;
+  logic                             [ 3:0]      region_legal;
   gsk_host_pkg::gsk_ecc_inject_t                ecc_inject;
   gsk_host_pkg::gsk_parity_inject_t             parity_inject;
   logic                                         scrub_enable;
@@ -199,8 +202,11 @@ module tb_gsk_host #(
 
   // DMA BRIDGE
   // One read and one write at a time, each as a single burst, with error injection by address.
+  // inject_rd_one_i limits an injected read error to beat inject_rd_beat_i of the read.
   logic        read_busy_q;
   logic        read_error_q;
+  logic        read_one_q;
+  logic [ 7:0] read_beat_q;
   logic [ 3:0] read_tag_q;
   logic        ar_pending_q;
   logic [39:0] ar_addr_q;
@@ -225,13 +231,16 @@ module tb_gsk_host #(
   assign dma_rsp.rd_data.data = m_axi_rdata;
   assign dma_rsp.rd_data.tag = read_tag_q;
   assign dma_rsp.rd_data.last = m_axi_rlast;
-  assign dma_rsp.rd_data.error = (m_axi_rresp != 2'b00) || read_error_q;
+  assign dma_rsp.rd_data.error = (m_axi_rresp != 2'b00)
+      || (read_error_q && (!read_one_q || (read_beat_q == inject_rd_beat_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_busy_q  <= 1'b0;
       ar_pending_q <= 1'b0;
       read_error_q <= 1'b0;
+      read_one_q   <= 1'b0;
+      read_beat_q  <= '0;
       read_tag_q   <= '0;
       ar_addr_q    <= '0;
       ar_len_q     <= '0;
@@ -243,7 +252,10 @@ module tb_gsk_host #(
         ar_len_q     <= 8'(dma_req.rd_cmd.beats - 1'b1);
         read_tag_q   <= dma_req.rd_cmd.tag;
         read_error_q <= inject_rd_error_i && (dma_req.rd_cmd.addr == inject_rd_addr_i);
+        read_one_q   <= inject_rd_one_i;
+        read_beat_q  <= '0;
       end
+      if (dma_rsp.rd_data_valid && m_axi_rready) read_beat_q <= read_beat_q + 1'b1;
       if (ar_pending_q && m_axi_arready) ar_pending_q <= 1'b0;
       if (dma_rsp.rd_data_valid && m_axi_rready && m_axi_rlast) read_busy_q <= 1'b0;
     end
@@ -388,6 +400,7 @@ module tb_gsk_host #(
       .occasion_advance_o  (occasion_advance_o),
       .region_cfg_o        (region_cfg),
       .region_ring_mask_o  (region_ring_mask_o),
+      .region_legal_o      (region_legal),
       .region_overlap_o    (region_overlap_o),
       .force_release_o     (force_release_o),
       .occasion_i          (occasions),

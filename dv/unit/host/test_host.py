@@ -46,12 +46,16 @@ TESTS = [
     "discarded_read_error_logs_nothing",
     "discard_on_fatal_stop",
     "fetch_pending_follows_read",
+    "read_error_log_entries",
+    "read_error_every_beat",
+    "read_and_record_errors_meet",
+    "read_error_against_withdrawal",
 ]
 
 SMALL_TESTS = ["registers_reset_and_access", "ring_fetch_decode", "illegal_fields_in_order",
                "limit_fields", "region_rings_and_overlap", "ring_mask_checks", "empty_closing_jobs",
                "force_release_by_occasion", "discard_on_enable_toggle",
-               "fetch_pending_follows_read"]
+               "fetch_pending_follows_read", "read_error_log_entries"]
 
 
 def build(small):
