@@ -1554,3 +1554,73 @@ The last-beat tests take the cycle of the write as the later of its AW and
 W handshakes. The read of a descriptor before its address reaches
 ``m_axi`` cannot be held at the ports, so only the held address handshake
 is tested.
+
+Error-log tests of read errors
+------------------------------
+
+These top-level tests check the log entries that descriptor, table and
+payload read errors leave, on both builds. Both rings are first restarted
+at descriptor bases above the data area (0x00E5_A5C0 and 0x00F3_5A40) and at
+entries 13 and 6, so that INFO has high address bits set and the descriptor
+address wraps at the end of the ring. Every test pops the log and compares
+each entry whole (CODE, SOURCE, SEQ_VALID, RING, SEQ and INFO), with the
+entry count and OVERFLOW before the pops, and COUNT 0 and CODE 0 after them.
+RING and SEQ are compared only where SEQ_VALID must be set. Each job record
+of a read error is compared in every field but INFO: SEQ, STATUS, the
+counts, words 4 to 15, JOB_TAG and OPCODE (0 for a descriptor read error,
+as read otherwise). A payload read error must also have INFO[31:16] at 0 and
+CYCLES from 1 to the cycles since the doorbell. The job record INFO of a
+descriptor or table read error is not checked, since the specification gives
+no value for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``test_top_errlog_desc_read_error``
+     - on each ring, five encode descriptors with SLVERR on beat 0, 1, 2, 3
+       and on every beat, then a good encode job. Five DESC_READ_ERROR
+       entries from the host with the descriptor addresses, records with
+       JOB_TAG 0 and OPCODE 0, no packet for the failed jobs and the good
+       job's packet bit-exact to the model
+   * - ``test_top_errlog_table_read_error``
+     - on each ring, decode jobs whose candidate tables get SLVERR: a
+       one-beat table, a three-beat table at its middle beat and at every
+       beat, a four-beat table split 2+2 at a 4 KiB boundary with the error
+       in the first burst, the second burst or both, and one split 1+3 with
+       every beat failing. One TABLE_READ_ERROR entry per job with TABLE_ADDR
+       as INFO, and the split tables read as two bursts
+   * - ``test_top_errlog_payload_read_error``
+     - on each ring, encode jobs whose payload reads get SLVERR on the one
+       beat of A = 100, on the third beat of A = 300, on every beat, and on
+       both bursts of a payload split 2+1 at a 4 KiB boundary. One
+       PAYLOAD_READ_ERROR entry per job from the encoder (SOURCE 4) with
+       PAYLOAD_ADDR as INFO, no packet, and a good job after them
+   * - ``test_top_errlog_full``
+     - eight malformed CCEs fill the log. A descriptor, a table and a
+       payload read error each set OVERFLOW (cleared in between) and leave
+       the eight entries as they were. After two pops, two read errors are
+       logged behind the six remaining CCE entries, and a third is dropped
+       with OVERFLOW. Once the log is emptied, one read error is the only
+       entry
+   * - ``test_top_errlog_meets_write_error``
+     - without backpressure, a read error of one ring and the SLVERR of the
+       other ring's job-record write are held in the memory model and
+       released from 48 cycles apart to the same cycle (offsets -48, -4, -2,
+       -1, 0, 1, 2, 4 and 48), for descriptor (urgent), table (normal) and
+       payload (urgent) read errors. Both entries are logged every time, the
+       JOB_WRITE_ERROR with the completion-ring index as INFO, and the write
+       ring stops with FATAL and restarts
+
+A read error and a JOB_WRITE_ERROR that meet in one cycle inside the block
+cannot be told apart at the ports from two a cycle or two apart, because
+the specification gives no latency from a response to the log. The order of
+the two entries is therefore checked only when the two error responses
+cross ``m_axi`` more than 24 cycles apart, where the log must keep their
+port order. Closer together either order passes, and the test records the
+order it saw at each offset.
+
+A discarded descriptor read that gets SLVERR logs nothing, which
+``test_top_fetch_discarded_read_error`` already checks (Scheduler and
+ring-fetch tests).
