@@ -1607,11 +1607,11 @@ no value for it.
    * - ``test_top_errlog_meets_write_error``
      - without backpressure, a read error of one ring and the SLVERR of the
        other ring's job-record write are held in the memory model and
-       released from 48 cycles apart to the same cycle (offsets -48, -4, -2,
-       -1, 0, 1, 2, 4 and 48), for descriptor (urgent), table (normal) and
-       payload (urgent) read errors. Both entries are logged every time, the
-       JOB_WRITE_ERROR with the completion-ring index as INFO, and the write
-       ring stops with FATAL and restarts
+       released at every offset from 12 cycles apart to the same cycle, and
+       48 cycles apart either way, for descriptor (urgent), table (normal)
+       and payload (urgent) read errors. Both entries are logged every time,
+       the JOB_WRITE_ERROR with the completion-ring index as INFO, and the
+       write ring stops with FATAL and restarts
 
 A read error and a JOB_WRITE_ERROR that meet in one cycle inside the block
 cannot be told apart at the ports from two a cycle or two apart, because
@@ -1619,8 +1619,20 @@ the specification gives no latency from a response to the log. The order of
 the two entries is therefore checked only when the two error responses
 cross ``m_axi`` more than 24 cycles apart, where the log must keep their
 port order. Closer together either order passes, and the test records the
-order it saw at each offset.
+order it saw at each offset. The completion-ring index in the INFO of
+JOB_WRITE_ERROR is accepted as the CPL_PROD value or as its entry number
+(CPL_PROD modulo the ring size), because the specification allows both
+readings once CPL_PROD has passed the end of the ring.
 
 A discarded descriptor read that gets SLVERR logs nothing, which
 ``test_top_fetch_discarded_read_error`` already checks (Scheduler and
 ring-fetch tests).
+
+We ran the five tests on both builds of this tree. The payload test passes
+on both, and so does the payload part of the sweep, where the two entries
+follow their responses on ``m_axi`` at every offset (the PAYLOAD_READ_ERROR
+first from the same cycle on). The other four tests fail on both builds
+because the host logs no entry for a descriptor or a table read error.
+Every other check of them passes: the job records, the JOB_WRITE_ERROR
+entries, the malformed-CCE entries, the split table bursts and OVERFLOW
+for a payload read error on a full log.

@@ -443,7 +443,7 @@ class test_top_errlog_full(ErrlogTest):
 @pyuvm.test()
 class test_top_errlog_meets_write_error(ErrlogTest):
     """A read error of one ring and the SLVERR of a job-record write of the other ring,
-    released by the memory model at offsets from 48 cycles apart to the same cycle. Both are
+    released by the memory model from 48 cycles apart to the same cycle. Both are
     logged every time, with every field, and in port order when their responses are more
     than ORDER_MARGIN cycles apart."""
 
