@@ -1562,14 +1562,16 @@ These top-level tests check the log entries that descriptor, table and
 payload read errors leave, on both builds. Both rings are first restarted
 at descriptor bases above the data area (0x00E5_A5C0 and 0x00F3_5A40) and at
 entries 13 and 6, so that INFO has high address bits set and the descriptor
-address wraps at the end of the ring. Every test pops the log and compares
+address wraps at the end of the ring. The memory model holds 16 MiB, so no
+address has bits [39:32] set and the cut of INFO to bits [31:0] is not
+tested. Every test pops the log and compares
 each entry whole (CODE, SOURCE, SEQ_VALID, RING, SEQ and INFO), with the
 entry count and OVERFLOW before the pops, and COUNT 0 and CODE 0 after them.
 RING and SEQ are compared only where SEQ_VALID must be set. Each job record
 of a read error is compared in every field but INFO: SEQ, STATUS, the
 counts, words 4 to 15, JOB_TAG and OPCODE (0 for a descriptor read error,
 as read otherwise). A payload read error must also have INFO[31:16] at 0 and
-CYCLES from 1 to the cycles since the doorbell. The job record INFO of a
+CYCLES from 1 to the cycles since the job was posted. The job record INFO of a
 descriptor or table read error is not checked, since the specification gives
 no value for it.
 
