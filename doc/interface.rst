@@ -1033,7 +1033,7 @@ Fatal stop
 When the write of a job record gets an error response, CPL_PROD is not
 advanced, RING_STATUS.FATAL is set, ENABLE clears and fetch stops. The error
 log gets JOB_WRITE_ERROR, with the job's ring and sequence number in RING and
-SEQ and the completion-ring entry in INFO. The ring's later
+SEQ and the value of CPL_PROD in INFO. The ring's later
 jobs are withdrawn like an abort, but their records are not written, since
 the completion ring can no longer be trusted. RING_CTRL.ABORT reads 1 until
 they are withdrawn, and RING_STATUS.ABORTED stays clear. The ring's part of
@@ -1689,7 +1689,7 @@ OVERFLOW is set, even if ERRLOG_POP is written in the same cycle.
    * - 0x2C
      - JOB_WRITE_ERROR
      - host
-     - completion-ring entry of the record
+     - CPL_PROD, which the failed write leaves
    * - 0x28, 0x29
      - descriptor and table read errors
      - host
@@ -1754,8 +1754,8 @@ address:
 - TABLE_READ_ERROR (SOURCE 0), TABLE_ADDR of the descriptor;
 - PAYLOAD_READ_ERROR (SOURCE 4), PAYLOAD_ADDR of the descriptor.
 
-JOB_WRITE_ERROR (SOURCE 0) gives in INFO the completion-ring entry that the
-record was written to. A read whose job is withdrawn by the time its last
+JOB_WRITE_ERROR (SOURCE 0) gives in INFO the value of CPL_PROD, which the
+failed write does not advance. A read whose job is withdrawn by the time its last
 beat is seen logs nothing, whatever its responses. These are a discarded
 descriptor read (Normal operation), and a table or payload read while its
 ring aborts or stops or an engine soft reset runs. An entry once made

@@ -1655,16 +1655,12 @@ no value for it.
        the JOB_WRITE_ERROR with the completion-ring index as INFO, and the
        write ring stops with FATAL and restarts
 
-A read error and a JOB_WRITE_ERROR that meet in one cycle inside the block
-cannot be told apart at the ports from two a cycle or two apart, because
-the specification gives no latency from a response to the log. The order of
-the two entries is therefore checked only when the two error responses
-cross ``m_axi`` more than 24 cycles apart, where the log must keep their
-port order. Closer together either order passes, and the test records the
-order it saw at each offset. The completion-ring index in the INFO of
-JOB_WRITE_ERROR is accepted as the CPL_PROD value or as its entry number
-(CPL_PROD modulo the ring size), because the specification allows both
-readings once CPL_PROD has passed the end of the ring.
+The order of the two entries is free when the two error responses cross
+``m_axi`` within 4 cycles of each other (Where requests meet), so it is
+checked only when they are more than 4 cycles apart, where the log must keep
+their port order. The test records the order it saw at each offset. The INFO
+of JOB_WRITE_ERROR must be the value of CPL_PROD, which runs past the end of
+the ring in this test.
 
 A discarded descriptor read that gets SLVERR logs nothing, which
 ``test_top_fetch_discarded_read_error`` already checks (Scheduler and

@@ -1,4 +1,4 @@
-from dataclasses import dataclass, replace
+from dataclasses import dataclass
 
 import cocotb
 import pyuvm
@@ -25,7 +25,7 @@ DESC_BASES = {URGENT: 0x00E5_A5C0, NORMAL: 0x00F3_5A40}
 FIRST_ENTRY = {URGENT: 13, NORMAL: 6}
 
 # Port cycles between the two error responses beyond which the log must keep their order
-ORDER_MARGIN = 24
+ORDER_MARGIN = 4
 
 
 @dataclass(frozen=True)
@@ -530,11 +530,8 @@ class test_top_errlog_meets_write_error(ErrlogTest):
             self.failures.append((f"{label}: error responses on m_axi", "one R and one B",
                                   f"R at {read_cycles}, B at {write_cycles}"))
 
-        # The completion-ring index of INFO may be read as CPL_PROD or as its entry number
         count, overflow = await self.log_status()
         seen = [await self.pop() for _ in range(count)]
-        seen = [replace(entry, info=cpl_prod) if entry.code == write_error.code
-                and entry.info == cpl_prod % state.size else entry for entry in seen]
         order = tuple(entry.code for entry in seen)
         if sorted(seen, key=repr) != sorted([read_error, write_error], key=repr) or overflow:
             self.failures.append((f"{label}: error log", [write_error, read_error],
