@@ -187,8 +187,10 @@ naming, so cocotbext-axi binds by the prefixes ``s_axil``, ``m_axi``,
      - 1
 
 The manager issues INCR bursts of at most 16 beats that never cross a 4 KiB
-boundary. At most 8 reads are outstanding, each on its own ID, and read data
-may interleave between IDs. Writes are counted complete only at their B
+boundary. At most 8 reads are outstanding, and read data may interleave
+between IDs. Reads of different requesters use different IDs. The two bursts
+of a read split at a 4 KiB boundary share one ID, so their data returns in
+order. Writes are counted complete only at their B
 response. SLVERR and DECERR are both treated as errors.
 
 .. list-table:: LLR stream subordinate
