@@ -1554,3 +1554,112 @@ The last-beat tests take the cycle of the write as the later of its AW and
 W handshakes. The read of a descriptor before its address reaches
 ``m_axi`` cannot be held at the ports, so only the held address handshake
 is tested.
+
+Port protocol tests
+-------------------
+
+``test_top_axi_rules`` runs mixed traffic on both rings against passive
+checks of every port of ``gsk_top``, which sample the ports once a cycle
+after the falling edge. Each build runs with its own fixed seed (1 on the
+large build, 2 on the small build) over 60 consecutive occasions of one
+8-CCE region. Every occasion has one or two decode jobs on each ring, the last
+of them closing the ring's part, and up to two encode jobs a ring placed
+among them. About 40 % of the payloads longer than one beat are laid across
+a 4 KiB boundary, so that their reads are split. Job records, candidate
+records and codewords are compared with the model. Every eighth occasion the
+test also reads BUILD0, a register hole and BUILD1 with all three reads in
+flight, and checks the data against the Builds table, so that a response out
+of order shows in the data.
+
+The memory on ``m_axi`` is a model of our own, because the cocotbext-axi
+AxiRam answers one burst at a time in order. It drops AR, AW and W ready at
+random, answers each burst after a random latency (mostly up to 15 cycles,
+one burst in five up to 60), interleaves the read beats of different IDs and
+reorders read data and write responses across IDs, keeping the order within
+an ID. The AXI4-Lite channels, the LLR source and the codeword sink pause at
+random as in the other top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - checks
+   * - ``m_axi``
+     - AR, AW and W keep VALID and their payload from assertion to the
+       handshake. Every burst has SIZE 16 bytes, INCR, LOCK 0, at most 16
+       beats and a 16-byte aligned address, and stays inside one 4 KiB page.
+       At most 8 reads are outstanding (from AR to the last R beat), each on
+       its own ID. The second burst of a read split at a 4 KiB boundary may
+       share the first burst's ID, which AXI allows, and such pairs are
+       counted. WLAST is set on the last beat of each burst only, and WSTRB
+       is 0xFFFF on every beat, since every write is a whole 64-byte record.
+       R and B come only on an ID that is owed them, the design must take
+       each beat within 20,000 cycles, and nothing may be owed at the end
+   * - ``s_axil``
+     - one response per request in request order, never asserted before the
+       request's handshakes and held with its payload until ready. OKAY on
+       every register, SLVERR on the holes 0x01C, 0x030 and 0x050
+   * - ``m_axis_cw``
+     - beats held until the handshake, tvalid high from the first beat of a
+       packet to its last, ceil(E/64) beats with tkeep 0xFF except the last,
+       which keeps ceil((E mod 64)/8) bytes, the job tag on every beat and
+       one packet per encode job
+   * - ``s_axis_llr``
+     - the bench's own beats held until the handshake, and 7 beats a CCE
+       with the tkeep pattern of the interface specification
+   * - ``irq_o``
+     - low during reset. CPL_PROD is counted from the B responses of writes
+       into each completion ring, and CPL_CONS and IRQ_ENABLE from the
+       AXI4-Lite writes. A fall needs a write of CPL_CONS, IRQ_ENABLE or the
+       completion-ring registers since the rise, and a CPL_PROD between the
+       records answered 32 cycles earlier and all of them that equals
+       CPL_CONS. A rise needs the condition true, and the level must equal
+       the condition 32 cycles after the condition last changed
+
+The interface specification gives no bound between a record's B response
+and the CPL_PROD advance, so the 32 cycles are the bench's own figure. It
+does not say whether W may lead AW, and AXI allows it, so W beats before
+their AW are counted and not flagged. Error responses, aborts and resets are
+left to the soak test, so FATAL is not modelled and must stay clear.
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_axi.py``
+   :header-rows: 1
+
+   * - figure
+     - large, seed 1
+     - small, seed 2
+   * - jobs (urgent, normal), of them encode
+     - 146, 148, 112
+     - 149, 135, 103
+   * - cycles, wall time with both builds at once
+     - 85,553, 429 s
+     - 138,482, 453 s
+   * - read and write bursts
+     - 599, 548
+     - 569, 520
+   * - most reads outstanding, most writes outstanding
+     - 3, 2
+     - 3, 2
+   * - W beats before their AW
+     - 51
+     - 39
+   * - longest wait of an R or B beat for ready
+     - 0 cycles
+     - 0 cycles
+   * - read IDs (descriptor, table, payload), write IDs
+     - 0 and 1, 0 and 1, 0 and 1, 0
+     - 0 and 1, 0 and 1, 0, 0
+   * - split payload reads, on one ID, second burst issued before the first
+       ended
+     - 31, 31, 30
+     - 23, 23, 22
+   * - failing checks
+     - 0
+     - 0
+
+Both halves of every split payload read carry one ID, and the second burst
+is issued while the first is still outstanding. We take the interface
+specification's "each on its own ID" to count a split read once. The read
+limit was never approached in this traffic, because the descriptor reader
+and the encoder each wait for their own data, so 8 outstanding reads are
+not exercised here.
