@@ -1615,30 +1615,6 @@ CYCLES from 1 to the cycles since the job was posted. The job record INFO of a
 descriptor or table read error is not checked, since the specification gives
 no value for it.
 
-Port protocol tests
--------------------
-
-``test_top_axi_rules`` runs mixed traffic on both rings against passive
-checks of every port of ``gsk_top``, which sample the ports once a cycle
-after the falling edge. Each build runs with its own fixed seed (1 on the
-large build, 2 on the small build) over 60 consecutive occasions of one
-8-CCE region. Every occasion has one or two decode jobs on each ring, the last
-of them closing the ring's part, and up to two encode jobs a ring placed
-among them. About 40 % of the payloads longer than one beat are laid across
-a 4 KiB boundary, so that their reads are split. Job records, candidate
-records and codewords are compared with the model. Every eighth occasion the
-test also reads BUILD0, a register hole and BUILD1 with all three reads in
-flight, and checks the data against the Builds table, so that a response out
-of order shows in the data.
-
-The memory on ``m_axi`` is a model of our own, because the cocotbext-axi
-AxiRam answers one burst at a time in order. It drops AR, AW and W ready at
-random, answers each burst after a random latency (mostly up to 15 cycles,
-one burst in five up to 60), interleaves the read beats of different IDs and
-reorders read data and write responses across IDs, keeping the order within
-an ID. The AXI4-Lite channels, the LLR source and the codeword sink pause at
-random as in the other top-level tests.
-
 .. list-table::
    :header-rows: 1
 
@@ -1698,6 +1674,33 @@ because the host logs no entry for a descriptor or a table read error.
 Every other check of them passes: the job records, the JOB_WRITE_ERROR
 entries, the malformed-CCE entries, the split table bursts and OVERFLOW
 for a payload read error on a full log.
+
+Port protocol tests
+-------------------
+
+``test_top_axi_rules`` runs mixed traffic on both rings against passive
+checks of every port of ``gsk_top``, which sample the ports once a cycle
+after the falling edge. Each build runs with its own fixed seed (1 on the
+large build, 2 on the small build) over 60 consecutive occasions of one
+8-CCE region. Every occasion has one or two decode jobs on each ring, the last
+of them closing the ring's part, and up to two encode jobs a ring placed
+among them. About 40 % of the payloads longer than one beat are laid across
+a 4 KiB boundary, so that their reads are split. Job records, candidate
+records and codewords are compared with the model. Every eighth occasion the
+test also reads BUILD0, a register hole and BUILD1 with all three reads in
+flight, and checks the data against the Builds table, so that a response out
+of order shows in the data.
+
+The memory on ``m_axi`` is a model of our own, because the cocotbext-axi
+AxiRam answers one burst at a time in order. It drops AR, AW and W ready at
+random, answers each burst after a random latency (mostly up to 15 cycles,
+one burst in five up to 60), interleaves the read beats of different IDs and
+reorders read data and write responses across IDs, keeping the order within
+an ID. The AXI4-Lite channels, the LLR source and the codeword sink pause at
+random as in the other top-level tests.
+
+.. list-table::
+   :header-rows: 1
 
    * - port
      - checks
@@ -1775,8 +1778,8 @@ left to the soak test, so FATAL is not modelled and must stay clear.
      - 0
 
 Both halves of every split payload read carry one ID, and the second burst
-is issued while the first is still outstanding. We take the interface
-specification's "each on its own ID" to count a split read once. The read
+is issued while the first is still outstanding. The interface
+specification counts a split read once, on one ID. The read
 limit was never approached in this traffic, because the descriptor reader
 and the encoder each wait for their own data, so 8 outstanding reads are
 not exercised here.
