@@ -1666,14 +1666,11 @@ A discarded descriptor read that gets SLVERR logs nothing, which
 ``test_top_fetch_discarded_read_error`` already checks (Scheduler and
 ring-fetch tests).
 
-We ran the five tests on both builds of this tree. The payload test passes
-on both, and so does the payload part of the sweep, where the two entries
-follow their responses on ``m_axi`` at every offset (the PAYLOAD_READ_ERROR
-first from the same cycle on). The other four tests fail on both builds
-because the host logs no entry for a descriptor or a table read error.
-Every other check of them passes: the job records, the JOB_WRITE_ERROR
-entries, the malformed-CCE entries, the split table bursts and OVERFLOW
-for a payload read error on a full log.
+Before the host logged its read errors, the payload test passed on both
+builds and the other four failed only for the missing descriptor and table
+entries. With the host's entries, all five pass on both builds
+(``python3 -m pytest -n 2 dv/top/test_top_errlog.py`` at 3dc7992, with the
+4-cycle order window and CPL_PROD as INFO).
 
 Port protocol tests
 -------------------
