@@ -1669,7 +1669,7 @@ ring-fetch tests).
 Before the host logged its read errors, the payload test passed on both
 builds and the other four failed only for the missing descriptor and table
 entries. With the host's entries, all five pass on both builds
-(``python3 -m pytest -n 2 dv/top/test_top_errlog.py`` at 3dc7992, with the
+(``python3 -m pytest -n 2 dv/top/test_top_errlog.py`` at 7f6d78a, with the
 4-cycle order window and CPL_PROD as INFO).
 
 Port protocol tests
