@@ -23,6 +23,7 @@ module gsk_host_srst (
   logic              request_q;
   logic [CountW-1:0] count_q;
   logic              sync_rst_n;
+  logic              synced_rst_n;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,8 +53,13 @@ module gsk_host_srst (
   gsk_reset_sync u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(sync_rst_n),
-      .rst_no(engine_rst_no)
+      .rst_no(synced_rst_n)
   );
+
+  // A request flop that powers up set holds the synchronizer reset low from time 0 with no
+  // falling edge, which an edge-driven simulator does not take as a reset. The top reset is
+  // therefore also applied after the synchronizer, so the engine reset is low whenever rst_ni is.
+  assign engine_rst_no = synced_rst_n && rst_ni;
 
   // The occasion counters step on at edge 1 with the clamp, so their advance is given in the
   // cycle before it.
