@@ -42,6 +42,15 @@ about 20,000 lines that gcc takes many minutes to compile at ``-Os``.
 ``GSK_BUILD_JOBS`` sets the parallel C++ jobs of one build (default 2).
 Assertions stay on and X values stay randomized in every build.
 
+The random state includes the top-level inputs, and a deposit from cocotb
+only takes effect after the simulator's first evaluation. The top-level bench
+therefore writes ``clk_i`` low and ``rst_ni`` high at once, before that
+evaluation, and asserts ``rst_ni`` 100 ps later, so every flop on it sees a
+falling edge. A reset that is low from time 0 has no edge, and Verilator
+would leave its flops random until the first clock edge. ``GSK_STATE_SEED``
+replaces the Verilator seed of every run with the same stimulus, to repeat
+tests from other start states.
+
 Core-level testbench
 --------------------
 
@@ -1448,8 +1457,7 @@ These top-level tests run on both builds against the occasion model.
        match the model, every detected payload must be the one sent under a
        listed RNTI, and a cycle watchdog fails the run when no record comes
        within a bound taken from the latency targets. A third case per build
-       starts from the random state of seed 2 and is an expected failure (an
-       assertion of the planner fails at time 0, see the known issues)
+       starts from the random state of seed 2
 
 Scheduler and ring-fetch tests
 ------------------------------

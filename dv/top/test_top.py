@@ -225,13 +225,7 @@ def test_top_stream(build, testcase):
 
 # Stimulus seed and the seed of the random initial state
 SOAK_RUNS = ((1, 1), (2, 1), (2, 2))
-SOAK_TIME_ZERO = ("from the initial state of Verilator seed 2 the first evaluation sees a "
-                  "random clock and reset, and within_max_nodes in gsk_plan_nodes fails at "
-                  "time 0, before reset")
-SOAK_KNOWN_FAILING = {  # (build, stimulus seed, state seed) -> reason
-    ("large", 2, 2): SOAK_TIME_ZERO,
-    ("small", 2, 2): SOAK_TIME_ZERO,
-}
+SOAK_KNOWN_FAILING = {}  # (build, stimulus seed, state seed) -> reason
 
 
 def soak_cases():

@@ -1,5 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CLOCK_PERIOD_NS = 2
@@ -37,13 +38,16 @@ async def reset(dut, cycles=5, reset_name="rst_ni", clock_name="clk_i"):
     await RisingEdge(clock)
 
 
-async def power_on_reset(dut, reset_name="rst_ni"):
-    """Reset edge before the first clock edge.
+async def power_on_reset(dut, reset_name="rst_ni", clock_name="clk_i"):
+    """Clock low and reset high before the first evaluation, then a falling reset edge.
 
-    A reset held low from time 0 has no falling edge, so asynchronous flops would keep their
-    random start values until the first clock edge, where assertions already sample them.
+    Verilator starts the inputs from random values as well. A deposit would wait for the
+    first evaluation, which could then take a clock edge from random state, so both inputs
+    are written at once. Start this task from the build phase, which runs before that
+    evaluation.
     """
+    getattr(dut, clock_name).value = Immediate(0)
     rst = getattr(dut, reset_name)
-    rst.value = 1
+    rst.value = Immediate(1)
     await Timer(100, unit="ps")
     rst.value = 0

@@ -220,9 +220,12 @@ def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=N
     """Run one cocotb test in its own folder; returns the figures the test wrote.
 
     name tells apart runs of one testcase with different settings (a stimulus seed in
-    extra_env), for their folders and coverage data.
+    extra_env), for their folders and coverage data. seed is the cocotb seed and the
+    Verilator seed of the random initial state. GSK_STATE_SEED replaces the second only,
+    so that a test can be run from other start states with the same stimulus.
     """
     name = name or testcase
+    state = int(os.environ.get("GSK_STATE_SEED", seed))
     runner, build_dir = build(bench, build_name, toplevel, sources)
     test_dir = BUILD_ROOT / f"{bench}-{build_name}" / name
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -242,7 +245,7 @@ def run(bench, build_name, toplevel, sources, test_module, testcase, extra_env=N
                     test_module=Path(test_module).stem,
                     testcase=testcase, build_dir=build_dir, test_dir=test_dir, extra_env=env,
                     seed=seed,
-                    plusargs=sim_plusargs(bench, build_name, name, seed, reset_values))
+                    plusargs=sim_plusargs(bench, build_name, name, state, reset_values))
     finally:
         if figures.exists():
             print(f"{bench} {build_name} {name}: {figures.read_text()}")
