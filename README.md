@@ -678,18 +678,6 @@ listed with their best figures, which a release allows.
   (`gsk_sched_jobs`) and +47.7 ps (`gsk_sched_cands`) before placement.
   `gsk_cand_buf` was killed at 10.5 GB in its first run, and `gsk_enc_front`
   has never been laid out (Layout).
-- From the random initial state of Verilator seed 2 the first evaluation of
-  the top sees a random clock and reset, and the planner's assertion
-  `within_max_nodes` fails at time 0, before any reset (`test_top_soak`
-  with state seed 2 is an expected failure on both builds). Setting the
-  clock low and the reset high before the first evaluation removes that
-  failure, but then, from the state of another seed
-  (`test_top_fault_watchdog`), the engine reset's synchronizer keeps its
-  random value up to the first edge, because its reset input starts low and
-  sees no falling edge, and the assertions of the engine's units sample it
-  there. The bench change was taken back. Both come from the simulation's
-  start from random state, where a reset held low from time 0 has no
-  falling edge. The other tests start from states in which neither shows.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
