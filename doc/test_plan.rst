@@ -42,6 +42,19 @@ about 20,000 lines that gcc takes many minutes to compile at ``-Os``.
 ``GSK_BUILD_JOBS`` sets the parallel C++ jobs of one build (default 2).
 Assertions stay on and X values stay randomized in every build.
 
+The random state includes the top-level inputs, and a deposit from cocotb
+only takes effect after the simulator's first evaluation. The top-level bench
+therefore writes ``clk_i`` low and ``rst_ni`` high at once, before that
+evaluation, and asserts ``rst_ni`` 100 ps later, so every flop on it sees a
+falling edge. A reset that is low from time 0 has no edge, and Verilator
+would leave its flops random until the first clock edge. The engine reset
+(``engine_rst_n``) is made inside the design and can start low, so the bench
+also writes it high before the first evaluation, and it then falls at that
+evaluation or with ``rst_ni``. ``GSK_STATE_SEED``
+replaces the Verilator seed of every run with the same stimulus, to repeat
+tests from other start states. A seed of 0 is not repeatable, because
+Verilator then takes part of the state from the system.
+
 Core-level testbench
 --------------------
 
@@ -1462,8 +1475,7 @@ These top-level tests run on both builds against the occasion model.
        match the model, every detected payload must be the one sent under a
        listed RNTI, and a cycle watchdog fails the run when no record comes
        within a bound taken from the latency targets. A third case per build
-       starts from the random state of seed 2 and is an expected failure (an
-       assertion of the planner fails at time 0, see the known issues)
+       starts from the random state of seed 2
 
 Scheduler and ring-fetch tests
 ------------------------------
