@@ -14,6 +14,11 @@ ERRLOG_TESTS = [
     "test_top_errlog_payload_read_error",
     "test_top_errlog_full",
     "test_top_errlog_meets_write_error",
+    "test_top_errlog_payload_error_withdrawn",
+    "test_top_errlog_table_error_withdrawn",
+    "test_top_errlog_desc_fatal_on_last_beat",
+    "test_top_errlog_pop_meets_event",
+    "test_top_errlog_order_by_source",
 ]
 
 

@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly
 
-from gsk_tb.top_env import DESC_BYTES, NORMAL, URGENT
+from gsk_tb.top_env import DESC_BYTES, NORMAL, URGENT, check_job
 from top_encode_tests import EncodeTest
 from top_fetch_tests import ReadLog
 from top_tests import Candidate, Region
@@ -560,3 +560,582 @@ class test_top_errlog_meets_write_error(ErrlogTest):
             await ClockCycles(self.bench.dut.clk_i, 20)
         self.failures.append((f"{label}: record write SLVERR", "FATAL set, ENABLE and ABORT clear",
                               f"FATAL {fatal}, RING_CTRL {control:#x}"))
+
+
+# READ ERRORS MEETING A SECOND EVENT
+SWEEP = (-8, 8)  # second event's port cycle minus the read's last beat
+MEET_WINDOW = 4  # the specification's window for a read error and a withdrawal
+SETTLE = 48  # cycles after both port events before the log is read
+FIRST_LAG = 3  # first guess of the cycles from an action to its port event
+
+
+class MeetPorts:
+    """Handshakes on s_axil, m_axi and s_axis_llr, stamped with the bench's cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.writes = []  # (cycle of the later of AW and W, address)
+        self.bursts = []  # (cycle, id, address, beats)
+        self.beats = []  # (cycle, id, last, resp)
+        self.responses = []  # (cycle, id, resp)
+        self._addresses = []
+        self._data = []
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = self.bench.cycle
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self._addresses.append((cycle, int(dut.s_axil_awaddr.value) & 0xFFC))
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                self._data.append(cycle)
+            while self._addresses and self._data:
+                taken, address = self._addresses.pop(0)
+                self.writes.append((max(taken, self._data.pop(0)), address))
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.bursts.append((cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
+                                    int(dut.m_axi_arlen.value) + 1))
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                self.beats.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rlast.value),
+                                   int(dut.m_axi_rresp.value)))
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.responses.append((cycle, int(dut.m_axi_bid.value),
+                                       int(dut.m_axi_bresp.value)))
+
+    def burst_holding(self, address):
+        """ID of the latest read burst that covers the address."""
+        for _, ident, start, beats in reversed(self.bursts):
+            if start <= address < start + BEAT * beats:
+                return ident
+        return None
+
+    def last_beat(self, ident, since):
+        return next((c for c, i, last, _ in self.beats if c >= since and i == ident and last),
+                    None)
+
+    def error_response(self, since):
+        return next((c for c, _, resp in self.responses if c >= since and resp), None)
+
+    def register_write(self, address, since):
+        return next((c for c, a in self.writes if c >= since and a == address), None)
+
+
+class Action:
+    """One event of a meeting: what starts it, and where its port cycle is found."""
+
+    def __init__(self, name, start, port):
+        self.name = name
+        self.start = start  # callable, may return a task to await
+        self.port = port  # callable(since) -> port cycle or None
+
+
+class MeetTest(ErrlogTest):
+    """A read error held at its last beat and a second event placed around it on the ports.
+
+    Without backpressure the cycles from an action to its port event do not change from
+    round to round, so each round places its actions with the lags seen in the last one.
+    """
+
+    backpressure = False
+
+    async def run_phase(self):
+        self.lags = {}
+        self.outcomes = {}
+        self.victims = []
+        await EncodeTest.run_phase(self)
+
+    def check_phase(self):
+        self.figures["outcomes (offset: outcome)"] = self.outcomes
+        super().check_phase()
+
+    async def prepare(self):
+        # Port monitors of the base are left out to save simulation time
+        self.setup = (await self.regions({0: Region(16)}))[0]
+        for ring in (URGENT, NORMAL):
+            await self.restart_ring(ring, DESC_BASES[ring], FIRST_ENTRY[ring])
+        self.ports = MeetPorts(self.bench)
+        self.read_gate = BeatGate(self.bench.ram.read_if, "_read")
+        self.write_gate = BeatGate(self.bench.ram.write_if, "_write")
+
+    # PLACING EVENTS
+    def read_action(self, address):
+        """The held read beat at address, released by the gate."""
+        ident = self.ports.burst_holding(address)
+        return Action("read", self.read_gate.open,
+                      lambda since: self.ports.last_beat(ident, since))
+
+    def write_action(self):
+        return Action("write", self.write_gate.open, self.ports.error_response)
+
+    def register_action(self, name, register, ring=None, **fields):
+        regs = self.bench.regs
+        address = self.bench.map.offset(register, ring=ring)
+        return Action(name, lambda: cocotb.start_soon(regs.write_fields(register, ring=ring,
+                                                                         **fields)),
+                      lambda since: self.ports.register_write(address, since))
+
+    def cce_action(self, cce):
+        bench = self.bench
+        user = bench.tuser(0, cce, 0)
+        frame = bench.cce_frame(0, cce, 0, self.rng.integers(-100, 100, 108), beats=6)
+
+        def port(since):
+            return next((c for c, u, last in bench.llr_beats
+                         if c >= since and last and u == user), None)
+
+        return Action("cce", lambda: bench.llr.send_nowait(frame), port), \
+            Entry(bench.map.code("MALFORMED_CCE"), INGEST, 0, info=user | (6 << 16))
+
+    async def place(self, context, actions, targets, label):
+        """Starts the actions so that their port events land at the target cycles relative
+        to the read's last beat; returns the cycles seen, relative to that beat."""
+        clock = self.bench.dut.clk_i
+        starts = {a.name: targets[a.name] - self.lags.get((context, a.name), FIRST_LAG)
+                  for a in actions}
+        base = min(starts.values())
+        since = self.bench.cycle
+        started, tasks, now = {}, [], base
+        for action in sorted(actions, key=lambda a: starts[a.name]):
+            if starts[action.name] > now:
+                await ClockCycles(clock, starts[action.name] - now)
+                now = starts[action.name]
+            started[action.name] = self.bench.cycle
+            task = action.start()
+            if task is not None:
+                tasks.append(task)
+        for task in tasks:
+            await task
+
+        seen = {}
+        for _ in range(WAIT_LIMIT):
+            seen = {a.name: a.port(since) for a in actions}
+            if None not in seen.values():
+                break
+            await ClockCycles(clock, 1)
+        else:
+            missing = [name for name, cycle in seen.items() if cycle is None]
+            raise TimeoutError(f"{label}: no port event of {missing} within {WAIT_LIMIT} cycles")
+        for action in actions:
+            self.lags[(context, action.name)] = seen[action.name] - started[action.name]
+        return {name: cycle - seen["read"] for name, cycle in seen.items()}
+
+    async def sweep(self, label, run_round, low=SWEEP[0], high=SWEEP[1]):
+        """Runs rounds until the second event has landed at every offset of the sweep."""
+        covered = set()
+        for _ in range(2 * (high - low + 1) + 4):
+            remaining = [t for t in range(low, high + 1) if t not in covered]
+            if not remaining:
+                break
+            offset, outcome = await run_round(remaining[0], f"{label}, {remaining[0]:+d}")
+            if offset is not None:
+                covered.add(offset)
+                self.outcomes.setdefault(label, {})[offset] = outcome
+        missed = [t for t in range(low, high + 1) if t not in covered]
+        if missed:
+            self.failures.append((f"{label} sweep", f"every offset {low} to {high}",
+                                  f"missed {missed}"))
+
+    # RING AND LOG STATE
+    async def ring_state(self, ring):
+        bench = self.bench
+        regs = bench.regs
+        control = await regs.read("RING_CTRL", ring=ring)
+        status = await regs.read("RING_STATUS", ring=ring)
+
+        def field(name):
+            return bench.map.decode("RING_STATUS", status, name)
+
+        return dict(enable=control & 1, abort=control >> 1 & 1, busy=field("BUSY"),
+                    aborted=field("ABORTED"), fatal=field("FATAL"), in_flight=field("IN_FLIGHT"),
+                    desc_cons=await regs.read("DESC_CONS", ring=ring) % bench.rings[ring].size,
+                    next_seq=await regs.read("NEXT_SEQ", ring=ring),
+                    cpl_prod=await regs.read("CPL_PROD", ring=ring))
+
+    async def wait_ring(self, ring, done, label):
+        """Polls the ring until done(state) holds; returns the last state read."""
+        for _ in range(WAIT_LIMIT // 20):
+            state = await self.ring_state(ring)
+            if done(state):
+                return state
+            await ClockCycles(self.bench.dut.clk_i, 20)
+        self.failures.append((label, "ring state settles", state))
+        return state
+
+    async def wait_engine(self, label):
+        """Waits for the end of the engine soft reset. The buffer zero fill that follows is
+        not awaited, since these rounds send no LLRs."""
+        regs = self.bench.regs
+        for _ in range(WAIT_LIMIT // 20):
+            busy = await regs.read_field("STATUS", "ENGINE_RESET_BUSY")
+            if not busy:
+                return
+            await ClockCycles(self.bench.dut.clk_i, 20)
+        self.failures.append((label, "ENGINE_RESET_BUSY clear", busy))
+
+    async def take_log(self):
+        """COUNT and OVERFLOW, then every entry popped; OVERFLOW is cleared after."""
+        count, overflow = await self.log_status()
+        entries = [self.comparable(await self.pop()) for _ in range(count)]
+        if overflow:
+            await self.clear_overflow()
+        return count, overflow, entries
+
+    def expect_state(self, label, state, **want):
+        seen = {key: state[key] for key in want}
+        if seen != want:
+            self.failures.append((f"{label}: ring registers", want, seen))
+
+    def check_withdrawn_record(self, spec, record, status, label):
+        spec.expect_status = self.bench.map.code(status)
+        spec.expect_info = 0
+        check_job(self.bench, spec, record, self.failures)
+        counts = (record["failed_writes"], record["detected"], record["cand_errors"])
+        if any(counts):
+            self.failures.append((f"{label}: {status} record", "FAILED_WRITES, DETECTED and "
+                                  "CAND_ERRORS 0", counts))
+
+    def check_no_beats(self, tag, label):
+        beats = [b for b in self.monitor.beats if b[4] & 0xFFFF == tag]
+        if beats:
+            self.failures.append((f"{label}: codeword stream", "no beat of the job",
+                                  f"{len(beats)} beats"))
+
+    def judge_logged(self, offset, logged, label):
+        """Outside the window the read error is logged when the read came first, and not when
+        the second event came first."""
+        if offset > MEET_WINDOW and not logged:
+            self.failures.append((label, "read error logged, the read ended first", "not logged"))
+        if offset < -MEET_WINDOW and logged:
+            self.failures.append((label, "nothing logged, the job was withdrawn first",
+                                  "read error logged"))
+
+    # ROUNDS
+    async def hold_read(self, ring, spec, beat, label):
+        """Arms the gate at the beat, rings the doorbell and waits until the beat is held."""
+        clock = self.bench.dut.clk_i
+        self.read_gate.arm(beat)
+        await self.bench.doorbell(ring)
+        await self.read_gate.wait_holding(clock, f"{label}: read")
+        await ClockCycles(clock, 4)
+        return self.read_action(beat)
+
+    async def hold_record_write(self, ring, label):
+        """An encode job whose job-record write gets SLVERR, held at its last beat. Returns the
+        job and CPL_PROD, which the JOB_WRITE_ERROR entry carries."""
+        bench = self.bench
+        state = bench.rings[ring]
+        cpl_prod = await bench.regs.read("CPL_PROD", ring=ring)
+        slot = state.cpl_base + 64 * (cpl_prod % state.size)
+        bench.ram.fail_writes(slot, 64, times=1)
+        self.write_gate.arm(slot + 3 * BEAT)
+        victim = self.encode_spec(100, 400)
+        self.post_encode(ring, victim)
+        await bench.doorbell(ring)
+        await self.write_gate.wait_holding(bench.dut.clk_i, f"{label}: record write")
+        self.victims.append(victim)
+        entry = Entry(bench.map.code("JOB_WRITE_ERROR"), HOST, 1, ring, victim.seq, cpl_prod)
+        return victim, entry
+
+    async def current_table_error(self, ring, label):
+        """A decode job of the region's current occasion whose two-beat table read gets SLVERR
+        on its last beat, held there."""
+        occasion = await self.bench.regs.read("OCCASION", region=0)
+        spec = self.spec(self.setup, occasion, [Candidate(i, 1) for i in range(8)],
+                         last_of_occasion=False)
+        self.bench.place_decode(spec)
+        self.bench.ram.fail_reads(spec.table_addr + BEAT, BEAT, times=1)
+        self.bench.post(ring, spec)
+        spec.kind = "TABLE_READ_ERROR"
+        spec.read_addr = spec.table_addr
+        action = await self.hold_read(ring, spec, spec.table_addr + BEAT, label)
+        return spec, action
+
+    async def payload_error(self, ring, label):
+        """An encode job whose two-beat payload read gets SLVERR on its last beat, held there."""
+        spec = self.post_payload_error(ring, 200, [1])
+        action = await self.hold_read(ring, spec, spec.read_addr + BEAT, label)
+        return spec, action
+
+    async def withdraw_round(self, kind, event, target, label):
+        """A table or payload read error against an abort of its ring or ENGINE_RESET.START."""
+        ring = NORMAL if kind == "TABLE_READ_ERROR" else URGENT
+        bench = self.bench
+        if kind == "TABLE_READ_ERROR":
+            spec, read = await self.current_table_error(ring, label)
+        else:
+            spec, read = await self.payload_error(ring, label)
+        if event == "abort":
+            second = self.register_action("event", "RING_CTRL", ring=ring, ENABLE=1, ABORT=1)
+        else:
+            second = self.register_action("event", "ENGINE_RESET", START=1)
+        offset = (await self.place((kind, event), [read, second],
+                                   dict(read=0, event=target), label))["event"]
+        label = f"{kind} on ring {ring}, {event} {offset:+d} cycles from the last beat"
+
+        if event == "abort":
+            state = await self.wait_ring(ring, lambda s: not s["enable"] and not s["abort"],
+                                         label)
+            self.expect_state(label, state, busy=0, aborted=1, fatal=0, in_flight=0,
+                              desc_cons=bench.rings[ring].prod % bench.rings[ring].size,
+                              next_seq=bench.rings[ring].next_seq)
+            withdrawn = "JOB_ABORTED"
+        else:
+            await self.wait_engine(label)
+            withdrawn = "ENGINE_RESET"
+        records = await self.records(ring, [spec], RECORD_LIMIT)
+        await ClockCycles(bench.dut.clk_i, SETTLE)
+        count, overflow, entries = await self.take_log()
+        logged = entries == [self.expected_entry(spec)]
+        if overflow or not (logged or count == 0):
+            self.failures.append((f"{label}: error log", f"{self.expected_entry(spec)} or empty",
+                                  f"{entries}, OVERFLOW {overflow}"))
+        status = None
+        if records:
+            status = records[0]["status"]
+            if status == bench.map.code(kind):
+                self.check_record(spec, records[0], label)
+                if not logged:
+                    self.failures.append((label, f"{kind} record only with its log entry",
+                                          "no entry"))
+            elif status == bench.map.code(withdrawn):
+                self.check_withdrawn_record(spec, records[0], withdrawn, label)
+            else:
+                self.failures.append((f"{label}: job record STATUS", f"{kind} or {withdrawn}",
+                                      hex(status)))
+        self.judge_logged(offset, logged, label)
+        if kind == "PAYLOAD_READ_ERROR":
+            self.check_no_beats(spec.tag, label)
+
+        if event == "abort":
+            await bench.regs.write_fields("RING_CTRL", ring=ring, ENABLE=1)
+            state = await self.ring_state(ring)
+            self.expect_state(f"{label}, re-enabled", state, enable=1, aborted=0)
+        name = next((n for n in (kind, withdrawn) if status == bench.map.code(n)), status)
+        return offset, f"{'logged' if logged else 'not logged'}, {name}"
+
+    async def fatal_round(self, kind, target, label):
+        """A read of one job against the failed record write of an earlier job of its ring.
+        kind is TABLE_READ_ERROR, DESC_READ_ERROR or DESC (a descriptor read without error)."""
+        ring = NORMAL
+        bench = self.bench
+        state = bench.rings[ring]
+        before = await self.ring_state(ring)
+        victim, write_error = await self.hold_record_write(ring, label)
+        if kind == "TABLE_READ_ERROR":
+            spec, read = await self.current_table_error(ring, label)
+        else:
+            address = self.desc_address(ring)
+            spec = self.encode_spec(100, 400)
+            if kind == "DESC_READ_ERROR":
+                bench.ram.fail_reads(address + 3 * BEAT, BEAT, times=1)
+            self.post_encode(ring, spec)
+            spec.kind = kind
+            spec.read_addr = address
+            read = await self.hold_read(ring, spec, address + 3 * BEAT, label)
+        offset = (await self.place(("fatal", kind), [read, self.write_action()],
+                                   dict(read=0, write=target), label))["write"]
+        label = f"{kind} on ring {ring}, record-write SLVERR {offset:+d} cycles from the last beat"
+
+        stopped = await self.wait_ring(ring, lambda s: s["fatal"] and not s["enable"]
+                                       and not s["abort"] and not s["busy"], label)
+        await ClockCycles(bench.dut.clk_i, SETTLE)
+        count, overflow, entries = await self.take_log()
+        accepted = stopped["desc_cons"] == state.prod % state.size
+        if kind == "TABLE_READ_ERROR" or accepted:
+            want_state = dict(desc_cons=state.prod % state.size, next_seq=state.next_seq)
+        else:
+            want_state = dict(desc_cons=(state.prod - 1) % state.size,
+                              next_seq=(state.next_seq - 1) & 0xFFFF)
+        self.expect_state(label, stopped, aborted=0, in_flight=0, cpl_prod=before["cpl_prod"],
+                          **want_state)
+        if kind != "TABLE_READ_ERROR":
+            if offset > MEET_WINDOW and not accepted:
+                self.failures.append((label, "descriptor accepted, its last beat came first",
+                                      "discarded"))
+            if offset < -MEET_WINDOW and accepted:
+                self.failures.append((label, "descriptor discarded, the fatal stop came first",
+                                      "accepted"))
+
+        read_error = self.expected_entry(spec) if kind != "DESC" else None
+        logged = read_error in entries
+        may_log = read_error is not None and (kind == "TABLE_READ_ERROR" or accepted)
+        want = [write_error] + ([read_error] if logged and may_log else [])
+        if overflow or sorted(entries, key=repr) != sorted(want, key=repr):
+            self.failures.append((f"{label}: error log", want, f"{entries}, OVERFLOW {overflow}"))
+        elif logged and abs(offset) > MEET_WINDOW:
+            order = [read_error, write_error] if offset > 0 else [write_error, read_error]
+            if entries != order:
+                self.failures.append((f"{label}: log order", order, entries))
+        if kind == "TABLE_READ_ERROR":
+            self.judge_logged(offset, logged, label)
+        for packet in self.monitor.packets_of(spec.tag):
+            if not packet[-1][3] >> 16 & 1:
+                self.failures.append((f"{label}: codeword stream",
+                                      "no packet of a withdrawn job but one closed by the abort "
+                                      "flag", "a whole packet"))
+
+        # Restart, and a discarded descriptor is read again
+        await bench.regs.write_fields("RING_CTRL", ring=ring, ENABLE=1)
+        restarted = await self.ring_state(ring)
+        self.expect_state(f"{label}, re-enabled", restarted, enable=1, fatal=0)
+        if kind != "TABLE_READ_ERROR" and not accepted:
+            spec.kind = None
+            for record in await self.records(ring, [spec], RECORD_LIMIT):
+                self.check_encode_record(spec, record)
+            await self.wait_packet(spec.tag)
+            self.check_packets([spec])
+        outcome = "accepted" if kind == "TABLE_READ_ERROR" or accepted else "discarded"
+        return offset, f"{outcome}, {[hex(e.code) for e in entries]}"
+
+
+# READ ERRORS WITHDRAWN BY AN ABORT OR THE ENGINE SOFT RESET
+@pyuvm.test()
+class test_top_errlog_payload_error_withdrawn(MeetTest):
+    """A payload read with SLVERR on its last beat against an abort of its ring and against
+    ENGINE_RESET.START, placed from 8 cycles before to 8 cycles after the beat."""
+
+    async def body(self):
+        await self.prepare()
+        for event in ("abort", "engine reset"):
+            await self.sweep(f"payload read error, {event}",
+                             lambda target, label, event=event: self.withdraw_round(
+                                 "PAYLOAD_READ_ERROR", event, target, label))
+        self.check_packets(self.victims)
+
+
+@pyuvm.test()
+class test_top_errlog_table_error_withdrawn(MeetTest):
+    """A candidate-table read with SLVERR on its last beat against an abort of its ring,
+    ENGINE_RESET.START, and the fatal stop made by a failed job-record write of an earlier
+    job of the ring."""
+
+    async def body(self):
+        await self.prepare()
+        for event in ("abort", "engine reset"):
+            await self.sweep(f"table read error, {event}",
+                             lambda target, label, event=event: self.withdraw_round(
+                                 "TABLE_READ_ERROR", event, target, label))
+        await self.sweep("table read error, fatal stop",
+                         lambda target, label: self.fatal_round("TABLE_READ_ERROR", target,
+                                                                label))
+        self.check_packets(self.victims)
+
+
+# DESCRIPTOR READ AGAINST A FATAL STOP
+@pyuvm.test()
+class test_top_errlog_desc_fatal_on_last_beat(MeetTest):
+    """A descriptor read, with SLVERR on its last beat and without, against the SLVERR of the
+    job-record write of an earlier job of its ring."""
+
+    async def body(self):
+        await self.prepare()
+        for kind in ("DESC_READ_ERROR", "DESC"):
+            await self.sweep(f"{kind} read, fatal stop",
+                             lambda target, label, kind=kind: self.fatal_round(kind, target,
+                                                                               label))
+        self.check_packets(self.victims)
+
+
+# POP AGAINST A READ ERROR
+@pyuvm.test()
+class test_top_errlog_pop_meets_event(MeetTest):
+    """ERRLOG_POP written from 8 cycles before to 8 cycles after the last beat of a
+    descriptor read with SLVERR, on an empty log and on a full one."""
+
+    async def body(self):
+        await self.prepare()
+        for full in (False, True):
+            await self.sweep(f"pop, {'full' if full else 'empty'} log",
+                             lambda target, label, full=full: self.pop_round(full, target,
+                                                                             label))
+
+    async def fill(self):
+        bench = self.bench
+        entries = []
+        for cce in range(LOG_DEPTH):
+            action, entry = self.cce_action(cce)
+            action.start()
+            entries.append(entry)
+        await bench.llr.wait()
+        await self.wait_count(LOG_DEPTH, "log filled by malformed CCEs")
+        return entries
+
+    async def pop_round(self, full, target, label):
+        ring = URGENT
+        fillers = await self.fill() if full else []
+        spec = self.post_desc_error(ring, [3])
+        read = await self.hold_read(ring, spec, spec.read_addr + 3 * BEAT, label)
+        pop = self.register_action("pop", "ERRLOG_POP", POP=1)
+        offset = (await self.place(("pop", full), [read, pop], dict(read=0, pop=target),
+                                   label))["pop"]
+        label = f"pop {offset:+d} cycles from the last beat, {'full' if full else 'empty'} log"
+        for record in await self.records(ring, [spec], RECORD_LIMIT):
+            self.check_record(spec, record, label)
+        await ClockCycles(self.bench.dut.clk_i, SETTLE)
+        count, overflow, entries = await self.take_log()
+        read_error = self.expected_entry(spec)
+        if full:
+            outcomes = {"pop first": (LOG_DEPTH, 0, fillers[1:] + [read_error]),
+                        "entry dropped": (LOG_DEPTH - 1, 1, fillers[1:])}
+        else:
+            outcomes = {"pop ignored": (1, 0, [read_error]), "entry popped": (0, 0, [])}
+        seen = (count, overflow, entries)
+        outcome = next((name for name, want in outcomes.items() if want == seen), None)
+        if outcome is None:
+            self.failures.append((f"{label}: COUNT, OVERFLOW and entries",
+                                  " or ".join(f"{want}" for want in outcomes.values()), seen))
+        return offset, outcome
+
+
+# LOG ORDER BY SOURCE
+@pyuvm.test()
+class test_top_errlog_order_by_source(MeetTest):
+    """A JOB_WRITE_ERROR of the normal ring, a payload read error of the urgent ring and a
+    malformed CCE whose port events are placed close together. All three are logged, and the
+    two host and encoder entries keep their port order outside the window."""
+
+    async def body(self):
+        await self.prepare()
+        await self.sweep("record write against the read, CCE with the read",
+                         lambda target, label: self.order_round(dict(write=target, cce=0),
+                                                                "write", label))
+        await self.sweep("CCE against the read, record write with the read",
+                         lambda target, label: self.order_round(dict(write=0, cce=target),
+                                                                "cce", label))
+        self.check_packets(self.victims)
+
+    async def order_round(self, targets, swept, label):
+        bench = self.bench
+        self.cce_index = (getattr(self, "cce_index", -1) + 1) % 16
+        victim, write_error = await self.hold_record_write(NORMAL, label)
+        spec, read = await self.payload_error(URGENT, label)
+        cce, cce_entry = self.cce_action(self.cce_index)
+        seen = await self.place("order", [read, self.write_action(), cce],
+                                dict(read=0, **targets), label)
+        label = f"B {seen['write']:+d}, CCE {seen['cce']:+d} cycles from the payload's last beat"
+
+        for record in await self.records(URGENT, [spec], RECORD_LIMIT):
+            self.check_record(spec, record, label)
+        stopped = await self.wait_ring(NORMAL, lambda s: s["fatal"] and not s["enable"]
+                                       and not s["abort"], label)
+        self.expect_state(label, stopped, aborted=0, busy=0, in_flight=0)
+        await ClockCycles(bench.dut.clk_i, SETTLE)
+        count, overflow, entries = await self.take_log()
+        read_error = self.expected_entry(spec)
+        want = [write_error, read_error, cce_entry]
+        if overflow or sorted(entries, key=repr) != sorted(want, key=repr):
+            self.failures.append((f"{label}: error log", want, f"{entries}, OVERFLOW {overflow}"))
+        elif abs(seen["write"]) > MEET_WINDOW:
+            pair = [e for e in entries if e != cce_entry]
+            order = [write_error, read_error] if seen["write"] < 0 else [read_error, write_error]
+            if pair != order:
+                self.failures.append((f"{label}: log order of the m_axi pair", order, pair))
+        await bench.regs.write_fields("RING_CTRL", ring=NORMAL, ENABLE=1)
+        self.expect_state(f"{label}, re-enabled", await self.ring_state(NORMAL), fatal=0)
+        # A round whose other event missed its cycle still counts as a check, not as a cycle
+        names = {write_error: "write", read_error: "read", cce_entry: "cce"}
+        placed = all(seen[name] == target for name, target in targets.items() if name != swept)
+        return (seen[swept] if placed else None), " ".join(names.get(e, "?") for e in entries)
