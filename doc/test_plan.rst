@@ -1654,6 +1654,47 @@ no value for it.
        and payload (urgent) read errors. Both entries are logged every time,
        the JOB_WRITE_ERROR with the completion-ring index as INFO, and the
        write ring stops with FATAL and restarts
+   * - ``test_top_errlog_payload_error_withdrawn``
+     - an encode payload read of two beats with SLVERR on the last, held in
+       the memory model, against an abort of its ring and against
+       ENGINE_RESET.START. The read error is logged when the write handshake
+       is more than 4 cycles after the last beat and not logged when it is
+       more than 4 cycles before. The record reads PAYLOAD_READ_ERROR only
+       with the entry, otherwise JOB_ABORTED or ENGINE_RESET, and no beat of
+       the job is sent. An abort ends with ABORTED set and DESC_CONS and
+       NEXT_SEQ past the job, and the engine soft reset leaves the ring
+       running with nothing in flight
+   * - ``test_top_errlog_table_error_withdrawn``
+     - the same for a candidate table of two beats with SLVERR on the last
+       (abort, ENGINE_RESET.START), and against the fatal stop made by the
+       failed job-record write of an earlier encode job of the same ring.
+       After the fatal stop the table job has no record, the log holds the
+       JOB_WRITE_ERROR and the read error only where it is allowed, in port
+       order outside the window, and FATAL, DESC_CONS, NEXT_SEQ and CPL_PROD
+       agree with the withdrawal
+   * - ``test_top_errlog_desc_fatal_on_last_beat``
+     - a descriptor read, with SLVERR on its last beat and without, against
+       the failed job-record write of an earlier job of its ring. More than
+       4 cycles before the B response the descriptor must be accepted
+       (DESC_CONS and NEXT_SEQ advance, no record), more than 4 cycles after
+       it must be discarded. DESC_READ_ERROR is logged exactly when the read
+       was accepted. A discarded entry is read again after re-enable and
+       runs to its OK record and packet
+   * - ``test_top_errlog_pop_meets_event``
+     - ERRLOG_POP written around the last beat of a descriptor read with
+       SLVERR, once on an empty log and once on a log filled by eight
+       malformed CCEs. Empty log: the pop is ignored and the entry stays, or
+       the entry is made first and popped. Full log: the entry is dropped
+       with OVERFLOW and the pop removes the oldest CCE entry, or the pop
+       comes first and the entry is logged behind the seven others
+   * - ``test_top_errlog_order_by_source``
+     - the SLVERR of a normal-ring job-record write, an urgent payload read
+       error and a malformed CCE, placed close together. One sweep moves
+       the B response against the payload's last beat with the CCE's last
+       beat on that beat, the other moves the CCE with the B response on
+       it. All three entries are logged whole every time, and the
+       JOB_WRITE_ERROR and PAYLOAD_READ_ERROR keep their port order when
+       more than 4 cycles apart
 
 The order of the two entries is free when the two error responses cross
 ``m_axi`` within 4 cycles of each other (Where requests meet), so it is
@@ -1671,6 +1712,60 @@ builds and the other four failed only for the missing descriptor and table
 entries. With the host's entries, all five pass on both builds
 (``python3 -m pytest -n 2 dv/top/test_top_errlog.py`` at 7f6d78a, with the
 4-cycle order window and CPL_PROD as INFO).
+
+In the last five tests the offset of a round is the port cycle of the second
+event minus the cycle of the read's last beat on ``m_axi`` (the R handshake
+with RLAST). A register write (RING_CTRL.ABORT, ENGINE_RESET.START or
+ERRLOG_POP) is counted at the later of its AW and W handshakes on
+``s_axil``, a fatal stop at the B response that carries SLVERR, and a CCE at
+its TLAST beat on ``s_axis_llr``. The memory model holds the read's last
+beat and the failed record write's last beat. Without backpressure the
+cycles from a release or a register call to its port event do not change,
+so each round places its events with the lags of the round before, and the
+sweep runs until every offset from -8 to +8 has been hit. The read error is
+on the last beat. Rounds of the engine soft reset wait for
+ENGINE_RESET_BUSY only, so the buffer zero fill of one round may still run
+in the next, which sends no LLRs. The specification gives no latency from
+``s_axil`` or from the LLR stream to the log, so the pop test accepts either
+order at every offset, and the position of the CCE entry is recorded but
+not checked.
+
+All five new tests pass on both builds (``python3 -m pytest -n 2
+dv/top/test_top_errlog.py -k`` with their names), with the same outcomes on
+both. They take about 130 s on the large build and 45 s on the small one.
+The table gives the first offset of each outcome. Below the first column
+the read error was not logged (for a descriptor, the read was discarded).
+
+.. list-table::
+   :header-rows: 1
+
+   * - read against
+     - logged (accepted) from
+     - record keeps the read error from
+   * - payload, abort
+     - +1
+     - +5
+   * - payload, ENGINE_RESET.START
+     - +1
+     - +4
+   * - table, abort
+     - 0
+     - +2
+   * - table, ENGINE_RESET.START
+     - -1
+     - +1
+   * - table, fatal stop
+     - -2
+     - no record
+   * - descriptor, fatal stop
+     - -1
+     - no record
+
+Between the two columns the entry stays while the record reads JOB_ABORTED
+or ENGINE_RESET, which the specification allows. ERRLOG_POP and the entry
+meet in the log in the same cycle at offset +2, where the empty log keeps
+the entry and the full log drops it with OVERFLOW. Earlier pops come first
+and later ones second.
 
 Port protocol tests
 -------------------

@@ -886,6 +886,11 @@ class MeetTest(ErrlogTest):
             await self.wait_engine(label)
             withdrawn = "ENGINE_RESET"
         records = await self.records(ring, [spec], RECORD_LIMIT)
+        if event != "abort":
+            self.expect_state(label, await self.ring_state(ring), enable=1, abort=0, busy=0,
+                              aborted=0, fatal=0, in_flight=0,
+                              desc_cons=bench.rings[ring].prod % bench.rings[ring].size,
+                              next_seq=bench.rings[ring].next_seq)
         await ClockCycles(bench.dut.clk_i, SETTLE)
         count, overflow, entries = await self.take_log()
         logged = entries == [self.expected_entry(spec)]
