@@ -1492,3 +1492,117 @@ not kept in the tree.
      - serious
      - Not adopted. The floor stays a listed finding (known issues).
      - model study of the proposal, AL4 floor sample
+
+Review of the error-log entries of read errors
+----------------------------------------------
+
+The error log had no entry for a descriptor or candidate-table read that
+ended in an error response, although the log table listed read errors. The
+specification now says what each entry holds and when it is made (Error
+log). The change was written first and read, from the requirements and the
+specification only, by a reviewer who had no part in it, before its RTL was
+written. Every row below was fixed in the specification before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - EL1
+     - A DESC_READ_ERROR job behind a waiting decode job is aborted, so its
+       record reads JOB_ABORTED. One design logs the read error at
+       acceptance, another logs nothing. The same split follows
+       ENGINE_RESET.START or a fatal stop.
+     - serious
+     - The entry is made when the block sees the read's last beat and stays
+       whatever status the record gets later.
+     - host ``read_error_against_withdrawal``, top
+       ``test_top_errlog_table_error_withdrawn``
+   * - EL2
+     - A table read is held, ABORT is written, and its later beats get
+       SLVERR. Nothing said whether that logs TABLE_READ_ERROR, nor the
+       same for a payload read drained after an abort.
+     - serious
+     - A table or payload read whose ring aborts or stops, or that meets an
+       engine soft reset, by its last beat logs nothing.
+     - host ``read_error_against_withdrawal``, top
+       ``test_top_errlog_payload_error_withdrawn``,
+       ``test_top_errlog_table_error_withdrawn``
+   * - EL3
+     - With COUNT 8, ERRLOG_POP and a read error in one cycle, the drop rule
+       loses the event and the hold rule logs it. Two events with COUNT 7
+       and a pop end either at COUNT 8 or with OVERFLOW.
+     - serious
+     - The log takes one event a cycle, the waiting one of the lowest
+       SOURCE. The event taken when the log is full is dropped and sets
+       OVERFLOW. The hold sentence is gone.
+     - top ``test_top_errlog_full``, ``test_top_errlog_pop_meets_event``
+   * - EL4
+     - JOB_WRITE_ERROR, DESC_READ_ERROR and a MALFORMED_CCE in one cycle
+       could be logged in three orders.
+     - minor
+     - By SOURCE each cycle, and within the host the JOB_WRITE_ERROR first.
+     - host ``read_and_record_errors_meet``, top
+       ``test_top_errlog_order_by_source`` (the CCE entry's place is
+       recorded, not checked)
+   * - EL5
+     - A descriptor's last beat two cycles before the B response that stops
+       its ring had no stated outcome.
+     - minor
+     - A row in Where requests meet: within 4 cycles the read may be
+       discarded or accepted, and an accepted job is withdrawn without a
+       record.
+     - top ``test_top_errlog_desc_fatal_on_last_beat``
+   * - EL6
+     - "In one cycle" named an internal cycle that cannot be seen at the
+       ports.
+     - to check
+     - The order is free within 4 cycles on ``m_axi`` and follows the
+       responses further apart.
+     - top ``test_top_errlog_meets_write_error``, host
+       ``read_and_record_errors_meet``
+   * - EL7
+     - The SOURCE of 0x28 and 0x29 was not stated.
+     - minor
+     - The log table and the new list give SOURCE 0 for descriptor and
+       table read errors and 4 for payload read errors.
+     - top ``test_top_errlog_desc_read_error``,
+       ``test_top_errlog_table_read_error``,
+       ``test_top_errlog_payload_read_error``
+   * - EL8
+     - The INFO of JOB_WRITE_ERROR, "completion-ring index", could be read
+       as CPL_PROD or as its entry number once CPL_PROD passes the ring's
+       size.
+     - minor
+     - INFO holds the value of CPL_PROD, which the failed write does not
+       advance.
+     - top ``test_top_errlog_meets_write_error``
+   * - EL9
+     - A table read split at a 4 KiB boundary with an error in its first
+       burst could be logged at either burst.
+     - minor
+     - One entry, at the last beat of the whole read.
+     - top ``test_top_errlog_table_read_error``
+   * - EL10
+     - A payload read's last beat with SLVERR at the start of an engine
+       soft reset could be logged or lost.
+     - minor
+     - A row in Where requests meet: within 4 cycles of ENGINE_RESET.START
+       either, earlier logged, later not.
+     - top ``test_top_errlog_payload_error_withdrawn``
+   * - EL11
+     - ERRLOG_POP on an empty log in the cycle a read error arrives left
+       COUNT at 1 or 0.
+     - minor
+     - A pop acts on the entries held at the start of its cycle and is
+       ignored on an empty log.
+     - top ``test_top_errlog_pop_meets_event``
+
+Three contradictions outside the change were fixed with it: the
+one-record rule against the fatal stop (Normal operation), the INFO and SEQ
+of JOB_WRITE_ERROR in Fatal stop against the log table, and ENABLE cleared
+"at the end of" a fatal stop in the register map.
