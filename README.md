@@ -219,10 +219,15 @@ measured on. The latest runs took both cores at 953d164 and the tops at
 4ce2a19, which has the scheduler and ingest changes below but not the
 discarded descriptor read of the host, synthesized on its own at a42523f.
 The core RTL is the same from 953d164 to this tree. The large `gsk_top`
-was timed linked with both its cores for the first time since f46f7ed.
+was timed linked with both its cores for the first time since f46f7ed. The
+small `gsk_top` was run again at 7e457b5, which has every RTL change of
+this tree, the host's read-error log entries included. The large one was
+not, because its timing takes 11.5 GB, which the layouts left no room for.
 
 | top | build | cells | flops | worst slack | tree |
 |---|---|---|---|---|---|
+| `gsk_top` with the small core linked | small | 528,250 | 59,803 | +95.3 ps | 7e457b5 |
+| `gsk_host` | large | 39,499 | 6,595 | +229.4 ps | 34f7f27 |
 | `gsk_top` with the small core linked | small | 527,313 | 59,703 | +30.4 ps | top 4ce2a19, core 953d164 |
 | `gsk_top` with both large cores linked | large | 2,986,132 | 247,256 | +27.4 ps | top 4ce2a19, core 953d164 |
 | `gsk_core` | large | 1,312,735 | 101,937 | +133.4 ps | 953d164 |
@@ -330,7 +335,12 @@ At 4ce2a19 both `gsk_top` builds meet 575 MHz linked with their cores. The
 stream's `tready` is the worst path of each (+30.4 ps small from
 `s_axis_llr_tuser[5]`, +27.4 ps large from `s_axis_llr_tuser[4]`, a third
 of the period on each side of the port), and the core's sequencer to node
-unit is the worst path between flops (+133.4 ps large).
+unit is the worst path between flops (+133.4 ps large). At 7e457b5, with the
+ingest's shorter first-beat check of d2275f7, the small `gsk_top` meets it
+with +95.3 ps on the same `tready` path (from `s_axis_llr_tuser[5]`) and
++128.6 ps between flops. Its top took 25 minutes (2.5 GB), its core 18
+minutes (0.9 GB) and the linked timing 2 minutes (2.2 GB), beside the
+layouts and CI.
 
 The large `gsk_top` without its cores failed at 78880e5 on the host fetch's
 descriptor check (-59.0 ps), which now reads the fetch's own copy of the
@@ -403,7 +413,7 @@ and `gsk_cand_buf` at 30 % and 0.45. The reorder and gather multiplexers of
 rate recovery left 2,763 violations in detailed routing at the common
 setting. The first runs of the other three were left with hundreds to
 thousands of violations in detailed routing (410, 826 and 1,676 in the
-table below), and they have not been laid out at the lower density yet.
+table below). Their second runs were made at the lower density.
 `gsk_cand_buf` is routed on two threads, because its detailed routing
 passed 10 GB on four.
 
@@ -464,6 +474,11 @@ peak memory the largest of any step, both from the flow's logs, on a shared
 | `gsk_enc_rm` | reduced | 13,213 | 1,417.5 | +130.0 / +61.9 | +394.0 / +23.5 | 118 to 147 / 68 to 88 | 0 | 0 | 157.7 min | 4.05 GB | pass (first run) | 953d164 |
 | `gsk_host` | large | after global route | | +15.4 setup after global route (WC), +57.4 after the clock tree | not reached | not recorded | 1,983 at 30 % of the first pass | not reached | about 154 min when stopped | 4.5 GB | stopped in detailed routing (second run) | 953d164 |
 | `gsk_step_engine` | reduced | after global route | | +0.4 setup after global route (WC), +16.7 after the clock tree | not reached | not recorded | 5,152 after the first pass | not reached | about 143 min when stopped | 6.5 GB | stopped in detailed routing (second run) | 953d164 |
+| `gsk_cand_buf` | large | 20,858 and 3 macros, after global route | | -109.2 setup, +25.5 hold after global route (WC) | not reached | 475 to the worst port path's reference flop (WC) | 0 at 20 % of the first pass | not reached | 75 min when stopped | 8.8 GB | fail, stopped in detailed routing (second run, 30 %) | 467d1ef |
+| `gsk_sched_jobs` | large | 28,886, after global route | | -23.0 setup, +25.1 hold after global route (WC) | not reached | not recorded | 1,118 at 40 % of the first pass | not reached | 111 min when stopped | 6.4 GB | fail, stopped in detailed routing (second run) | 467d1ef |
+| `gsk_sched_cands` | large | 16,501, after global route | | -7.0 setup, +25.5 hold after global route (WC) | not reached | not recorded | 3,480 at 90 % of the first pass | not reached | 111 min when stopped | 6.8 GB | fail, stopped in detailed routing (second run, 30 %) | 467d1ef |
+| `gsk_enc_front` | reduced | 39,748, after global route | | -8.9 setup, +25.3 hold after global route (WC) | not reached | not recorded | 0 at 10 % of the first pass | not reached | 127 min when stopped | about 6.5 GB | fail, stopped in detailed routing (first run) | 467d1ef |
+| `gsk_sched_dispatch` | large | 14,286 | 1,752.7 | +151.3 / +33.6 | +375.7 / +18.6 | 158 to 185 / 88 to 107 | 0 | 0 | 133.8 min | 4.82 GB | pass (second run, 30 %) | 467d1ef |
 
 The first `gsk_err_ctrl` run missed hold at the fast corner by 10.8 ps on
 the output `log_valid_o`. Hold had been repaired to +0.8 ps on estimated
@@ -542,14 +557,37 @@ after global routing with little to spare (+15.4 and +0.4 ps), so their
 second runs leave them without final figures, and the host's fetch has
 changed since (the discarded read, +216.6 ps in its own synthesis).
 
-Not laid out to the end yet, with the command for each: `make
-pnr-gsk_cand_buf` (second run, which takes two threads to stay within
-memory), `make pnr-gsk_host` and `make pnr-gsk_step_engine` (third runs),
-`make pnr-gsk_sched_dispatch`, `make pnr-gsk_sched_cands` and `make
-pnr-gsk_sched_jobs` (second runs, after the scheduler's timing change) and
-`make pnr-gsk_enc_front` (never laid out). `make pnr` runs them all. On a
-machine shared with other work, a unit of 15,000 to 40,000 cells took two
-to three hours on two threads.
+The second runs of `gsk_cand_buf` and the scheduler's three parts and the
+first of `gsk_enc_front` ran side by side at 467d1ef, on two threads each,
+beside the gate-level runs, the syntheses, the tests and CI at a load of 15
+to 27. Four of them missed setup after global routing and were stopped in
+detailed routing, three of them when the machine had under 2 GB left, the
+fourth (`gsk_enc_front`) because its first detailed-routing pass would not
+have ended in the time left:
+
+- `gsk_cand_buf` misses by 109.2 ps on the stream's `tready`, from
+  `occasion_tag_i` through the ingest's first-beat check, the path on which
+  both `gsk_top` builds have their thinnest margin in synthesis. The port
+  delays follow the unit's own clock tree now (475 ps of insertion delay at
+  the slow corner), so the miss is in the path's own logic and wires, which
+  take 630 ps against the third of the period left between the two ports.
+- `gsk_sched_jobs` misses by 23.0 ps from `open_stop_i` to `close_mask_o`,
+  and `gsk_sched_cands` by 7.0 ps from `alloc_i` to `job_busy_o`. Both are
+  port-to-port paths inside `gsk_sched`, which the unit's constraint gives a
+  third of the period, against the whole period in `gsk_top`.
+- `gsk_enc_front` misses by 8.9 ps between flops, from the output buffer's
+  pointer `ptr_q` into `out_x_o`.
+
+`gsk_sched_dispatch` passed at 30 % utilization, where its first run had
+410 violations left in its third pass. Its detailed routing went from 2,630
+violations in the first pass to none.
+
+Each of these units has now had two runs, except `gsk_enc_front`, whose
+second run is still to be made (`make pnr-gsk_enc_front`). `gsk_host` and
+`gsk_step_engine` (`make pnr-gsk_host`, `make pnr-gsk_step_engine`) have had
+two runs, both stopped in detailed routing. On a machine shared with other
+work, a unit of 15,000 to 40,000 cells took two to three hours on two
+threads.
 
 ### Gate-level checks
 
@@ -558,23 +596,30 @@ synthesis (`build/gl`) and runs the cocotb tests of `dv/gl` on it. The
 small `gsk_top` (527,313 cells linked with its core, top 4ce2a19 and core
 953d164) is too large to simulate at gate level here. The top keeps the
 core as a black box, so the core is synthesized in its own run and both
-netlists are simulated together. At 953d164 the core took 10 minutes
-(0.3 GB) and the top 27 minutes (2.4 GB), beside other work, and the two
-netlists linked have 265,084 cells and 34,709 flops. At the slow corner
-before placement they meet 575 MHz with +109.0 ps, on the path from
-`s_axis_llr_tuser[2]` to `s_axis_llr_tready` with a third of the period on
-each side, and +143.9 ps between flops (`u_sched.u_jobs/job_active_o[0]` to
-`u_sched.u_cands/closed_q[1]`). The reduced build is not a product build.
-The fakeram macros have behavioural models in `dv/gl` (`fakeram_256x128`,
-`fakeregfile_128x64`, the two that the reduced build uses), which spoil
-their contents when an enable or address is unknown.
+netlists are simulated together. At 7e457b5 the top took 19 minutes
+(2.4 GB) beside four layouts and CI, and the two netlists linked have
+264,913 cells and 34,842 flops (264,217 and 34,784 at a449ee4). At the slow
+corner before placement they meet 575 MHz with +81.1 ps at both trees, on
+the path from `s_axis_llr_tuser[3]` to `s_axis_llr_tready` with a third of
+the period on each side, and +176.4 ps between flops (a node size of the
+sequencer into a base penalty of the node unit). The reduced build is not a
+product build. The fakeram macros have behavioural models in `dv/gl`
+(`fakeram_256x128`, `fakeregfile_128x64`, the two that the reduced build
+uses), which spoil their contents when an enable or address is unknown.
 
-| test | simulator | what it checks | result at 953d164 | last pass |
+| test | simulator | what it checks | result at 7e457b5 | result at a449ee4 |
 |---|---|---|---|---|
-| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass (7 min) | 953d164 |
-| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass (31 min with the build, 5.1 GB, `GSK_CXX_OPT=-O0`), at the RTL's simulated time (1,739 ns) | 953d164 |
-| `test_gl_decode` | Icarus, netlist from X | same | pass (11 min, 2.8 GB) | 953d164 |
-| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (553 cycles checked, 16 CCEs taken) | pass (6 min) | 953d164 |
+| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | not run | pass |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | not run | pass (`GSK_CXX_OPT=-O0`, build near 5 GB) |
+| `test_gl_decode` | Icarus, netlist from X | same | pass (3 min) | pass |
+| `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (553 cycles checked, 16 CCEs taken) | pass (3 min) | pass (2 min) |
+
+At a449ee4 `make gl GSK_CXX_OPT=-O0` ran all four in 91 minutes, of which
+the three decode runs took 51 minutes, beside five layouts. At 7e457b5,
+which adds the host's read-error log entries and the engine reset held with
+`rst_ni`, only the two Icarus runs were made (`make gl-x`, then
+`dv/gl/gl_runs.py -k icarus`), because the Verilator build of the netlist
+did not fit in the memory left by the layouts and CI.
 
 `test_gl_decode` reuses the top-level bench of `dv/top`: it brings the block
 up, reads BUILD0 and BUILD1 against the reduced configuration, and decodes
@@ -599,13 +644,8 @@ some concatenations of known bits, so the macro models spoiled every access.
 The models now test each input on its own. Behind it, `m_axi_awvalid` turned
 unknown from bit 15 of a penalty sum in `gsk_node_unit`, which the RTL
 overwrites at the first write of a node but the netlist keeps through two
-gates that cancel. The sums are now reset (e4eb77d). Both Icarus runs passed
-again on the netlists of 953d164, and so did the Verilator run of the
-netlist, whose first build the system had killed out of memory at 4.8 GB
-while three layouts ran. The tree's RTL changes after 953d164 (the
-scheduler's task choice, the legality flag of the regions, the shorter
-first-beat check in front of the stream's `tready` at d2275f7 and the
-discarded descriptor read) have not been simulated at gate level.
+gates that cancel. The sums are now reset (e4eb77d). Every run made since
+has passed, on the netlists of 953d164, a449ee4 and 7e457b5.
 
 In Verilator the netlist takes its two flop cells (`DFFHQx4`, `DFFASRHQNx1`)
 from models in `dv/gl`, and every other cell from the platform. Verilator
@@ -652,13 +692,11 @@ This tree is not release 1.0. These stand between it and the release:
   serious finding of the rule, for which two rules have been tried
   (known issues);
 - the layout runs of `gsk_cand_buf`, `gsk_host`, `gsk_step_engine`,
-  `gsk_enc_front` and the scheduler's three parts, which have not passed
-  `make pnr` (Layout);
-- the error log's missing entries for descriptor and candidate-table read
-  errors (known issues);
-- the gate-level checks of the scheduler, ingest and host changes made
-  after 953d164, which have not been synthesized at the reduced
-  configuration and simulated (Gate-level checks).
+  `gsk_enc_front`, `gsk_sched_jobs` and `gsk_sched_cands`, which have not
+  passed `make pnr` (Layout);
+- the Verilator run of `test_gl_decode` on the netlist of this tree's RTL,
+  which was last made at a449ee4, before the host's read-error log entries
+  and the engine reset held with `rst_ni` (Gate-level checks).
 
 The noise-only cycle target and the BLER gap target are missed and stay
 listed with their best figures, which a release allows.
@@ -711,29 +749,43 @@ listed with their best figures, which a release allows.
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
-- Both `gsk_top` builds meet 575 MHz before placement at 4ce2a19 by a thin
-  margin on the stream's `tready` (+30.4 ps small, +27.4 ps large), which
-  the first-beat check decides from `tuser` in the same cycle. The host's
-  discarded descriptor read came after those runs and was timed in the
-  host's own synthesis only (+216.6 ps).
-- Only `gsk_dma`, `gsk_err_ctrl`, `gsk_planner`, `gsk_rate_recovery`,
-  `gsk_sequencer`, `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl` and
-  `gsk_enc_rm` (the last seven reduced) have passed `make pnr`, each at the
-  tree given in the Layout table. `gsk_dma` (5206641), `gsk_err_ctrl`
-  (6b6cc55), `gsk_planner` (f814cc6) and `gsk_sequencer` (16bb41c) passed
-  with the port clock at 120 ps, before the port delays followed the unit's
-  own clock tree. The RTL of `gsk_err_ctrl` has changed since its run
-  (e16d6be), and so has that of `gsk_rate_recovery` since its run at
-  c0bc8f9 (da5e2a2). None of these has been laid out again. `gsk_host` and
-  `gsk_step_engine` were stopped in detailed routing in both their runs
-  (best figures +15.4 and +0.4 ps after global routing, at 953d164), and
-  the host has changed since. The scheduler's parts were laid out once, on
-  the RTL before its timing change (`gsk_sched_jobs` failed by 527.7 ps
-  after placement), and their port margins are now +76.6 ps
-  (`gsk_sched_jobs`) and +47.7 ps (`gsk_sched_cands`) before placement, at
-  d6adf1f.
-  `gsk_cand_buf` was killed at 10.5 GB in its first run, and `gsk_enc_front`
-  has never been laid out (Layout).
+- The large `gsk_top` was last timed linked with its cores at 4ce2a19
+  (+27.4 ps on the stream's `tready`, which the first-beat check decides
+  from `tuser` in the same cycle). The ingest's shorter check, the host's
+  discarded descriptor read and its read-error log entries came later. The
+  small `gsk_top` has them all and meets 575 MHz with +95.3 ps at 7e457b5.
+- Only `gsk_dma`, `gsk_err_ctrl` and `gsk_sched_dispatch` at the large
+  build and `gsk_planner`, `gsk_rate_recovery`, `gsk_sequencer`,
+  `gsk_psum`, `gsk_node_unit`, `gsk_path_ctrl` and `gsk_enc_rm` at the
+  reduced configuration have passed `make pnr`, each at the tree given in
+  the Layout table. `gsk_dma`
+  (5206641), `gsk_err_ctrl` (6b6cc55), `gsk_planner` (f814cc6) and
+  `gsk_sequencer` (16bb41c) passed with the port clock at 120 ps, before the
+  port delays followed the unit's own clock tree. The RTL of `gsk_err_ctrl`
+  has changed since its run (e16d6be), and so has that of
+  `gsk_rate_recovery` since its run at c0bc8f9 (da5e2a2). None of these has
+  been laid out again. After two runs each, these miss, with their best
+  figures (Layout):
+  - `gsk_cand_buf`, -109.2 ps setup after global routing on the stream's
+    `tready` (467d1ef);
+  - `gsk_sched_jobs`, -23.0 ps from `open_stop_i` to `close_mask_o`, and
+    `gsk_sched_cands`, -7.0 ps from `alloc_i` to `job_busy_o`, after global
+    routing (467d1ef);
+  - `gsk_host` and `gsk_step_engine`, stopped in detailed routing in both
+    runs, +15.4 and +0.4 ps after global routing (953d164). The host has
+    changed since.
+
+  `gsk_enc_front` has had one run, which missed by 8.9 ps after global
+  routing between flops (467d1ef).
+- The engine reset is made inside the block and can start low from a
+  random initial state, with no falling edge. Verilator resets an
+  asynchronous flop only on an edge, so the top-level bench writes the
+  internal net `engine_rst_n` high before the first evaluation, beside
+  `rst_ni`, and the reset then always falls before the first clock edge.
+  Without it the address assertions of the RAM wrappers, which have no
+  reset, failed at the first edge from the start states 0, 10 and 18 of
+  the large build (`GSK_STATE_SEED`). This is a workaround in the bench for the simulator. Giving
+  those assertions the engine reset would remove it and has not been done.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be reset
@@ -752,11 +804,5 @@ listed with their best figures, which a release allows.
   region block cannot be entered. The top-level abort tests
   (`dv/top/top_abort_tests.py`) reach the other arms that the last CI run
   left uncovered (the test plan lists them).
-- The error log gets no entry for a descriptor or candidate-table read that
-  ends in an error response, although the specification gives
-  DESC_READ_ERROR an entry with the descriptor's address. The job's error
-  record is written. Of the host's events only the tracker's
-  JOB_WRITE_ERROR reaches the log.
-  This was found by reading the RTL and has no test yet.
 - The walk counter of the encoder's frozen-set walk still repeats the
   planner's, although both now share one pre-frozen function.
