@@ -168,8 +168,7 @@ class EncodeTest(TopTest):
                 state.cpl_cons = (state.cpl_cons + 1) % state.size
             await bench.regs.write("CPL_CONS", state.cpl_cons, ring=ring)
         for spec in specs[len(records):]:
-            self.failures.append((f"ring {ring} seq {spec.seq} A={spec.a} E={spec.e} mode "
-                                  f"{spec.mode} tag {spec.tag:#x}", "a job record",
+            self.failures.append((f"ring {ring} seq {spec.seq} tag {spec.tag:#x}", "a job record",
                                   f"none within {limit} cycles"))
         return records
 
