@@ -109,8 +109,8 @@ it. Cycle
 counts come from Verilator simulation of the RTL, at the recommended setting
 (BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32), with the CRC gate kept out
 of the CRC bits after the last payload bit. The RTL rows are those of the CI
-run at commit d00d8a2. The later CI run at 38ada3e (see CI below) gave the
-same coverage over both builds.
+run at commit d00d8a2, and the coverage rows those of the CI run at 8f8604c
+(see CI below).
 
 | figure | large | small | requirement | target |
 |---|---|---|---|---|
@@ -126,10 +126,10 @@ same coverage over both builds.
 | noise-only over full mean CYCLES, mixed 64-candidate blind set, one RNTI | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported beside the per-level rows | `make test` (`test_top_noise_mixed`) |
 | busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL4 / AL8 | 0.38 / more than 0.55 dB | | at most 0.3 dB | `dv/bler/sweep.py --parts gap` (the gap part of `make bler`) |
-| RTL line coverage after exclusions | 99.7 % | 99.7 % | at least 90 % | `make coverage` |
-| same, both builds together | 99.8 % | | at least 90 % | `make coverage` |
-| RTL branch coverage after exclusions | 98.1 % | 97.9 % | at least 90 % | `make coverage` |
-| same, both builds together | 98.3 % | | at least 90 % | `make coverage` |
+| RTL line coverage after exclusions | 99.8 % | 99.9 % | at least 90 % | `make coverage` |
+| same, both builds together | 99.9 % | | at least 90 % | `make coverage` |
+| RTL branch coverage after exclusions | 98.2 % | 98.2 % | at least 90 % | `make coverage` |
+| same, both builds together | 98.4 % | | at least 90 % | `make coverage` |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` |
 
 The noise-fraction tests decode 24 noise-only candidates a row near each
@@ -609,17 +609,16 @@ uses), which spoil their contents when an enable or address is unknown.
 
 | test | simulator | what it checks | result at 7e457b5 | result at a449ee4 |
 |---|---|---|---|---|
-| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | not run | pass |
-| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | not run | pass (`GSK_CXX_OPT=-O0`, build near 5 GB) |
+| `test_gl_decode` | Verilator, RTL at the reduced configuration | BUILD registers, one AL1 decode against the model | pass | pass |
+| `test_gl_decode` | Verilator, netlist with the ASAP7 cell models and the flop models of `dv/gl` | same | pass (`GSK_CXX_OPT=-O0`, 38 min with the RTL run) | pass (`GSK_CXX_OPT=-O0`, build near 5 GB) |
 | `test_gl_decode` | Icarus, netlist from X | same | pass (3 min) | pass |
 | `test_gl_from_x` | Icarus, netlist from X | control outputs known through bring-up, the first fetches and the LLR stream of the candidate (553 cycles checked, 16 CCEs taken) | pass (3 min) | pass (2 min) |
 
 At a449ee4 `make gl GSK_CXX_OPT=-O0` ran all four in 91 minutes, of which
 the three decode runs took 51 minutes, beside five layouts. At 7e457b5,
 which adds the host's read-error log entries and the engine reset held with
-`rst_ni`, only the two Icarus runs were made (`make gl-x`, then
-`dv/gl/gl_runs.py -k icarus`), because the Verilator build of the netlist
-did not fit in the memory left by the layouts and CI.
+`rst_ni`, the same four ran as `make gl-x`, then `dv/gl/gl_runs.py -k
+icarus` and, once the layouts had ended, the two Verilator runs beside CI.
 
 `test_gl_decode` reuses the top-level bench of `dv/top`: it brings the block
 up, reads BUILD0 and BUILD1 against the reduced configuration, and decodes
@@ -676,13 +675,16 @@ Row 2 left the table when the region registers moved into their own module,
 and row 38 was drawn from the host files in its place.
 
 CI (`.ci/run` on a clean clone with an empty HOME) passed on 8 cores at
-commit 38ada3e in 22.3 minutes, beside other work. In that run 2,014 tests
-passed with 28 expected failures, and lint, elab and the six proofs passed.
-Coverage reached 99.8 % of lines and 98.3 % of branches over both builds,
-with every cover point hit, and all 30 mutant rows were killed, proved
-equivalent or waived. The run used 9,157 s of CPU time. A two-core run was
-not made. Runs on two cores have taken about half the CPU time in minutes,
-which puts this one near 76 minutes.
+commit 8f8604c in 28.4 minutes, beside a gate-level run. In that run 2,113
+tests passed with 22 expected failures, and lint, elab and the six proofs
+passed. Coverage reached 99.9 % of lines and 98.4 % of branches over both
+builds, with every cover point hit, and all 30 mutant rows were killed,
+proved equivalent or waived. The run used 11,366 s of CPU time. A two-core
+run was not made. Runs on two cores have taken about half the CPU time in
+minutes, which puts this one near 95 minutes. The run before it, at
+1d7192e, failed only because mutant row 7 no longer found its line, which
+the scheduler's task-choice change had renamed. The row now names the
+renamed line, with the same fault, and its test kills it.
 
 ## Release status
 
@@ -693,10 +695,7 @@ This tree is not release 1.0. These stand between it and the release:
   (known issues);
 - the layout runs of `gsk_cand_buf`, `gsk_host`, `gsk_step_engine`,
   `gsk_enc_front`, `gsk_sched_jobs` and `gsk_sched_cands`, which have not
-  passed `make pnr` (Layout);
-- the Verilator run of `test_gl_decode` on the netlist of this tree's RTL,
-  which was last made at a449ee4, before the host's read-error log entries
-  and the engine reset held with `rst_ni` (Gate-level checks).
+  passed `make pnr` (Layout).
 
 The noise-only cycle target and the BLER gap target are missed and stay
 listed with their best figures, which a release allows.
@@ -794,9 +793,9 @@ listed with their best figures, which a release allows.
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- CI takes 22.3 minutes on 8 cores and 9,157 s of CPU time (38ada3e). On
-  two cores it was not measured, and the CPU time puts it near 76 minutes,
-  inside the 120-minute limit.
+- CI takes 28.4 minutes on 8 cores and 11,366 s of CPU time (8f8604c). On
+  two cores it was not measured, and the CPU time puts it near 95 minutes,
+  inside the 120-minute limit with little to spare.
 - Coverage leaves the encoder's abort in the cycle a job is handed over
   uncovered. In `gsk_top` the host withdraws an encode job's valid in the
   cycle its ring's abort starts, so only a unit bench of the encoder could
