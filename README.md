@@ -40,7 +40,8 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   | small (`GSK_BUILD_SMALL`) | 4 | 1 | 16 | 512 | 512 words |
 
 - AXI4-Lite registers, two job rings (urgent and normal) with completion rings
-  and one level interrupt each, descriptor validation with error records. Each
+  and one level interrupt each, descriptor validation with error records,
+  and an 8-entry error log of bus, stream, memory and watchdog errors. Each
   ring has its own dispatch stage, so a job waiting for the scheduler or the
   encoder never holds the other ring.
 - AXI4 128-bit manager with 8 reads outstanding and bursts that never cross 4 KiB.
