@@ -611,23 +611,7 @@ class test_top_abort_payload_held(EncodeTest):
     HELD = 300  # cycles the payload beats stay held after the abort write
 
     async def state(self, ring):
-        regs = self.bench.regs
-        decode = self.bench.map.decode
-        status = await regs.read("RING_STATUS", ring=ring)
-        control = await regs.read("RING_CTRL", ring=ring)
-        seen = dict(desc_cons=await regs.read("DESC_CONS", ring=ring),
-                    next_seq=await regs.read("NEXT_SEQ", ring=ring),
-                    cpl_prod=await regs.read("CPL_PROD", ring=ring),
-                    control=control,
-                    busy=decode("RING_STATUS", status, "BUSY"),
-                    aborted=decode("RING_STATUS", status, "ABORTED"),
-                    fatal=decode("RING_STATUS", status, "FATAL"),
-                    fetch_pending=decode("RING_STATUS", status, "FETCH_PENDING"),
-                    in_flight=decode("RING_STATUS", status, "IN_FLIGHT"),
-                    log=await regs.read_field("ERRLOG_STATUS", "COUNT"))
-        await FallingEdge(cocotb.top.clk_i)
-        seen["irq"] = int(cocotb.top.irq_o.value) >> ring & 1
-        return seen
+        return await self.bench.ring_state(ring)
 
     def ring_reads(self, after):
         found = []

@@ -775,21 +775,7 @@ class AbortLastBeatTest(LastBeatTest):
         return int(self.bench.dut.irq_o.value) >> ring_index & 1
 
     async def state(self, ring_index):
-        regs = self.bench.regs
-        decode = self.bench.map.decode
-        status = await regs.read("RING_STATUS", ring=ring_index)
-        control = await regs.read("RING_CTRL", ring=ring_index)
-        return dict(desc_cons=await regs.read("DESC_CONS", ring=ring_index),
-                    next_seq=await regs.read("NEXT_SEQ", ring=ring_index),
-                    cpl_prod=await regs.read("CPL_PROD", ring=ring_index),
-                    control=control,
-                    busy=decode("RING_STATUS", status, "BUSY"),
-                    aborted=decode("RING_STATUS", status, "ABORTED"),
-                    fatal=decode("RING_STATUS", status, "FATAL"),
-                    fetch_pending=decode("RING_STATUS", status, "FETCH_PENDING"),
-                    in_flight=decode("RING_STATUS", status, "IN_FLIGHT"),
-                    irq=await self.irq(ring_index),
-                    log=await self.log_count())
+        return await self.bench.ring_state(ring_index)
 
     async def wait_abort_end(self, ring_index, label):
         regs = self.bench.regs

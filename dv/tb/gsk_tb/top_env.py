@@ -431,6 +431,27 @@ class TopBench:
             raise TimeoutError(f"LLR stream stalled: {taken} of {7 * len(items)} beats "
                                f"taken in {limit} cycles") from error
 
+    # RING STATE
+    async def ring_state(self, ring_index):
+        """The ring's indices, control and status fields, its irq_o bit and the log count."""
+        regs = self.regs
+        decode = self.map.decode
+        status = await regs.read("RING_STATUS", ring=ring_index)
+        control = await regs.read("RING_CTRL", ring=ring_index)
+        seen = dict(desc_cons=await regs.read("DESC_CONS", ring=ring_index),
+                    next_seq=await regs.read("NEXT_SEQ", ring=ring_index),
+                    cpl_prod=await regs.read("CPL_PROD", ring=ring_index),
+                    control=control,
+                    busy=decode("RING_STATUS", status, "BUSY"),
+                    aborted=decode("RING_STATUS", status, "ABORTED"),
+                    fatal=decode("RING_STATUS", status, "FATAL"),
+                    fetch_pending=decode("RING_STATUS", status, "FETCH_PENDING"),
+                    in_flight=decode("RING_STATUS", status, "IN_FLIGHT"))
+        await FallingEdge(self.dut.clk_i)
+        seen["irq"] = int(self.dut.irq_o.value) >> ring_index & 1
+        seen["log"] = await regs.read_field("ERRLOG_STATUS", "COUNT")
+        return seen
+
     # INTERRUPTS AND RECORDS
     async def wait_irq(self, ring_index, limit):
         dut = self.dut
