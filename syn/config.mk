@@ -40,7 +40,10 @@ export PLACE_DENSITY      = 0.55
 # The scheduler's dispatch and candidate parts and the candidate buffer were
 # left with hundreds to thousands of violations in their first detailed-routing
 # passes at the common density, so their second runs spread them the same way.
-PNR_SPREAD := gsk_rate_recovery gsk_sched_dispatch gsk_sched_cands gsk_cand_buf
+# The step engine's read multiplexers left 5,152 violations after the first
+# detailed-routing pass at the common density, so it is spread the same way.
+PNR_SPREAD := gsk_rate_recovery gsk_sched_dispatch gsk_sched_cands gsk_cand_buf \
+              gsk_step_engine
 ifneq ($(filter $(GSK_SYN_TOP),$(PNR_SPREAD)),)
 export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.45
