@@ -1022,12 +1022,42 @@ Writing RING_CTRL.ABORT = 1 does the following on that ring only:
 Candidate records of an aborted job may be partly written and must be
 ignored. The other ring runs on, and the occasions current when the abort
 started no longer wait for this ring's closing jobs. Later occasions wait for
-the ring's closing jobs again, so software reposts them after re-enable.
-Software re-enables the ring by
-writing ENABLE = 1, which clears ABORTED and FATAL. Fetch then resumes at
-DESC_CONS, so descriptors posted but never accepted are run. A write of
-ENABLE = 1 while ABORT reads 1 is ignored. Writing ENABLE = 0 stops fetch
+the ring's closing jobs again, so software posts them again (below).
+Software re-enables the ring by writing ENABLE = 1, which clears ABORTED and
+FATAL. Fetch then resumes at DESC_CONS, so descriptors posted but never
+accepted are run. A write of ENABLE = 1 while ABORT reads 1 is ignored. Writing ENABLE = 0 stops fetch
 only, and accepted jobs complete normally.
+
+After an abort, software brings the ring back as follows:
+
+1. Wait until RING_STATUS.ABORTED reads 1. ENABLE, ABORT and BUSY then read
+   0, and every job that the ring accepted has its job record.
+2. Read the job records up to CPL_PROD and write CPL_CONS. The candidate
+   records of a JOB_ABORTED job are ignored.
+3. Choose the jobs to post again: the closing job of every occasion whose
+   closing job ended JOB_ABORTED, and any other JOB_ABORTED job that is still
+   wanted. Descriptors that were posted and never accepted are still in the
+   ring and are not posted again (Where requests meet).
+4. Post them so that, with the descriptors still in the ring, the ring keeps
+   the order that Posting order gives. Appending them at DESC_PROD keeps it when no
+   descriptor still in the ring names an occasion whose last CCE comes
+   later. Otherwise software rewrites the entries from DESC_CONS on, or
+   writes DESC_CONS back to the entry of the first JOB_ABORTED job, which
+   runs every aborted job again in its first order (Ring registers). The
+   old entries are kept readable until FETCH_PENDING reads 0 (Normal
+   operation).
+5. Write ENABLE = 1. Jobs appended at DESC_PROD may also be posted after
+   this step.
+
+A reposted closing job of an occasion that the abort closed counts only if
+it is accepted before that occasion's release, and otherwise ends
+STALE_OCCASION (Release). An occasion whose closing job is not posted again
+waits for FORCE. Software writes REGION_RELEASE with FORCE = 1 and OCCASION
+equal to REGION_OCCASION once REGION_OCCASION reads that occasion and the
+occasion's other jobs have their records. A FORCE written earlier withdraws
+the candidates not yet decoded. A ring that stays disabled can instead have
+its bit of RING_MASK cleared once it holds no accepted job (Outcomes outside
+normal posting).
 
 Fatal stop
 ~~~~~~~~~~
