@@ -1,0 +1,800 @@
+Gresik-SCL synthesis and layout
+===============================
+
+We implement Gresik-SCL on ASAP7 with the stock OpenROAD flow and one clock
+at 575 MHz (1,739 ps). ``make synth`` synthesizes and times the full-size
+design, ``make pnr`` lays out every unit, and ``make gl`` simulates a
+synthesized netlist. None of the three runs in CI. Every figure below names
+the tree (commit) it was measured on, and only the latest figure of each
+unit and each kind of run is kept.
+
+Synthesis
+---------
+
+``make synth`` runs the flow's synthesis and times the netlist with OpenSTA
+at the slow corner, with an ideal clock and no wires, before placement. The
+decoder core is synthesized once in its own run. The ``gsk_top`` run keeps
+both core instances as black boxes, and OpenSTA links the two netlists, so
+the paths through the core ports are timed as in a flat netlist. A flat run
+of the large ``gsk_top`` synthesized the same core twice and had not
+finished after 3 h 45 min, which is why the core is split off.
+
+``make synth`` covers the large build and ``make synth GSK_SYN_BUILD=small``
+the small one. The three steps can also be run one by one (``make -C syn
+core``, ``netlist`` and ``sta``). A unit is synthesized alone with ``make -C
+syn synth GSK_SYN_TOP=<unit>``, and ``GSK_SYN_BUILD=reduced`` selects the
+reduced configuration.
+
+.. list-table:: Synthesis at the slow corner, 575 MHz
+   :header-rows: 1
+
+   * - top
+     - build
+     - cells
+     - flops
+     - worst slack
+     - tree
+   * - ``gsk_top`` with both cores linked
+     - large
+     - 2,986,132
+     - 247,256
+     - +27.4 ps
+     - top 4ce2a19, core 953d164
+   * - ``gsk_top`` with its core linked
+     - small
+     - 528,250
+     - 59,803
+     - +95.3 ps
+     - 7e457b5
+   * - ``gsk_core``
+     - large
+     - 1,312,735
+     - 101,937
+     - +133.4 ps
+     - 953d164
+   * - ``gsk_core``
+     - small
+     - 265,904
+     - 26,872
+     - +128.6 ps
+     - 953d164
+   * - ``gsk_host``
+     - large
+     - 39,499
+     - 6,595
+     - +229.4 ps
+     - 34f7f27
+   * - ``gsk_sched``
+     - large
+     -
+     -
+     - +164.7 ps, +234.6 ps between flops
+     - d6adf1f
+   * - ``gsk_llr_ingest``
+     - large
+     - 9,597
+     - 1,485
+     - +90.5 ps
+     - d2275f7
+   * - ``gsk_cand_buf``
+     - large
+     - 14,941
+     - 2,433
+     - +52.0 ps
+     - d2275f7
+   * - ``gsk_cand_buf``
+     - small
+     - 10,588
+     - 1,799
+     - +233.0 ps
+     - f46f7ed
+   * - ``gsk_rate_recovery``
+     - large
+     - 94,597
+     - 10,012
+     - +186.4 ps
+     - 447290a
+   * - ``gsk_enc``
+     - large
+     - 104,352
+     - 7,833
+     - +119.3 ps
+     - ba3a433
+   * - ``gsk_enc``
+     - small
+     - 74,572
+     - 5,747
+     - +216.8 ps
+     - 4fef2f5
+   * - ``gsk_planner``
+     - large
+     - 49,654
+     - 5,875
+     - +705.1 ps
+     - e8864d5
+   * - ``gsk_dma``
+     - large
+     - 7,974
+     - 1,164
+     - +183.5 ps
+     - 094c30d
+
+Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
+macros among them. The small ``gsk_top`` counts include its core. A unit run
+gives each port a third of the period, and the timing run also reports the
+worst path between flops.
+
+The ``gsk_dma`` and ``gsk_planner`` rows were run on working copies. Their
+tree is the last commit of the unit's files before the figures were first
+given, at 70be510. The large ``gsk_enc`` row was run on the encoder files of
+ba3a433, which did not change until the figures were first given at
+db334fd.
+
+Notes on the rows:
+
+- Both ``gsk_top`` builds meet 575 MHz linked with their cores. The worst
+  path of each is the stream's ``tready``, which the ingest's first-beat
+  check decides from ``tuser`` in the same cycle (from
+  ``s_axis_llr_tuser[5]`` small, ``s_axis_llr_tuser[4]`` large), with a
+  third of the period on each side of the port. Between flops the worst path
+  of the large build runs from the core's sequencer to the node unit
+  (+133.4 ps), and the small build has +128.6 ps.
+- The large ``gsk_top`` was last timed at 4ce2a19, before the ingest's
+  shorter first-beat check (d2275f7), the host's discarded descriptor read
+  and its read-error log entries. Its linked timing takes 11.5 GB, which the
+  layouts left no room for. The small run at 7e457b5 has every RTL change of
+  the tree.
+- The core RTL is the same from 953d164 to this tree.
+- The scheduler's parts alone give +76.6 ps (``gsk_sched_jobs``) and +47.7 ps (``gsk_sched_cands``) at
+  d6adf1f, with a third of the period on each port, which leaves them thin
+  for layout.
+- The worst path of rate recovery is the scale sum formed during the
+  channel-slot copy (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``).
+- The encoder's parts at the reduced configuration give +311.4 ps for
+  ``gsk_enc_rm`` (06cd5f9) and +222.1 ps for ``gsk_enc_front`` (d21233b).
+
+Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
+8-core machine, so they vary with the load.
+
+.. list-table:: Synthesis run times
+   :header-rows: 1
+
+   * - run
+     - large
+     - small
+   * - ``gsk_core`` synthesis
+     - 2 h 13 min, 4.3 GB (953d164, at a load of 15 to 25)
+     - 18 min, 0.9 GB (7e457b5)
+   * - timing of ``gsk_core`` alone
+     - 4 min, 5.1 GB (953d164)
+     - 2 min, 1.2 GB (953d164)
+   * - ``gsk_top`` synthesis without the cores
+     - 31 min, 2.9 GB (4ce2a19)
+     - 25 min, 2.5 GB (7e457b5)
+   * - timing of the linked netlists
+     - 8 min, 11.5 GB (4ce2a19)
+     - 2 min, 2.2 GB (7e457b5)
+
+Core by submodule
+~~~~~~~~~~~~~~~~~
+
+The large core at d21233b, from the Yosys statistics of its hierarchical
+netlist (modules under 1,000 gates are counted in their parent):
+
+.. list-table::
+   :header-rows: 1
+
+   * - submodule
+     - cells
+     - share
+     - flops
+   * - stage LLR banks of stages 6 to 9 (32 ``gsk_regarray``)
+     - 482,152
+     - 36.7 %
+     - 61,560
+   * - step engine (``gsk_step_engine``, without its stage memory)
+     - 243,633
+     - 18.5 %
+     - 14,240
+   * - stage select, bank crossbar and stages 0 to 5 (``gsk_stage_mem``)
+     - 203,673
+     - 15.5 %
+     - 4,080
+   * - partial sums (``gsk_psum``)
+     - 139,356
+     - 10.6 %
+     - 8,286
+   * - node unit (``gsk_node_unit``)
+     - 123,394
+     - 9.4 %
+     - 2,821
+   * - path controller (``gsk_path_ctrl``)
+     - 41,763
+     - 3.2 %
+     - 2,984
+   * - bank tables (2 ``gsk_bank_table``)
+     - 36,293
+     - 2.8 %
+     - 1,296
+   * - partial-sum banks of stage 9 (8 ``gsk_regarray``)
+     - 21,416
+     - 1.6 %
+     - 4,104
+   * - sorter (``gsk_sorter``)
+     - 10,229
+     - 0.8 %
+     - 682
+   * - path selection and assignment
+     - 6,911
+     - 0.5 %
+     - 620
+   * - task slots and small units (``gsk_core``)
+     - 4,947
+     - 0.4 %
+     - 1,154
+   * - sequencer (``gsk_sequencer``)
+     - 862
+     - 0.1 %
+     - 85
+   * - channel and plan slots (3 ``gsk_ram_1r1w``, 31 macros)
+     - 539
+     - 0.0 %
+     - 5
+   * - total
+     - 1,315,168
+     -
+     - 101,917
+
+The stage LLR memory is half of the core. The banks, the stage select and the
+crossbar that lets every path read any of the eight banks of a stage take
+685,825 cells (52 %). A stored bit costs its flop, a hold multiplexer (the
+library has no enable flop) and its share of the two read multiplexers of its
+bank. The crossbar grows with L squared times 2P and the stage select with L
+times 2P times the number of stages, so both shrink only with fewer paths,
+fewer elements per path or fewer stages in flops. Two changes would cut the
+banks themselves:
+
+- gating the clock of each bank word through a clock-gate wrapper, which
+  removes the hold multiplexers, roughly one cell in eight of the banks;
+- placing stages 8 and 9 (4 and 8 words of 512 bits per bank) in 1R1W
+  register-file macros, which moves their read multiplexers into the macros.
+  A step reads two words of a bank at once, so a bank would be split in two,
+  and at the platform's widths of 46 or 64 bits a bank of stage 9 takes 16
+  macros of 4 words. That is the low occupancy that the design review turned
+  down for RAM macros.
+
+Neither has been made.
+
+Layout
+------
+
+``make pnr`` takes each unit through the OpenROAD flow with one configuration
+(``syn/config.mk``) and one constraint file (``syn/gsk.sdc``), one unit at a
+time on four threads. ``syn/pnr_check.py`` reads the flow's reports and passes
+a run only when every signal net is routed, the detailed router reports no
+DRC violation, and neither setup nor hold slack is negative at the slow (WC)
+or the fast (BC) corner. A missing report or section fails the run.
+``make pnr-<unit>`` lays out one unit and ``make pnr-check-<unit>`` checks a
+finished run again.
+
+Units and sizes
+~~~~~~~~~~~~~~~
+
+Units up to 40,000 cells are laid out whole at the large build. Larger units
+are laid out at the reduced configuration (``gsk_pkg::GskCfgReduced``: L=2,
+one core, 4 elements per path, N_MAX 128, a 128-word candidate buffer), which
+keeps every structure of a unit at smaller widths and depths. The reduced
+configuration accepts N up to 128 only, so it decodes AL1 candidates and no
+more, and it is not a product build. The scheduler, the encoder and the core
+stay past 40,000 cells even there, so we lay out their submodules one by one.
+The encoder's own logic and buffer (4,118 cells) and the core's own logic,
+channel slots, plan RAMs and bank tables (16,592 cells) are not laid out on
+their own. Synthesis flattened the scheduler's top module into ``gsk_top``,
+so its three submodules hold all of its cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - laid out
+     - cells in synthesis
+   * - ``gsk_err_ctrl``
+     - whole, large
+     - 1,400 (reduced, 7f20641)
+   * - ``gsk_dma``
+     - whole, large
+     - 7,974 (094c30d)
+   * - ``gsk_cand_buf``
+     - whole, large, with its fakeram macros
+     - 14,941 (d2275f7)
+   * - ``gsk_rate_recovery``
+     - whole, reduced
+     - 22,754 (reduced, 7f20641), 94,597 large (447290a)
+   * - ``gsk_planner``
+     - whole, reduced
+     - 24,440 (reduced, 7f20641), 49,654 large (e8864d5)
+   * - ``gsk_host``
+     - whole, large
+     - 39,499 (34f7f27)
+   * - ``gsk_sched``
+     - by submodule, large: ``gsk_sched_dispatch``, ``gsk_sched_cands``,
+       ``gsk_sched_jobs``
+     - 42,687 (reduced, 7f20641)
+   * - ``gsk_enc``
+     - by submodule, reduced: ``gsk_enc_rm``, ``gsk_enc_front``
+     - 54,988 (reduced, 7f20641), 104,352 large (ba3a433)
+   * - ``gsk_core``
+     - by submodule, reduced: ``gsk_sequencer``, ``gsk_psum``,
+       ``gsk_node_unit``, ``gsk_path_ctrl``, ``gsk_step_engine``
+     - 62,779 (reduced, 7f20641), 1,312,735 large (953d164)
+
+The reduced figures come from the hierarchy of the first reduced ``gsk_top``
+synthesis (``make gl``) on the RTL of 7f20641, which did not change until
+those figures were given. The others are rows of the synthesis table.
+
+Port delays
+~~~~~~~~~~~
+
+Every port has separate minimum (20 ps) and maximum (a third of the period)
+input and output delays. They are referenced to the clock pin of one of the
+unit's own flops (``-reference_pin``), because the neighbouring flops share
+its insertion delay. Before the clock tree is built that reference is zero,
+as in synthesis. Afterwards it follows the unit's own tree at each corner,
+which one source latency on a virtual clock could not do for both corners.
+``rst_ni`` keeps its false path. The sign-off report gives the shortest and
+longest insertion delay of each corner, and the check fails without them.
+
+The runs up to 16bb41c used a virtual port clock at 120 ps for every unit.
+That left the outputs of ``gsk_cand_buf`` 264 ps too tight at the slow
+corner, where its tree reaches 384 ps, and it is the reason for the
+reference pin.
+
+Placement and routing settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit is placed at 40 % core utilization and a placement density of
+0.55. Five units are spread at 30 % and 0.45, because detailed routing left
+them with violations at the common setting:
+
+- ``gsk_rate_recovery``, whose reorder and gather multiplexers left 2,763
+  violations;
+- ``gsk_sched_dispatch``, ``gsk_sched_cands`` and ``gsk_cand_buf``, whose
+  first runs were left with 410, 826 and 1,676 violations;
+- ``gsk_step_engine``, whose read multiplexers left 5,152 violations after
+  the first detailed-routing pass (953d164).
+
+Hold is repaired on estimated wires with a 25 ps margin
+(``HOLD_SLACK_MARGIN``). Without it, the first ``gsk_err_ctrl`` run
+(5206641) had repaired hold to +0.8 ps and lost the rest after routing and
+extraction, missing by 10.8 ps at the fast corner on ``log_valid_o``.
+
+``gsk_cand_buf`` is routed on two threads, because its detailed routing
+passed 10 GB on four.
+
+Results
+~~~~~~~
+
+Run time is the sum of the flow's steps and peak memory the largest of any
+step, both from the flow's logs, on a shared 8-core machine with other
+builds running beside it. A run that was stopped gives its figures at the
+last step it finished.
+
+.. list-table:: Latest ``make pnr`` run of each unit at 575 MHz
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - cell area (um2)
+     - WC setup / hold slack (ps)
+     - BC setup / hold slack (ps)
+     - clock tree WC / BC (ps)
+     - DRC
+     - unrouted
+     - run time
+     - peak memory
+     - result
+     - tree
+   * - ``gsk_dma``
+     - large
+     - 8,779
+     - 1,103.6
+     - +190.0 / +24.2
+     - +384.8 / +3.7
+     - not recorded
+     - 0
+     - 0
+     - 36.6 min
+     - 3.46 GB
+     - pass, port clock at 120 ps
+     - 5206641
+   * - ``gsk_err_ctrl``
+     - large
+     - 2,010
+     - 235.0
+     - +607.5 / +35.2
+     - +821.6 / +15.1
+     - not recorded
+     - 0
+     - 0
+     - 5.8 min
+     - 1.86 GB
+     - pass (second run), port clock at 120 ps
+     - 6b6cc55
+   * - ``gsk_planner``
+     - reduced
+     - 24,622
+     - 3,048.7
+     - +374.2 / +63.6
+     - +898.9 / +21.8
+     - not recorded
+     - 0
+     - 0
+     - 48.0 min
+     - 7.86 GB
+     - pass, port clock at 120 ps
+     - f814cc6
+   * - ``gsk_rate_recovery``
+     - reduced
+     - 22,276
+     - 2,804.4
+     - +61.8 / +57.1
+     - +588.1 / +22.4
+     - 167 to 195 / 98 to 118
+     - 0
+     - 0
+     - 79.4 min
+     - 7.85 GB
+     - pass (second run, 30 %)
+     - c0bc8f9
+   * - ``gsk_sequencer``
+     - reduced
+     - 1,179
+     - 122.9
+     - +93.5 / +49.5
+     - +327.7 / +14.7
+     - 86 to 96 / 43 to 48
+     - 0
+     - 0
+     - 19.0 min
+     - 1.58 GB
+     - pass, port clock at 120 ps
+     - 16bb41c
+   * - ``gsk_psum``
+     - reduced
+     - 3,750
+     - 479.3
+     - +350.5 / +50.7
+     - +478.0 / +24.1
+     - 132 to 151 / 66 to 77
+     - 0
+     - 0
+     - 24.0 min
+     - 2.38 GB
+     - pass
+     - 758e591
+   * - ``gsk_node_unit``
+     - reduced
+     - 6,061
+     - 706.5
+     - +161.0 / +60.4
+     - +357.6 / +26.7
+     - 125 to 143 / 64 to 74
+     - 0
+     - 0
+     - 118.3 min
+     - 2.32 GB
+     - pass (second run)
+     - d21233b
+   * - ``gsk_path_ctrl``
+     - reduced
+     - 15,997
+     - 2,115.9
+     - +32.7 / +51.4
+     - +295.4 / +22.6
+     - 152 to 190 / 86 to 109
+     - 0
+     - 0
+     - 159.0 min
+     - 4.93 GB
+     - pass (second run)
+     - 953d164
+   * - ``gsk_enc_rm``
+     - reduced
+     - 13,213
+     - 1,417.5
+     - +130.0 / +61.9
+     - +394.0 / +23.5
+     - 118 to 147 / 68 to 88
+     - 0
+     - 0
+     - 157.7 min
+     - 4.05 GB
+     - pass (first run)
+     - 953d164
+   * - ``gsk_sched_dispatch``
+     - large
+     - 14,286
+     - 1,752.7
+     - +151.3 / +33.6
+     - +375.7 / +18.6
+     - 158 to 185 / 88 to 107
+     - 0
+     - 0
+     - 133.8 min
+     - 4.82 GB
+     - pass (second run, 30 %)
+     - 467d1ef
+   * - ``gsk_host``
+     - large
+     - after global route
+     -
+     - +15.4 setup after global route, +57.4 after the clock tree
+     - not reached
+     - not recorded
+     - 1,983 at 30 % of the first pass
+     - not reached
+     - about 154 min when stopped
+     - 4.5 GB
+     - stopped in detailed routing (second run)
+     - 953d164
+   * - ``gsk_step_engine``
+     - reduced
+     - after global route
+     -
+     - +0.4 setup after global route, +16.7 after the clock tree
+     - not reached
+     - not recorded
+     - 5,152 after the first pass
+     - not reached
+     - about 143 min when stopped
+     - 6.5 GB
+     - stopped in detailed routing (second run)
+     - 953d164
+   * - ``gsk_cand_buf``
+     - large
+     - 20,858 and 3 macros, after global route
+     -
+     - -109.2 setup, +25.5 hold after global route
+     - not reached
+     - 475 to the worst port path's reference flop
+     - 0 at 20 % of the first pass
+     - not reached
+     - 75 min when stopped
+     - 8.8 GB
+     - fail, stopped in detailed routing (second run, 30 %)
+     - 467d1ef
+   * - ``gsk_sched_jobs``
+     - large
+     - 28,886, after global route
+     -
+     - -23.0 setup, +25.1 hold after global route
+     - not reached
+     - not recorded
+     - 1,118 at 40 % of the first pass
+     - not reached
+     - 111 min when stopped
+     - 6.4 GB
+     - fail, stopped in detailed routing (second run)
+     - 467d1ef
+   * - ``gsk_sched_cands``
+     - large
+     - 16,501, after global route
+     -
+     - -7.0 setup, +25.5 hold after global route
+     - not reached
+     - not recorded
+     - 3,480 at 90 % of the first pass
+     - not reached
+     - 111 min when stopped
+     - 6.8 GB
+     - fail, stopped in detailed routing (second run, 30 %)
+     - 467d1ef
+   * - ``gsk_enc_front``
+     - reduced
+     - 39,748, after global route
+     -
+     - -8.9 setup, +25.3 hold after global route
+     - not reached
+     - not recorded
+     - 0 at 10 % of the first pass
+     - not reached
+     - 127 min when stopped
+     - about 6.5 GB
+     - fail, stopped in detailed routing (first run)
+     - 467d1ef
+
+Ten units pass. The four marked "port clock at 120 ps" passed before the
+port delays followed the unit's own clock tree. The RTL of ``gsk_err_ctrl``
+has changed since its run (e16d6be), and so has that of ``gsk_rate_recovery``
+(da5e2a2). None of these has been laid out again.
+
+The other six have not passed:
+
+- ``gsk_cand_buf`` misses by 109.2 ps at the slow corner on the stream's
+  ``tready``, from ``occasion_tag_i`` through the ingest's first-beat check,
+  the path on which both ``gsk_top`` builds have their thinnest margin in
+  synthesis. The port delays follow the unit's own clock tree, so the miss is
+  in the path's own logic and wires, which take 630 ps against the third of
+  the period left between the two ports.
+- ``gsk_sched_jobs`` misses by 23.0 ps from ``open_stop_i`` to
+  ``close_mask_o``, and ``gsk_sched_cands`` by 7.0 ps from ``alloc_i`` to
+  ``job_busy_o``. Both are port-to-port paths inside ``gsk_sched``, which the
+  unit's constraint gives a third of the period, against the whole period in
+  ``gsk_top``. Laid out whole, ``gsk_sched`` would pass 40,000 cells.
+- ``gsk_enc_front`` misses by 8.9 ps between flops, from the output buffer's
+  pointer ``ptr_q`` into ``out_x_o``. Its second run is still to be made.
+- ``gsk_host`` and ``gsk_step_engine`` met setup after global routing with
+  little to spare and were stopped in their first detailed-routing pass to
+  free memory, in both of their runs. The host's fetch has changed since
+  953d164. The step engine is spread at 30 % from this tree on and has not
+  been laid out at that setting.
+
+The runs at 953d164 and 467d1ef were made four side by side on two threads
+each, beside syntheses, tests and CI at a load of 15 to 27. A unit of 15,000
+to 40,000 cells took two to three hours there.
+
+Gate-level checks
+-----------------
+
+``make gl`` synthesizes ``gsk_top`` at the reduced configuration with the
+flow's synthesis (``build/gl``) and runs the cocotb tests of ``dv/gl`` on it.
+The test plan (Gate-level checks) describes the tests. The small ``gsk_top``
+(528,250 cells linked with its core) is too large to simulate at gate level
+here. The top keeps the core as a black box, so the core is synthesized in
+its own run and both netlists are simulated together.
+
+At 7e457b5 the two netlists linked have 264,913 cells and 34,842 flops. At
+the slow corner before placement they meet 575 MHz with +81.1 ps on the path
+from ``s_axis_llr_tuser[3]`` to ``s_axis_llr_tready``, with a third of the
+period on each side, and +176.4 ps between flops (a node size of the
+sequencer into a base penalty of the node unit). The top took 19 minutes
+(2.4 GB).
+
+.. list-table:: Gate-level tests at 7e457b5
+   :header-rows: 1
+
+   * - test
+     - simulator
+     - what it checks
+     - result
+   * - ``test_gl_decode``
+     - Verilator, RTL at the reduced configuration
+     - BUILD registers, one AL1 decode against the model
+     - pass
+   * - ``test_gl_decode``
+     - Verilator, netlist with the ASAP7 cell models and the flop models of
+       ``dv/gl``
+     - same
+     - pass (``GSK_CXX_OPT=-O0``, 38 min with the RTL run)
+   * - ``test_gl_decode``
+     - Icarus, netlist from X
+     - same
+     - pass (3 min)
+   * - ``test_gl_from_x``
+     - Icarus, netlist from X
+     - control outputs known through bring-up, the first fetches and the LLR
+       stream of the candidate (553 cycles checked, 16 CCEs taken)
+     - pass (3 min)
+
+The four ran as ``make gl-x``, then ``dv/gl/gl_runs.py -k icarus`` and, once
+the layouts had ended, the two Verilator runs beside CI. ``make gl`` compiles
+at -O1 with two jobs unless ``GSK_CXX_OPT`` and ``GSK_BUILD_JOBS`` are set.
+
+Three measures keep the netlist runs meaningful:
+
+- The fakeram macros have behavioural models in ``dv/gl``
+  (``fakeram_256x128`` and ``fakeregfile_128x64``, the two that the reduced
+  build uses), which spoil their contents when an enable or address is
+  unknown. They test each input for unknown bits on its own, because Icarus
+  13 misreads ``$isunknown`` on some concatenations of known bits.
+- The node unit's penalty sums are reset (e4eb77d). The RTL overwrites them
+  at the first write of a node, but the netlist kept an unknown start value
+  through two gates that cancel, and it reached ``m_axi_awvalid``.
+- In Verilator the netlist takes its two flop cells (``DFFHQx4``,
+  ``DFFASRHQNx1``) from models in ``dv/gl`` and every other cell from the
+  platform. Verilator updates the platform's sequential UDPs before other
+  flops and the RAM models sample the same edge. With them a two-flop test
+  read the new value instead of the old one, and ``test_gl_decode`` on the
+  netlist ended with an LLR error where the RTL detects the candidate.
+  Icarus keeps the platform's models, as the check from X asks.
+
+The monitor of ``test_gl_from_x``, given ``m_axi_wdata`` as well, fails at
+the ninth cycle after reset, so it does see unknown values in this netlist.
+
+Error-rate runs
+---------------
+
+``make bler`` runs the fixed-point model against a floating-point CA-SCL at
+the recommended setting (BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32),
+outside CI. Its parts (``--parts`` of ``dv/bler/run_bler.py``) are the gap
+at BLER 1e-2, the BLER floor, the noise-only cycles, the false-detection
+estimate and clean codewords.
+
+Gap
+~~~
+
+The gap figures come from ``python3 dv/bler/sweep.py --parts gap
+--gap-frames 2000 --setting 11,56,32 --workers 2`` at 203578d (N=512, K=64,
+L=8, QPSK over AWGN, one RNTI, 2,000 frames a point). The gap at BLER 1e-2
+is 0.38 dB at AL4. At AL8 the fixed-point BLER is still 1.00 % at -6.75 dB,
+the last point of the grid, so only a bound of more than 0.55 dB is given.
+
+BLER floor
+~~~~~~~~~~
+
+The floor part (10,000 frames a point, fixed point against floating point
+0.3 dB lower) finds no floor at AL1. At AL2, AL4, AL8 and AL16 it finds these
+points above the floating-point BLER (frame errors, fixed against float):
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - Es/N0 (dB)
+     - errors
+     - tree
+   * - AL2
+     - 0.0 / 1.0 / 1.5
+     - 18 / 12, 3 / 0, 2 / 0
+     - 203578d
+   * - AL4
+     - -3.75 / -3.25 / -2.75 / -2.25 / -1.75
+     - 77 / 48, 29 / 6, 17 / 1, 6 / 0, 2 / 0
+     - 5817b23
+   * - AL8
+     - -7.25 / -6.75 / -6.25 / -5.75
+     - 214 / 198, 78 / 30, 30 / 8, 13 / 0
+     - 5817b23
+   * - AL8
+     - -5.25 / -4.75 / -4.25
+     - 4 / 0, 2 / 0, 1 / 0
+     - 1ff48c7
+   * - AL16
+     - -10.25 / -9.75 / -9.25 / -8.75 / -8.25 / -7.75
+     - 222 / 166, 75 / 39, 30 / 7, 10 / 1, 5 / 0, 1 / 0
+     - 1ff48c7
+
+The decoder model is the same at all three trees. AL4 is below at its
+crossing (209 against 210) and at -1.25 dB (0 and 0). Every AL8 point is
+above, its crossing included, and every AL16 point but the last (-7.25 dB,
+0 and 0).
+
+Nearly every lost frame that the floating-point decoder keeps is lost by
+the kill at the least reliable CRC bit after the last payload bit, p_8
+(leaf 240 of 256 at AL2, 496 of 512 at AL4 and AL8), where the transmitted
+path's hard decision has the wrong sign. This was found with ``run_bler.py
+--floor-causes`` at AL2 (66b7e3d) and a trace of AL4 and AL8 samples. Two
+rules have been tried against it:
+
+- The CRC gate on every tail bit removed the loss but raised the
+  false-detection estimate 3.0 to 3.4 times.
+- The gate at the weakest tail bit only, studied in the model, removed the
+  AL2 floor. Its false-detection estimate is 2.46 times that of GATE_FACTOR
+  0 at AL1 with L=2, above the factor of 2 that the architecture allows, and
+  at AL4 it leaves frames whose decision there has a magnitude at or above
+  the gate (design review, rows T1 to T10).
+
+Neither was adopted, and no rule that spends at most one CRC bit is known
+that removes the floor.
+
+Noise-only cycles
+~~~~~~~~~~~~~~~~~
+
+The noise part runs 500 candidates a condition. The 69 conditions of L=8 ran
+at 5817b23, where the mean cycles of a noise-only candidate range from 0.11
+of a full decode (AL16, A=12) to 0.94 (AL16, A=140, N=1,024, four RNTIs).
+The 57 of L=4, 44 at 5817b23 and the other 13 at 1ff48c7, range from 0.18
+(AL16, A=12) to 0.85 (A=84 at AL4, AL8 and AL16). The part's summary was not
+printed, because the part ran in pieces.
+
+Clean codewords at N=1,024
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were all detected
+(``python3 dv/bler/run_bler.py --parts clean``, 20 each, at 817660b, where the
+recommended limit was still (13, 61) without the gate). The model test
+``test_n1024_clean_codeword_recommended`` detects one such codeword with
+A=100 at each level at the current recommended limit. The other figures of
+the model (noise-only cycles over every level, payload size, N and LLR scale,
+and the false-detection estimate) are in the microarchitecture specification.
