@@ -5,8 +5,9 @@ We implement Gresik-SCL on ASAP7 with the stock OpenROAD flow and one clock
 at 575 MHz (1,739 ps). ``make synth`` synthesizes and times the full-size
 design, ``make pnr`` lays out every unit, and ``make gl`` simulates a
 synthesized netlist. None of the three runs in CI. Every figure below names
-the tree (commit) it was measured on, and only the latest figure of each
-unit and each kind of run is kept.
+the tree (commit) it was measured on. We keep the latest figure of each unit
+and each kind of run, and older runs only where they give the reason for a
+setting.
 
 Synthesis
 ---------
@@ -16,8 +17,8 @@ at the slow corner, with an ideal clock and no wires, before placement. The
 decoder core is synthesized once in its own run. The ``gsk_top`` run keeps
 both core instances as black boxes, and OpenSTA links the two netlists, so
 the paths through the core ports are timed as in a flat netlist. A flat run
-of the large ``gsk_top`` synthesized the same core twice and had not
-finished after 3 h 45 min, which is why the core is split off.
+of the large ``gsk_top``, which synthesizes the same core twice, had not
+finished after 3 h 45 min at a peak of 9.8 GB.
 
 ``make synth`` covers the large build and ``make synth GSK_SYN_BUILD=small``
 the small one. The three steps can also be run one by one (``make -C syn
@@ -142,12 +143,11 @@ Notes on the rows:
 - The large ``gsk_top`` was last timed at 4ce2a19, before the ingest's
   shorter first-beat check (d2275f7), the host's discarded descriptor read
   and its read-error log entries. Its linked timing takes 11.5 GB, which the
-  layouts left no room for. The small run at 7e457b5 has every RTL change of
-  the tree.
-- The core RTL is the same from 953d164 to this tree.
-- The scheduler's parts alone give +76.6 ps (``gsk_sched_jobs``) and +47.7 ps (``gsk_sched_cands``) at
-  d6adf1f, with a third of the period on each port, which leaves them thin
-  for layout.
+  layouts left no room for. The small run at 7e457b5 has all three.
+- The core RTL did not change from 953d164 to 7e457b5.
+- The scheduler's parts alone give +76.6 ps (``gsk_sched_jobs``) and +47.7
+  ps (``gsk_sched_cands``) at d6adf1f, with a third of the period on each
+  port, which leaves them thin for layout.
 - The worst path of rate recovery is the scale sum formed during the
   channel-slot copy (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``).
 - The encoder's parts at the reduced configuration give +311.4 ps for
@@ -625,10 +625,12 @@ The other six have not passed:
 - ``gsk_enc_front`` misses by 8.9 ps between flops, from the output buffer's
   pointer ``ptr_q`` into ``out_x_o``. Its second run is still to be made.
 - ``gsk_host`` and ``gsk_step_engine`` met setup after global routing with
-  little to spare and were stopped in their first detailed-routing pass to
-  free memory, in both of their runs. The host's fetch has changed since
-  953d164. The step engine is spread at 30 % from this tree on and has not
-  been laid out at that setting.
+  little to spare in their second runs and were stopped in the first
+  detailed-routing pass to free memory. Their first runs had been stopped
+  too, the host's in detailed routing and the step engine's in global
+  routing. The host's fetch has changed since 953d164. The step engine is
+  spread at 30 % from ea813fb on, and no run at that setting is given
+  here.
 
 The runs at 953d164 and 467d1ef were made four side by side on two threads
 each, beside syntheses, tests and CI at a load of 15 to 27. A unit of 15,000
