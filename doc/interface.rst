@@ -1031,7 +1031,9 @@ only, and accepted jobs complete normally.
 After an abort, software brings the ring back as follows:
 
 1. Wait until RING_STATUS.ABORTED reads 1. ENABLE, ABORT and BUSY then read
-   0, and every job that the ring accepted has its job record.
+   0, and every job that the ring accepted has its job record. A failed
+   record write leaves ABORTED clear and sets FATAL instead, and the ring is
+   then recovered as Fatal stop describes.
 2. Read the job records up to CPL_PROD and write CPL_CONS. The candidate
    records of a JOB_ABORTED job are ignored.
 3. Choose the jobs to post again: the closing job of every occasion whose
