@@ -432,64 +432,58 @@ jobs that pass the host's validation.
 LLR ingest
 ----------
 
-The ingest decides the hold-off of a CCE before it takes the first beat, so
-a held CCE leaves every beat on the port. The full check compares the tag
-with the region's counter and reads the valid bit of slot BASE_SLOT + CCE,
-which takes a region multiplexer, an 8-bit add and a choice among up to 256
-valid bits. With a third of the period on each side of the port, that does
-not fit between ``tuser`` and ``tready``, so the check is split in two.
+The stream enters through ``gsk_llr_slice``, a register slice of two beats
+whose ready is a flop. The slice sits on ``rst_ni`` and the ingest behind it
+on the engine reset. The ready flop is cleared in the cycle before edge 1 of
+the engine soft reset (the host's occasion advance) and while the clamp is
+set or the zero fill runs, and the ingest takes no beat from the slice while
+the clamp is set or the fill runs. Beats held in the slice at edge 1
+therefore wait through the engine reset and meet a fresh ingest.
 
-- The fast check runs at the port. For each region the ingest keeps the
-  highest CCE index taken in the current occasion. A first beat passes when
-  its tag equals bits [3:0] of its region's counter and its index is above
-  that mark, or no CCE of the occasion has been taken yet. No slot that such
-  a beat can name is valid or being filled. Taking the beat raises the mark,
-  and the region's release clears it.
-- Any other first beat waits one cycle while its ``tuser`` is registered.
-  Once the input slice is empty, so that the valid bits include every CCE
-  ahead of it, the full check is made from that register and drives
-  ``tready``. A held beat is checked again every cycle, so it is taken in the
-  cycle after its release.
-- A region write that changes a slot range (BASE_SLOT, CCE_COUNT or
-  OVERLAP) while a slot is valid, or while a CCE is inside the ingest, can
-  leave valid slots that the marks do not cover. The fast check is then off
-  until no slot is valid and the ingest is empty, when every mark is
-  cleared.
+The ingest works on the beat at the head of the slice. For a first beat it
+computes the slot BASE_SLOT + CCE from the region's registered range, reads
+that slot's valid bit and compares the tag with the region's counter, all in
+the cycle in which the beat is at the head:
+
+- the beat is held when its region is legal, its index in range, its first
+  beat well formed (no tlast, tkeep 0xFFFF), and its tag newer or current
+  with the slot valid;
+- the valid bits are the ingest's own claim bits, set when a well-formed
+  current CCE's last beat is taken. Every earlier CCE has passed the same
+  stage when a first beat is at the head, so no CCE in flight is missing
+  from them and no mark or slow look-up is needed;
+- a held beat stays in the slice and is checked again in the next cycle, so
+  the release's step, which moves the counter and clears the claim bits at
+  the same edge, lets it pass in the following cycle.
+
+The path runs from the head flops through the region select, an 8-bit add
+and a 256-to-1 select to the slice's pop, its ready flop and the enables of
+its data flops. Nothing of it reaches a port, so it has the whole period.
+The input side runs from the port only into the slice's valid and data
+flops, and ``tready`` leaves from a flop.
 
 Beats after the first beat of a CCE pass without a check. The classification
-behind the input slice (written, stale or malformed) never holds a first
-beat, and it calls every CCE of an illegal region malformed whatever its tag,
-as well as a CCE at or above CCE_COUNT. The host keeps a registered legal
-flag per region, which applies every rule of the interface specification
-(OVERLAP among them) and also rejects descriptors with BAD_REGION. The
-ingest gives a region whose flag is clear an empty slot range in its own
-flops. The flag is registered once more than the slot fields, so in the
-cycle in which the ingest already has a new BASE_SLOT and CCE_COUNT it may
-still use the old flag. To avoid naming a slot past the buffer in that
-cycle, the range stays clipped at the buffer end.
-
-The fast check is the path that limits the port. With a third of the period
-on each side, the logic between ``tuser`` and ``tready`` has about 530 ps at
-575 MHz. One 8-bit compare per region met that in the ingest alone by
-little, because synthesis maps each compare as a ripple, and missed it in
-``gsk_top``. We therefore built the check as follows:
-
-- every region compares its mark with the CCE index side by side, in four
-  2-bit digits that combine into two halves (above in the upper half, or
-  equal there and above in the lower half), and ``tuser`` [1:0] selects a
-  result only after the compare;
-- the tag is compared with every region's counter bits in the same way;
-- the slice's ready, the fill, the slow mode and the slow look-up come from
-  flops and join the selected result in the last gates;
-- the steps of the compare carry a ``keep`` attribute, so that synthesis
-  keeps their tree instead of remapping it as a smaller ripple.
+in the same stage (written, stale or malformed) calls every CCE of an
+illegal region malformed whatever its tag, as well as a CCE at or above
+CCE_COUNT. The host keeps a registered legal flag per region, which applies
+every rule of the interface specification (OVERLAP among them) and also
+rejects descriptors with BAD_REGION. The ingest gives a region whose flag is
+clear an empty slot range in its own flops. The flag is registered once more
+than the slot fields, so in the cycle in which the ingest already has a new
+BASE_SLOT and CCE_COUNT it may still use the old flag. To avoid naming a
+slot past the buffer in that cycle, the range stays clipped at the buffer
+end.
 
 The events leave in the cycle their tlast beat is taken. A malformed or stale
-tlast beat never commits, so it can only wait for a full write slice. The
-event outputs therefore skip the commit hold. A tlast on a first beat is
-always malformed, so ``stale_o`` looks only at a CCE past its first beat, and
-the range and tag checks of a first beat compare every region side by side
-before the select.
+tlast beat never commits and is never held off, so it can only wait for a
+full write slice. The event outputs therefore skip the commit hold. A tlast
+on a first beat is always malformed, so ``stale_o`` looks only at a CCE past
+its first beat.
+
+The ingest registers the reason why the head waits (STATUS.STREAM_HOLD) with
+the region of a held first beat. The register resets to RESET, which it
+also shows while the clamp is set or the fill runs, and the host reads it
+without a further flop.
 
 Candidate gather
 ----------------

@@ -219,7 +219,7 @@ response. SLVERR and DECERR are both treated as errors.
    * - ``s_axis_llr_tvalid``, ``s_axis_llr_tready``
      - in, out
      - 1
-     -
+     - ``tready`` is driven by a flop
 
 .. list-table:: LLR stream ``tuser``
    :header-rows: 1
@@ -379,6 +379,20 @@ Global registers
      - RO
      - 1
      - candidate buffer zero fill in progress
+   * -
+     -
+     - [6:4]
+     - STREAM_HOLD
+     - RO
+     - 3
+     - why the LLR stream waits, see LLR stream
+   * -
+     -
+     - [9:8]
+     - HOLD_REGION
+     - RO
+     - 0
+     - region of the first beat that STREAM_HOLD 1 or 2 names, 0 otherwise
    * - 0x014
      - IRQ_ENABLE
      - [0], [1]
@@ -1792,30 +1806,101 @@ newer and 8 to 15 is older.
 - A current CCE is written into slot BASE_SLOT + CCE. Its slot's valid bit
   is set on its last beat, only if the CCE was well formed and the tag still
   matches the region's counter then.
-- A newer CCE is held off (``tready`` low) until its region's counter
-  reaches the tag.
+- A newer CCE is held off until its region's counter reaches the tag.
 - An older CCE is accepted to its tlast and discarded, counted in
   CNT_STALE_CCE and logged as STALE_CCE.
 - A current CCE whose slot is already valid is held off until the release.
 
-The hold-off is decided on a CCE's first beat only, before that beat is
-taken, so no beat of a held CCE is taken before the release. Once the first
-beat is taken, every beat up to tlast is accepted.
+Hold-off at the port
+^^^^^^^^^^^^^^^^^^^^
 
-A first beat is taken in the cycle it is offered when its tag is current and
-its CCE index is above that of every CCE of the same region and occasion
-already taken. CCEs of current occasions sent in increasing CCE order within
-each region, with the regions interleaved in any way, are therefore taken at
-one beat a cycle. Any other first beat (an older tag, a CCE index at or
-below one already taken, or a newer tag on a CCE that is malformed by its
-index or region) can cost one or more cycles with tready low, because its
-slot is looked up only after every earlier beat has passed the ingest's
-input stage. After a write that changes a region's BASE_SLOT, CCE_COUNT or
-OVERLAP while a slot is valid or a CCE is inside the ingest, every first
-beat is looked up in this way until no slot of the buffer is valid and the
-ingest is empty. The buffer has one port, which the stream shares with the
-reads of rate recovery and the scrubber's corrections, so ``tready`` can
-also drop for a cycle while they use it.
+The port has a register slice of two beats, and ``tready`` is driven by a
+flop, so no input of the port reaches an output in the same cycle. The
+ingest takes beats from the head of the slice in stream order. It decides
+the hold-off of a CCE on the CCE's first beat while that beat is at the head
+of the slice, from the counter and the valid bits of that cycle, which
+include every CCE whose last beat has entered the ingest. A held first beat
+stays at the head and is decided again in every cycle. Once the first beat
+has entered the ingest, every beat up to tlast follows without a check.
+
+A held CCE therefore has beats on both sides of the port:
+
+- its first beat is transferred and waits at the head of the slice;
+- its second beat is transferred as well when the demapper offers it, and
+  waits behind the first. ``tready`` stays high until then and is low from
+  the cycle after the second beat's transfer;
+- the first beat enters the ingest at the earliest in the first cycle in
+  which REGION_OCCASION of its region holds the advanced value (after a
+  release, FORCE or the engine soft reset), because it is then decided on
+  the new counter and the cleared valid bits. ``tready`` is high again from
+  the cycle after the one in which the first beat enters, and the third beat
+  can be transferred in that cycle.
+
+No later CCE crosses the port while a CCE is held.
+
+A first beat that already shows its CCE malformed is never held, whatever
+its tag. This is a first beat with tlast, with a tkeep other than 0xFFFF,
+with a CCE index at or above CCE_COUNT, or of a region that is not legal. A
+CCE that is found malformed only on a later beat is held like a well-formed
+one.
+
+A beat is at the head of the slice at the earliest in the cycle after its
+transfer. A first beat that is not held enters the ingest in the cycle in
+which it is at the head, whatever its tag and CCE index. CCEs that are
+not held are therefore taken at one beat a cycle, with regions, occasions
+and CCE indices in any order. ``tready`` is low only while the slice is
+full, which happens while the beat at the head is held off, while it waits
+for the buffer, and around resets (see Resets). The buffer has one port,
+which the stream's writes share with the reads of rate recovery. A write
+and a read that both wait are served in turn, so steady rate-recovery reads
+can halve the stream's rate. Scrub reads and scrub write-backs use only
+cycles in which neither waits, so they never delay the stream. The last beat
+of a CCE also waits while the last word of the previous CCE is still queued
+for the buffer.
+
+Stream hold status
+^^^^^^^^^^^^^^^^^^
+
+STATUS.STREAM_HOLD tells what the beat at the head of the slice waits for,
+and HOLD_REGION names the region of a held first beat. RESET outranks the
+other values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STREAM_HOLD
+     - name
+     - state of the cycle
+   * - 0
+     - NONE
+     - the slice is empty, or its head enters the ingest
+   * - 1
+     - NEWER
+     - the head is the first beat of a newer CCE of region HOLD_REGION
+   * - 2
+     - VALID_SLOT
+     - the head is the first beat of a current CCE of region HOLD_REGION
+       whose slot is valid
+   * - 3
+     - RESET
+     - the ingest takes no beat, during the zero fill after ``rst_ni``, or
+       from edge 1 of the engine soft reset to the end of the zero fill that
+       follows it
+   * - 4
+     - BUFFER
+     - the head waits for the buffer port, or for the previous CCE's last
+       word
+
+Values 5 to 7 are not used. HOLD_REGION reads 0 unless STREAM_HOLD is 1
+or 2. Both fields are registered, so a read returns the state of the cycle
+before the one of its AR handshake. For example, when a first beat
+transferred in cycle t is held, reads whose AR handshake is in cycle t + 2
+or later return NEWER or VALID_SLOT until the beat enters the ingest in
+cycle p, and reads whose AR handshake is in cycle p + 1 or later no longer
+return that hold.
+
+Malformed and stale CCEs
+^^^^^^^^^^^^^^^^^^^^^^^^
 
 A CCE is malformed when it has fewer or more than 7 beats, a tkeep other
 than 0xFFFF on beats 1 to 6 or 0x0FFF on beat 7, a tuser that changes within
@@ -1825,14 +1910,17 @@ later than OVERLAP reads it. A CCE whose first beat is transferred in the
 cycle after the one in which BVALID of a region write is first asserted, or
 later, is checked against the legality that the write gives. A CCE whose
 first beat is transferred earlier can be checked against the legality before
-the write. A malformed CCE is accepted up to its tlast, discarded,
+the write. A first beat that waits at the head of the slice is checked
+against the slot range and legality of each cycle in which it is decided,
+so a write that makes its region illegal makes it malformed, and it then
+enters the ingest. A malformed CCE is accepted up to its tlast, discarded,
 counted in CNT_MALFORMED_CCE and logged. Its slot's valid bit is not set, and
 a slot that was valid stays valid. A stale CCE and a CCE malformed by its
 index or region write no word of the buffer. A CCE found malformed on a
 later beat has written words of its own slot only, which was not valid. A CCE that has no tlast by its eighth beat
 is malformed and ends at the next tlast. A CCE that is malformed by its CCE
-index or its region is malformed whatever its tag, so it is never held off
-and never counted as stale.
+index or its region is malformed whatever its tag, so it is never counted as
+stale.
 
 Release
 ~~~~~~~
@@ -2004,10 +2092,10 @@ value, the rings are disabled and empty, and software must reprogram them.
      - awvalid, wvalid, arvalid, bready, rready low
      - idle until a ring is enabled
    * - ``s_axis_llr``
-     - tready low
-     - tready low while STATUS.BUFFER_INIT_BUSY is set (at most
-       BUFFER_WORDS + 16 cycles), because the buffer is zero-filled with good
-       check bits first
+     - tready low, and the beats in the port's slice are lost
+     - tready low while STATUS.BUFFER_INIT_BUSY is set and in the first cycle
+       in which it is clear (at most BUFFER_WORDS + 17 cycles), because the
+       buffer is zero-filled with good check bits first
    * - ``m_axis_cw``
      - tvalid low
      - idle
@@ -2052,12 +2140,31 @@ ENGINE_RESET.START as edge 0:
    * - ``m_axi``
      - works throughout, with orphaned reads as described below
    * - ``s_axis_llr``
-     - tready low from edge 1 until the buffer zero fill that follows the
-       release ends, and the partly received CCE is lost and not logged
+     - tready low from edge 1 to the first cycle in which the buffer zero
+       fill that follows the release has ended, and the beats in the port's
+       slice kept (see below)
    * - ``m_axis_cw``
      - an open packet is closed with the abort flag, then idle
    * - ``irq_o``
      - works throughout
+
+The port's slice stays out of the engine reset. The ingest takes beats from
+the slice up to edge 1 and again from the first cycle in which
+STATUS.BUFFER_INIT_BUSY is clear after the reset, one cycle before
+``tready`` rises. The slice therefore keeps the beats that it holds at edge
+1 (at most two), and they enter the ingest after the reset as they would
+have before it. For the CCEs in flight this gives:
+
+- A CCE whose last beat entered the ingest at edge 1 or earlier completes as
+  usual. It is written, counted or logged, and the valid bit that it sets is
+  then lost with the others.
+- A CCE of which some beats, but not the last, entered the ingest by edge 1
+  is lost and not logged. Its remaining beats, from the slice and from the
+  port, arrive after the reset as a CCE of fewer than 7 beats, which is
+  malformed (counted and logged with the ``tuser`` of the first of them, and
+  its own beat count).
+- A held CCE keeps its first beats in the slice and is decided after the
+  reset against the advanced counter, with every valid bit clear.
 
 At edge 1 every accepted job of both rings whose job record has not been
 started gets status ENGINE_RESET, and the records are written in ring order
@@ -2108,10 +2215,26 @@ Where requests meet
        order, and the release also waits for the closing job of every ring
        of RING_MASK
    * - a CCE in the stream and a release of its region
-     - a release before the CCE's last beat discards the CCE as stale, and a
-       release after it clears the new valid bit like any other
-   * - a held-off CCE and a release
-     - the CCE is taken in the cycle after the release at the earliest
+     - take c as the last cycle before REGION_OCCASION holds the advanced
+       value. A well-formed CCE that was current at its first beat and whose
+       last beat enters the ingest after cycle c is discarded as stale, and
+       one whose last beat enters before it has its valid bit cleared by the
+       release like any other. One whose last beat enters in cycle c sets no
+       valid bit and is not counted as stale. A malformed CCE is counted as
+       malformed in every case. The last
+       beat enters the ingest in the cycle after its transfer when the slice
+       ahead of it is empty and the buffer port is free
+   * - a held-off CCE and a release, FORCE or the engine-reset advance of
+       its region
+     - the held first beat enters the ingest at the earliest in the first
+       cycle in which REGION_OCCASION holds the advanced value, and
+       ``tready`` is high from the cycle after
+   * - a newer or valid-slot first beat that is malformed by its first beat
+       (tlast, tkeep, CCE index or an illegal region)
+     - it is never held, and it is discarded as malformed
+   * - the engine soft reset and beats in the port's slice
+     - the slice keeps them, and they enter the ingest after the zero fill
+       (see Resets). ``rst_ni`` loses them
    * - forced release, a normal release and the engine soft reset at edge 1,
        any two or all three in one cycle
      - one release, the counter advances by one
@@ -2169,7 +2292,12 @@ Where requests meet
    * - a region register write and a CCE of that region on the LLR stream
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is
-       in the stream
+       in the stream. A first beat held in the slice is decided again in
+       every cycle on the values of that cycle
+   * - a stream write and a rate-recovery read of the candidate buffer
+     - they are served in turn, so neither waits more than one cycle for the
+       other. Scrub reads and write-backs take only cycles that neither
+       wants
    * - a write of ENABLE = 0 or of RING_CTRL.ABORT = 1 whose handshake
        completes within three cycles of a descriptor's last beat on
        ``m_axi``, before or after it
