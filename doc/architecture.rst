@@ -440,14 +440,21 @@ set or the zero fill runs, and the ingest takes no beat from the slice while
 the clamp is set or the fill runs. Beats held in the slice at edge 1
 therefore wait through the engine reset and meet a fresh ingest.
 
+The slice keeps its own tlast count and stores with every beat whether it
+is the first of a CCE. After an engine reset that cut a CCE, the fresh
+ingest sees the rest of that CCE start with a beat that the slice marks as
+a later one. The ingest treats such a beat as a first beat with the count
+reason already set, so the remainder is never held, writes nothing and
+ends as one malformed CCE.
+
 The ingest works on the beat at the head of the slice. For a first beat it
 computes the slot BASE_SLOT + CCE from the region's registered range, reads
 that slot's valid bit and compares the tag with the region's counter, all in
 the cycle in which the beat is at the head:
 
-- the beat is held when its region is legal, its index in range, its first
-  beat well formed (no tlast, tkeep 0xFFFF), and its tag newer or current
-  with the slot valid;
+- the beat is held when its region is legal, its index in range, the beat
+  well formed (no tlast, tkeep 0xFFFF, marked first by the slice), and its
+  tag newer or current with the slot valid;
 - the valid bits are the ingest's own claim bits, set when a well-formed
   current CCE's last beat is taken. Every earlier CCE has passed the same
   stage when a first beat is at the head, so no CCE in flight is missing
@@ -481,7 +488,7 @@ on a first beat is always malformed, so ``stale_o`` looks only at a CCE past
 its first beat.
 
 The ingest registers the reason why the head waits (STATUS.STREAM_HOLD) with
-the region of a held first beat. The register resets to RESET, which it
+the ``tuser`` of a held first beat. The register resets to RESET, which it
 also shows while the clamp is set or the fill runs, and the host reads it
 without a further flop.
 

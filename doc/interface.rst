@@ -392,7 +392,21 @@ Global registers
      - HOLD_REGION
      - RO
      - 0
-     - region of the first beat that STREAM_HOLD 1 or 2 names, 0 otherwise
+     - ``tuser`` REGION of the first beat that STREAM_HOLD 1 or 2 names
+   * -
+     -
+     - [23:16]
+     - HOLD_CCE
+     - RO
+     - 0
+     - ``tuser`` CCE of that beat
+   * -
+     -
+     - [27:24]
+     - HOLD_OCCASION
+     - RO
+     - 0
+     - ``tuser`` OCCASION of that beat
    * - 0x014
      - IRQ_ENABLE
      - [0], [1]
@@ -1844,13 +1858,21 @@ with a CCE index at or above CCE_COUNT, or of a region that is not legal. A
 CCE that is found malformed only on a later beat is held like a well-formed
 one.
 
+The slice marks every beat that it takes as the first of a CCE or not,
+counting tlast at the port since ``rst_ni``. The ingest follows its own
+count, and the two differ only after the engine soft reset has cut a CCE
+(see Resets). A beat that the ingest takes as a first beat while the slice
+marks it as a later one starts a CCE that is malformed by its beat count
+from that beat on. It is never held and writes no word of the buffer.
+
 A beat is at the head of the slice at the earliest in the cycle after its
 transfer. A first beat that is not held enters the ingest in the cycle in
 which it is at the head, whatever its tag and CCE index. CCEs that are
 not held are therefore taken at one beat a cycle, with regions, occasions
-and CCE indices in any order. ``tready`` is low only while the slice is
-full, which happens while the beat at the head is held off, while it waits
-for the buffer, and around resets (see Resets). The buffer has one port,
+and CCE indices in any order. ``tready`` is low while the slice is full,
+which happens while the beat at the head is held off or waits for the
+buffer, and while the ingest takes no beat around a reset (see Resets),
+when the slice may hold fewer beats. The buffer has one port,
 which the stream's writes share with the reads of rate recovery. A write
 and a read that both wait are served in turn, so steady rate-recovery reads
 can halve the stream's rate. Scrub reads and scrub write-backs use only
@@ -1861,9 +1883,10 @@ for the buffer.
 Stream hold status
 ^^^^^^^^^^^^^^^^^^
 
-STATUS.STREAM_HOLD tells what the beat at the head of the slice waits for,
-and HOLD_REGION names the region of a held first beat. RESET outranks the
-other values.
+STATUS.STREAM_HOLD tells what the beat at the head of the slice waits for.
+HOLD_REGION, HOLD_CCE and HOLD_OCCASION give the ``tuser`` fields of a held
+first beat, so software can see which CCE waits and how far its tag runs
+ahead. RESET outranks the other values.
 
 .. list-table::
    :header-rows: 1
@@ -1891,13 +1914,14 @@ other values.
      - the head waits for the buffer port, or for the previous CCE's last
        word
 
-Values 5 to 7 are not used. HOLD_REGION reads 0 unless STREAM_HOLD is 1
-or 2. Both fields are registered, so a read returns the state of the cycle
-before the one of its AR handshake. For example, when a first beat
-transferred in cycle t is held, reads whose AR handshake is in cycle t + 2
-or later return NEWER or VALID_SLOT until the beat enters the ingest in
-cycle p, and reads whose AR handshake is in cycle p + 1 or later no longer
-return that hold.
+Values 5 to 7 are not used. HOLD_REGION, HOLD_CCE and HOLD_OCCASION read 0
+unless STREAM_HOLD is 1 or 2. The fields are registered, so a read returns
+the state of the cycle before the one of its AR handshake. For example, when
+a first beat is at the head and held from cycle h on, reads whose AR
+handshake is in cycle h + 1 or later return NEWER or VALID_SLOT until the
+beat enters the ingest in cycle p, and reads whose AR handshake is in cycle
+p + 1 or later no longer return that hold. The first beat is at the head in
+the cycle after its transfer when the slice ahead of it is empty.
 
 Malformed and stale CCEs
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1919,8 +1943,10 @@ a slot that was valid stays valid. A stale CCE and a CCE malformed by its
 index or region write no word of the buffer. A CCE found malformed on a
 later beat has written words of its own slot only, which was not valid. A CCE that has no tlast by its eighth beat
 is malformed and ends at the next tlast. A CCE that is malformed by its CCE
-index or its region is malformed whatever its tag, so it is never counted as
-stale.
+index or its region is malformed whatever its tag. Malformed outranks stale
+for every reason: a CCE with an older tag that is also malformed, by its
+beat count, a tkeep, a tuser change, its index or its region, is counted in
+CNT_MALFORMED_CCE and logged as MALFORMED_CCE only.
 
 Release
 ~~~~~~~
@@ -2077,6 +2103,10 @@ Resets
 
 ``rst_ni`` resets the whole block. Every register returns to its reset
 value, the rings are disabled and empty, and software must reprogram them.
+The demapper must be reset with the block or resume the LLR stream at the
+first beat of a CCE, because the block takes the first beat after
+``rst_ni`` as the first beat of a CCE. Beats that the port's slice held at
+the reset, among them the first one or two beats of a held CCE, are lost.
 
 .. list-table:: Ports during and after ``rst_ni``
    :header-rows: 1
@@ -2160,9 +2190,10 @@ have before it. For the CCEs in flight this gives:
   then lost with the others.
 - A CCE of which some beats, but not the last, entered the ingest by edge 1
   is lost and not logged. Its remaining beats, from the slice and from the
-  port, arrive after the reset as a CCE of fewer than 7 beats, which is
-  malformed (counted and logged with the ``tuser`` of the first of them, and
-  its own beat count).
+  port, arrive after the reset as a CCE of fewer than 7 beats whose first
+  beat the slice marks as a later one. That CCE is never held, writes no
+  word and is counted and logged once as malformed, with the ``tuser`` of
+  the first of these beats and its own beat count.
 - A held CCE keeps its first beats in the slice and is decided after the
   reset against the advanced counter, with every valid bit clear.
 
@@ -2298,6 +2329,10 @@ Where requests meet
      - they are served in turn, so neither waits more than one cycle for the
        other. Scrub reads and write-backs take only cycles that neither
        wants
+   * - a stream write to a buffer word after the scrub read of that word and
+       before its write-back
+     - the write-back is dropped, so the word keeps the stream's data. The
+       correction found by the read is still counted in CNT_ECC_CORRECTED
    * - a write of ENABLE = 0 or of RING_CTRL.ABORT = 1 whose handshake
        completes within three cycles of a descriptor's last beat on
        ``m_axi``, before or after it

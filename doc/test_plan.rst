@@ -1416,8 +1416,9 @@ with the model's.
        reads k + 1, and FORCE naming k is written 0, 1 and 3 cycles later,
        for k = 7, 8 and 9. The counter must read k + 1, and the jobs of
        k + 1, already in their slots with their CCEs queued, decode as the
-       model says. No beat of k + 1 may be taken before a read that still
-       returns k
+       model says. Apart from the first two beats of the first CCE of k + 1,
+       which wait in the port's slice, no beat of k + 1 may be transferred
+       before a read that still returns k
      - RV6
    * - ``test_top_ring_mask_recovery``
      - the urgent ring disabled, the normal ring's jobs of occasions 0 and 1
@@ -1427,10 +1428,10 @@ with the model's.
        enabled, and occasion 2 decodes on both rings
      - RV7
 
-The seven tests pass on both builds since the ingest decides the hold-off
-before it takes a CCE's first beat. Until then ``test_top_force_race`` was an
-expected failure, because one or two beats of CCE 0 of the next occasion
-were taken right after the current occasion's last CCE.
+The seven tests pass on both builds. The hold-off is decided on the first
+beat at the head of the port's slice, so the first two beats of a held CCE
+are transferred before its release, as the interface specification states,
+and ``test_top_force_race`` allows exactly those two.
 
 The first version of ``test_top_occasion_closing_job_errors`` expected the
 watchdog to end the closing job that waits for occasion 4. The watchdog
@@ -1450,10 +1451,10 @@ These top-level tests run on both builds against the occasion model.
    * - ``test_top_stream_holdoff_*``
      - a CCE of the next occasion (or a copy of a valid CCE) offered right
        after the current occasion's last CCE, after one idle cycle and after
-       several, from a source that never pauses. No beat of it may be taken
-       while REGION_OCCASION still reads the current occasion, and all its
-       beats must be taken after the release. Records, counters and log
-       against the model
+       several, from a source that never pauses. At most its first two beats
+       may be transferred while REGION_OCCASION still reads the current
+       occasion, and every later beat must be transferred after the
+       release. Records, counters and log against the model
    * - ``test_top_stream_overlap_*``, ``test_top_stream_empty_region_*``
      - a CCE of a refused region and of a region with CCE_COUNT 0, with a
        current, an older and a newer tag, between the CCEs of a legal region.
