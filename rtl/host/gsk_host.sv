@@ -63,6 +63,10 @@ module gsk_host #(
     input  logic                     [NumRegions-1:0][    OccW-1:0] occasion_i,
     input  logic                                                    buffer_init_busy_i,
 
+    // stream hold status
+    input gsk_pkg::gsk_stream_hold_e stream_hold_i,
+    input gsk_pkg::gsk_llr_user_t stream_hold_user_i,
+
     // control
     output logic                                    scrub_enable_o,
     output logic                             [23:0] scrub_interval_o,
@@ -208,6 +212,8 @@ module gsk_host #(
       .engine_reset_start_o(engine_start),
       .engine_reset_busy_i (engine_busy),
       .buffer_init_busy_i  (buffer_init_busy_i),
+      .stream_hold_i       (stream_hold_i),
+      .stream_hold_user_i  (stream_hold_user_i),
       .irq_o               (irq_o),
       .desc_base_o         (desc_base),
       .desc_log2_o         (desc_log2),

@@ -39,6 +39,11 @@ module gsk_host_regs #(
     output logic                                            engine_reset_start_o,
     input  logic                                            engine_reset_busy_i,
     input  logic                                            buffer_init_busy_i,
+    input  gsk_pkg::gsk_stream_hold_e                       stream_hold_i,
+    // The reserved tuser bits are not shown in STATUS.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gsk_pkg::gsk_llr_user_t                          stream_hold_user_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                             [NumRings-1:0] irq_o,
 
     // rings
@@ -514,7 +519,19 @@ module gsk_host_regs #(
         AddrBuild1: rd_data_o = Build1Value;
         AddrCtrl: rd_data_o = {29'h0, watchdog_enable_q, scrub_enable_q, 1'b0};
         AddrEngineReset: rd_data_o = {31'h0, engine_reset_busy_i};
-        AddrStatus: rd_data_o = {30'h0, buffer_init_busy_i, engine_reset_busy_i};
+        AddrStatus:
+        rd_data_o = {
+          4'h0,
+          stream_hold_user_i.occasion,
+          stream_hold_user_i.cce,
+          6'h0,
+          stream_hold_user_i.region,
+          1'b0,
+          stream_hold_i,
+          2'h0,
+          buffer_init_busy_i,
+          engine_reset_busy_i
+        };
         AddrIrqEnable: rd_data_o = 32'(irq_enable_q);
         AddrIrqStatus: rd_data_o = {22'h0, fatal_q, 6'h0, cpl_pending};
         AddrWatchdog: rd_data_o = watchdog_limit_q;

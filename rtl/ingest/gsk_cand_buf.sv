@@ -11,6 +11,7 @@ module gsk_cand_buf #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_rst_ni,  // block reset of the stream port
     // LLR stream
     input logic s_axis_llr_tvalid_i,
     output logic s_axis_llr_tready_o,
@@ -24,6 +25,11 @@ module gsk_cand_buf #(
     input logic [gsk_pkg::OccTagW-1:0] occasion_tag_i[gsk_pkg::NumRegions],
     input logic [gsk_pkg::NumRegions-1:0] occasion_step_i,
     output logic [Slots-1:0] slot_valid_o,
+    // engine soft reset and hold status
+    input logic freeze_i,
+    input logic freeze_next_i,
+    output gsk_pkg::gsk_stream_hold_e hold_reason_o,
+    output gsk_pkg::gsk_llr_user_t hold_user_o,
     // rate-recovery reads
     input logic buf_req_valid_i,
     output logic buf_req_ready_o,
@@ -74,6 +80,7 @@ module gsk_cand_buf #(
   ) u_ingest (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .port_rst_ni        (port_rst_ni),
       .s_axis_llr_tvalid_i(s_axis_llr_tvalid_i),
       .s_axis_llr_tready_o(s_axis_llr_tready_o),
       .s_axis_llr_tdata_i (s_axis_llr_tdata_i),
@@ -85,6 +92,10 @@ module gsk_cand_buf #(
       .occasion_tag_i     (occasion_tag_i),
       .occasion_step_i    (occasion_step_i),
       .slot_valid_o       (slot_valid_o),
+      .freeze_i           (freeze_i),
+      .freeze_next_i      (freeze_next_i),
+      .hold_reason_o      (hold_reason_o),
+      .hold_user_o        (hold_user_o),
       .fill_done_i        (fill_done),
       .wr_valid_o         (wr_valid),
       .wr_ready_i         (wr_ready),

@@ -7,6 +7,7 @@ module gsk_llr_ingest #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_rst_ni,  // block reset of the port slice
     // LLR stream
     input logic s_axis_llr_tvalid_i,
     output logic s_axis_llr_tready_o,
@@ -20,6 +21,12 @@ module gsk_llr_ingest #(
     input logic [gsk_pkg::OccTagW-1:0] occasion_tag_i[gsk_pkg::NumRegions],  // counter bits [3:0]
     input logic [gsk_pkg::NumRegions-1:0] occasion_step_i,  // counter moves at this edge
     output logic [Slots-1:0] slot_valid_o,
+    // engine soft reset
+    input logic freeze_i,  // engine clamp
+    input logic freeze_next_i,  // clamp rises at this edge
+    // hold status
+    output gsk_pkg::gsk_stream_hold_e hold_reason_o,
+    output gsk_pkg::gsk_llr_user_t hold_user_o,
     // array writes
     input logic fill_done_i,
     output logic wr_valid_o,
@@ -61,6 +68,7 @@ module gsk_llr_ingest #(
     logic [AxiDataW-1:0] data;
     logic [AxiStrbW-1:0] keep;
     logic                last;
+    logic                first;  // first beat of a CCE by the slice's own count
     gsk_llr_user_t       user;
   } beat_t;
 
@@ -83,7 +91,6 @@ module gsk_llr_ingest #(
   logic pending_q;
   logic [SlotW-1:0] pending_slot_q;
   logic [BeatCountW-1:0] beat_count_q;  // beats taken before this one
-  logic beat_valid;
 
   // REGION SLOT RANGES
   // The slot range of every region is copied into flops, so no path runs from the register file
@@ -100,12 +107,10 @@ module gsk_llr_ingest #(
   logic [CceW-1:0] region_base_q[NumRegions];
   logic [CceW:0] region_limit_q[NumRegions];  // CCE indices below it are in range
   logic [CceW:0] slots_past_base[NumRegions];
-  logic range_change;
 
   assign region_cfg = region_cfg_i;
 
   always_comb begin
-    range_change = 1'b0;
     for (int unsigned r = 0; r < NumRegions; r++) begin
       if ((CceW + 1)'(region_cfg[r].base_slot) >= (CceW + 1)'(Slots)) slots_past_base[r] = '0;
       else slots_past_base[r] = (CceW + 1)'(Slots) - (CceW + 1)'(region_cfg[r].base_slot);
@@ -117,10 +122,6 @@ module gsk_llr_ingest #(
         region_limit_d[r] = (CceW + 1)'(region_cfg[r].cce_count);
       end else begin
         region_limit_d[r] = slots_past_base[r];
-      end
-
-      if ((region_base_d[r] != region_base_q[r]) || (region_limit_d[r] != region_limit_q[r])) begin
-        range_change = 1'b1;
       end
     end
   end
@@ -135,174 +136,81 @@ module gsk_llr_ingest #(
     end
   end
 
-  // FIRST-BEAT GATE
-  // The hold-off is decided before a first beat is taken. A slot lookup between tuser and tready
-  // would not fit the cycle, so a first beat passes at once only when its tag is current and its
-  // CCE index lies above every index taken in the occasion. Any other first beat waits a cycle in
-  // the peek register and is looked up once the input slice is empty.
-  // Each region's mark is compared with the port's CCE index in 2-bit digits, side by side for
-  // every region, and the region field then selects a result. The steps of the compare are kept
-  // as nets so that synthesis does not fold them back into one 8-bit ripple compare behind a
-  // long select, which is smaller but misses the budget between tuser and tready.
-  localparam int unsigned Digits = 4;
-
-  gsk_llr_user_t port_user;
-  logic port_valid;
-  logic port_take;
-  logic port_mid_q;  // inside a CCE at the port
-  logic [CceW-1:0] mark_q[NumRegions];  // highest CCE taken this occasion
-  logic [NumRegions-1:0] marked_q;
-  logic unsafe_q;  // a region moved while a slot was in use
-  (* keep *) logic [NumRegions-1:0][Digits-1:0] digit_above;
-  (* keep *) logic [NumRegions-1:0][Digits-1:0] digit_equal;
-  (* keep *) logic [NumRegions-1:0][1:0] half_above;  // {upper, lower} half of the index
-  (* keep *) logic [NumRegions-1:0] upper_equal;
-  (* keep *) logic [NumRegions-1:0] above_mark;
-  logic [NumRegions-1:0] region_match;
-  logic [NumRegions-1:0] tag_match;
-  (* keep *) logic [NumRegions-1:0] fast_open;
-  (* keep *) logic [NumRegions-1:0] fast_hit;
-  logic fast_match;
-  (* keep *) logic open_gate;
-  logic fast_gate;
-  logic peek_valid_q;
-  gsk_llr_user_t peek_user_q;
-  logic [SlotW-1:0] peek_slot;
-  logic [OccTagW-1:0] peek_diff;
-  logic peek_current;
-  logic peek_newer;
-  logic peek_in_range;
-  logic peek_hold;
-  logic drained;
-  logic slow_pass;
-  logic resync;
-  logic reserve;
-
-  assign port_user  = s_axis_llr_tuser_i;
-  assign port_valid = s_axis_llr_tvalid_i && fill_done_i;
-
-  // Fast path
-  always_comb begin
-    for (int unsigned r = 0; r < NumRegions; r++) begin
-      for (int unsigned d = 0; d < Digits; d++) begin
-        digit_above[r][d] = (port_user.cce[2*d+:2] > mark_q[r][2*d+:2]);
-        digit_equal[r][d] = (port_user.cce[2*d+:2] == mark_q[r][2*d+:2]);
-      end
-      half_above[r][0] = digit_above[r][1] || (digit_equal[r][1] && digit_above[r][0]);
-      half_above[r][1] = digit_above[r][3] || (digit_equal[r][3] && digit_above[r][2]);
-      upper_equal[r] = digit_equal[r][3] && digit_equal[r][2];
-      above_mark[r] = !marked_q[r] || half_above[r][1] || (upper_equal[r] && half_above[r][0]);
-
-      region_match[r] = (port_user.region == RegionW'(r));
-      tag_match[r] = (port_user.occasion == occasion_tag_i[r]);
-      fast_open[r] = region_match[r] && tag_match[r] && fast_gate;
-      fast_hit[r] = fast_open[r] && above_mark[r];
-    end
-  end
-
-  assign fast_match = |(region_match & tag_match & above_mark);
-
-  // Looked-up path
-  assign peek_slot = SlotW'(region_base_q[peek_user_q.region] + peek_user_q.cce);
-  assign peek_diff = peek_user_q.occasion - occasion_tag_i[peek_user_q.region];
-  assign peek_current = (peek_diff == '0);
-  assign peek_newer = !peek_diff[OccTagW-1] && !peek_current;
-  assign peek_in_range = (CceW + 1)'(peek_user_q.cce) < region_limit_q[peek_user_q.region];
-  assign peek_hold = peek_in_range && (peek_newer || (peek_current && claimed_q[peek_slot]));
-  assign drained = !beat_valid;
-  assign slow_pass = peek_valid_q && drained && !peek_hold;
-
-  assign port_take = port_valid && s_axis_llr_tready_o;
-
-  // The marks are cleared whenever no slot is valid and no CCE is inside the ingest, which also
-  // ends the slow mode that a region write with slots in use starts.
-  assign resync = (claimed_q == '0) && !beat_valid && !port_mid_q;
-  assign reserve = port_take && !port_mid_q && fast_match;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_mid_q   <= 1'b0;
-      peek_valid_q <= 1'b0;
-      peek_user_q  <= '0;
-      mark_q       <= '{default: '0};
-      marked_q     <= '0;
-      unsafe_q     <= 1'b0;
-    end else begin
-      if (port_take) port_mid_q <= !s_axis_llr_tlast_i;
-      peek_valid_q <= port_valid && !port_mid_q && !port_take;
-      if (port_valid && !port_mid_q) peek_user_q <= port_user;
-
-      if (resync) begin
-        marked_q <= '0;
-        unsafe_q <= 1'b0;
-      end else if (range_change) begin
-        unsafe_q <= 1'b1;
-      end
-
-      if (reserve) begin
-        mark_q[port_user.region]   <= port_user.cce;
-        marked_q[port_user.region] <= 1'b1;
-      end
-
-      for (int unsigned r = 0; r < NumRegions; r++) begin
-        if (occasion_step_i[r]) marked_q[r] <= 1'b0;
-      end
-    end
-  end
-
-  // INPUT SLICE
+  // PORT SLICE
+  // The slice sits on the block reset, so beats that wait in it at the engine soft reset enter
+  // the fresh ingest afterwards. It counts tlast itself and marks each beat, so the rest of a
+  // CCE cut by that reset is recognized as such.
   beat_t in_beat;
   beat_t beat;
-  logic  slice_ready;
+  logic  port_first_q;
+  logic  port_take;
+  logic  slice_open;
+  logic  slice_valid;
+  logic  beat_valid;
   logic  accept;
 
   assign in_beat = '{
           data: s_axis_llr_tdata_i,
           keep: s_axis_llr_tkeep_i,
           last: s_axis_llr_tlast_i,
+          first: port_first_q,
           user: s_axis_llr_tuser_i
       };
 
-  // The stream stays stalled until the array has been zero-filled after reset. Terms that do not
-  // depend on tuser join the fast check at its region select.
-  assign open_gate = slice_ready && fill_done_i && (port_mid_q || slow_pass);
-  assign fast_gate = slice_ready && fill_done_i && !unsafe_q;
-  assign s_axis_llr_tready_o = open_gate || (fast_hit != '0);
+  assign port_take = s_axis_llr_tvalid_i && s_axis_llr_tready_o;
+  assign slice_open = fill_done_i && !freeze_i && !freeze_next_i;
 
-  gsk_skid #(
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) port_first_q <= 1'b1;
+    else if (port_take) port_first_q <= s_axis_llr_tlast_i;
+  end
+
+  gsk_llr_slice #(
       .data_t(beat_t)
-  ) u_in_slice (
+  ) u_port_slice (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (port_take),
-      .in_ready_o (slice_ready),
+      .rst_ni     (port_rst_ni),
+      .open_i     (slice_open),
+      .in_valid_i (s_axis_llr_tvalid_i),
+      .in_ready_o (s_axis_llr_tready_o),
       .in_data_i  (in_beat),
-      .out_valid_o(beat_valid),
+      .out_valid_o(slice_valid),
       .out_ready_i(accept),
       .out_data_o (beat)
   );
+
+  // No beat leaves the slice while the engine is clamped or the array is being zero-filled.
+  assign beat_valid = slice_valid && fill_done_i && !freeze_i;
 
   // FIRST-BEAT CLASSIFICATION
   // The range and tag compares run for every region side by side and the region picks a result,
   // to keep the event outputs short.
   logic                  first;
+  logic                  cut;  // rest of a CCE cut by the engine soft reset
   logic [     SlotW-1:0] slot_sum;
   logic [NumRegions-1:0] below_limit;
   logic [NumRegions-1:0] tag_now;
+  logic [NumRegions-1:0] tag_ahead;
+  logic [   OccTagW-1:0] tag_diff                                           [NumRegions];
   logic                  in_range;
   logic                  tag_current;
+  logic                  tag_newer;
 
   always_comb begin
     for (int unsigned r = 0; r < NumRegions; r++) begin
       below_limit[r] = (CceW + 1)'(beat.user.cce) < region_limit_q[r];
-      tag_now[r]     = (beat.user.occasion == occasion_tag_i[r]);
+      tag_diff[r]    = beat.user.occasion - occasion_tag_i[r];
+      tag_now[r]     = (tag_diff[r] == '0);
+      tag_ahead[r]   = !tag_diff[r][OccTagW-1] && (tag_diff[r] != '0);
     end
   end
 
   assign first       = !mid_q;
+  assign cut         = first && !beat.first;
   assign slot_sum    = SlotW'(region_base_q[beat.user.region] + beat.user.cce);
   assign in_range    = below_limit[beat.user.region];
   assign tag_current = tag_now[beat.user.region];
+  assign tag_newer   = tag_ahead[beat.user.region];
 
   // BEAT CHECKS
   logic          [     BeatW-1:0] beat_index;
@@ -318,6 +226,7 @@ module gsk_llr_ingest #(
   logic                           held_current;  // tag of a CCE past its first beat still current
   logic                           do_write;
   logic                           commit;
+  logic                           hold_off;
   logic                           hold;
   logic                           wr_ready_slice;
 
@@ -342,7 +251,7 @@ module gsk_llr_ingest #(
     bad[ReasonTag] = bad[ReasonTag] || tag_change;
     bad[ReasonKeep] = bad[ReasonKeep] || !keep_ok;
     bad[ReasonCount]   = bad[ReasonCount] || (beat_index >= ExtraBeat) ||
-        (beat.last && beat_index < LastBeat);
+        (beat.last && beat_index < LastBeat) || cut;
   end
 
   always_comb begin
@@ -356,11 +265,17 @@ module gsk_llr_ingest #(
   assign do_write = writing && (bad == '0) && (beat_index <= LastBeat);
   assign commit = do_write && beat.last && (beat_index == LastBeat) && still_current;
 
+  // HOLD-OFF
+  // A first beat is held at the head of the slice while its CCE is of a newer occasion or its slot
+  // is valid. Every earlier CCE has passed this stage, so the claim bits are complete. A first beat
+  // that already shows its CCE malformed is never held.
+  assign hold_off = first && (bad == '0) && (tag_newer || (tag_current && claimed_q[slot_sum]));
+
   // A second commit waits for the first one to reach the array, so slot_valid_o never runs ahead
   // of the data. The wait ends on the registered pending flag, not on commit_done_i, which comes
   // from the array arbiter late in the cycle and would otherwise reach the event outputs.
   always_comb begin
-    hold = 1'b0;
+    hold = hold_off;
     if (commit && pending_q) hold = 1'b1;
     if (do_write && !wr_ready_slice) hold = 1'b1;
   end
@@ -473,12 +388,44 @@ module gsk_llr_ingest #(
     if (pending_q) slot_valid_o[pending_slot_q] = 1'b0;
   end
 
+  // HOLD STATUS
+  gsk_stream_hold_e hold_reason;
+  gsk_llr_user_t    hold_user;
+
+  always_comb begin
+    hold_reason = StreamHoldNone;
+    hold_user   = '0;
+    if (!fill_done_i || freeze_i) begin
+      hold_reason = StreamHoldReset;
+    end else if (beat_valid && !accept) begin
+      if (hold_off) begin
+        hold_reason        = tag_newer ? StreamHoldNewer : StreamHoldValidSlot;
+        hold_user.region   = beat.user.region;
+        hold_user.cce      = beat.user.cce;
+        hold_user.occasion = beat.user.occasion;
+      end else begin
+        hold_reason = StreamHoldBuffer;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_reason_o <= StreamHoldReset;
+      hold_user_o   <= '0;
+    end else begin
+      hold_reason_o <= hold_reason;
+      hold_user_o   <= hold_user;
+    end
+  end
+
   // EVENTS
   // Events leave in the cycle the tlast beat is taken, not a cycle later, so the host
   // counters already hold them when a register read follows the end of the stream.
-  // A malformed or stale tlast beat commits nothing, so only a full write slice can hold it.
-  // The events therefore skip the commit hold, which keeps them off the write path. A tlast on a
-  // first beat is always malformed, so stale_o looks only at a CCE past its first beat.
+  // A malformed or stale tlast beat commits nothing and is never held off, so only a full write
+  // slice can hold it. The events therefore skip the commit hold, which keeps them off the write
+  // path. A tlast on a first beat is always malformed, so stale_o looks only at a CCE past its
+  // first beat.
   logic cce_end;
   logic last_seen;
   logic stale_late;
@@ -496,30 +443,19 @@ module gsk_llr_ingest #(
   assign event_beats_o      = (beat_count == '1) ? beat_count : beat_count + 1'b1;
 
   // ASSERTIONS
-  if (CceW != 2 * Digits) begin : gen_digits_check
-    $error("the fast check compares CCE indices of %0d bits", 2 * Digits);
-  end
-
 `ifndef SYNTHESIS
-  logic [OccTagW-1:0] port_diff;
-  logic               port_in_range;
-
-  assign port_diff = port_user.occasion - occasion_tag_i[port_user.region];
-  assign port_in_range = (CceW + 1)'(port_user.cce) < region_limit_q[port_user.region];
-
-  newer_cce_left_on_port_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      port_take && !port_mid_q && port_in_range |-> port_diff == '0 || port_diff[OccTagW-1]);
-
-  peek_matches_port_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      peek_valid_q && port_valid |-> port_user == peek_user_q);
-
   framing_agrees_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_mid_q && !beat_valid |-> !mid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid && mid_q |-> !beat.first);
 
   no_transfer_before_fill_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_done_i |-> !s_axis_llr_tready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_done_i |=> !s_axis_llr_tready_o);
+
+  held_beat_is_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_off |-> first && beat.first);
+
+  newer_never_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && first && (bad == '0) |-> !tag_newer);
 
   write_to_free_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && do_write |-> !claimed_q[slot]);
@@ -534,11 +470,8 @@ module gsk_llr_ingest #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stale_o == (cce_end && (bad == '0) && (stale || (writing && !still_current))));
 
-  halves_compare_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      above_mark[port_user.region] == (!marked_q[port_user.region] ||
-      (port_user.cce > mark_q[port_user.region])));
-
+  cut_cce_writes_nothing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> !do_write);
 `endif
 
 endmodule

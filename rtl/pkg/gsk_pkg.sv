@@ -144,6 +144,15 @@ package gsk_pkg;
     logic [RegionW-1:0] region;
   } gsk_llr_user_t;
 
+  // STATUS.STREAM_HOLD
+  typedef enum logic [2:0] {
+    StreamHoldNone      = 3'd0,
+    StreamHoldNewer     = 3'd1,
+    StreamHoldValidSlot = 3'd2,
+    StreamHoldReset     = 3'd3,
+    StreamHoldBuffer    = 3'd4
+  } gsk_stream_hold_e;
+
   // AXI PARAMETERS
   localparam int unsigned AxiAddrW = 40;
   localparam int unsigned AxiDataW = 128;

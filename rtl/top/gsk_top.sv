@@ -216,6 +216,8 @@ module gsk_top
   logic [NumRegions-1:0] force_release;
   logic [NumRegions-1:0][OccW-1:0] occasion_packed;
   logic buffer_ready;
+  gsk_stream_hold_e stream_hold;
+  gsk_llr_user_t stream_hold_user;
   logic scrub_enable;
   logic [ScrubIntervalW-1:0] scrub_interval;
   logic watchdog_enable;
@@ -276,6 +278,8 @@ module gsk_top
       .force_release_o     (force_release),
       .occasion_i          (occasion_packed),
       .buffer_init_busy_i  (!buffer_ready),
+      .stream_hold_i       (stream_hold),
+      .stream_hold_user_i  (stream_hold_user),
       .scrub_enable_o      (scrub_enable),
       .scrub_interval_o    (scrub_interval),
       .watchdog_enable_o   (watchdog_enable),
@@ -397,7 +401,6 @@ module gsk_top
   buf_req_t                          gather_req;
   logic                              buf_rsp_valid;
   buf_rsp_t                          buf_rsp;
-  logic                              llr_ready;
   logic                              malformed_event;
   logic                              stale_event;
   gsk_llr_user_t                     ingest_user;
@@ -421,8 +424,9 @@ module gsk_top
   ) u_cand_buf (
       .clk_i                (clk_i),
       .rst_ni               (engine_rst_n),
-      .s_axis_llr_tvalid_i  (s_axis_llr_tvalid && !clamp),
-      .s_axis_llr_tready_o  (llr_ready),
+      .port_rst_ni          (rst_ni),
+      .s_axis_llr_tvalid_i  (s_axis_llr_tvalid),
+      .s_axis_llr_tready_o  (s_axis_llr_tready),
       .s_axis_llr_tdata_i   (s_axis_llr_tdata),
       .s_axis_llr_tkeep_i   (s_axis_llr_tkeep),
       .s_axis_llr_tlast_i   (s_axis_llr_tlast),
@@ -432,6 +436,10 @@ module gsk_top
       .occasion_tag_i       (occasion_tag),
       .occasion_step_i      (occasion_step),
       .slot_valid_o         (slot_valid),
+      .freeze_i             (clamp),
+      .freeze_next_i        (occasion_advance),
+      .hold_reason_o        (stream_hold),
+      .hold_user_o          (stream_hold_user),
       .buf_req_valid_i      (buf_req_valid),
       .buf_req_ready_o      (buf_req_ready),
       .buf_req_i            (buf_req),
@@ -463,7 +471,6 @@ module gsk_top
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign s_axis_llr_tready = llr_ready && !clamp;
   assign malformed = malformed_event;
   assign stale = stale_event;
 

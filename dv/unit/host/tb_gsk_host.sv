@@ -405,6 +405,8 @@ module tb_gsk_host #(
       .force_release_o     (force_release_o),
       .occasion_i          (occasions),
       .buffer_init_busy_i  (buffer_init_busy_i),
+      .stream_hold_i       (gsk_pkg::StreamHoldNone),
+      .stream_hold_user_i  ('0),
       .scrub_enable_o      (scrub_enable),
       .scrub_interval_o    (scrub_interval),
       .watchdog_enable_o   (watchdog_enable),

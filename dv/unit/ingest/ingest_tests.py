@@ -118,6 +118,7 @@ class Env:
         dut.release_i.value = 0
         dut.force_release_i.value = 0
         dut.occasion_advance_i.value = 0
+        dut.clamp_i.value = 0
         dut.buf_req_valid_i.value = 0
         dut.buf_req_addr_i.value = 0
         dut.scrub_enable_i.value = 0
@@ -946,22 +947,51 @@ class BeatLog:
         return [cycle for cycle, value, _ in self.taken if value == user and cycle > since]
 
     def stalls_inside_cces(self):
-        """Cycles between the first beat and the tlast of a CCE that took no beat."""
+        """(tuser, beats taken before the gap, last cycle before it, cycle after it) for every
+        gap between the first beat and the tlast of a CCE."""
         gaps = []
-        start = None
+        index = 0
         previous = None
         for cycle, user, last in self.taken:
-            if start is not None and cycle != previous + 1:
-                gaps.append((user, previous, cycle))
-            start = None if last else (start if start is not None else cycle)
+            if index and cycle != previous + 1:
+                gaps.append((user, index, previous, cycle))
+            index = 0 if last else index + 1
             previous = cycle
         return gaps
 
 
+HOLD_NONE, HOLD_NEWER, HOLD_VALID_SLOT, HOLD_RESET, HOLD_BUFFER = range(5)
+SLICE_BEATS = 2  # beats of a held CCE that the port's slice takes
+
+
+def require_held(env, log, user, reason, since=0):
+    """A CCE held at the head of the slice: its first two beats transferred, its third waiting
+    at the port, and the hold status naming it."""
+    dut = env.dut
+    taken = log.cycles_of(user, since)
+    assert len(taken) == SLICE_BEATS, f"{len(taken)} beats of {user:#x} taken while held"
+    assert log.waits and log.waits[-1][1] == user, f"{user:#x} is not waiting at the port"
+    assert int(dut.hold_reason_o.value) == reason, \
+        f"hold reason {int(dut.hold_reason_o.value)}, expected {reason}"
+    assert int(dut.hold_user_o.value) == user & 0x3FFF, \
+        f"hold tuser {int(dut.hold_user_o.value):#x}, expected {user:#x}"
+
+
+def require_released(log, user, release, since=0):
+    """The third beat of a held CCE is transferred two cycles after the step cycle, the first in
+    which the counter has its new value being the cycle in which the first beat enters."""
+    taken = log.cycles_of(user, since)
+    assert len(taken) == BEATS, f"{len(taken)} beats of {user:#x} taken"
+    assert max(taken[:SLICE_BEATS]) < release, f"{user:#x} slice beats at {taken}"
+    assert taken[SLICE_BEATS] == release + 2, \
+        f"third beat of {user:#x} at {taken[SLICE_BEATS]}, release at {release}"
+
+
 @cocotb.test()
 async def hold_off_from_first_beat(dut):
-    """A newer CCE, or a current one whose slot is valid, right behind a CCE's last beat: no beat
-    of it is taken before the release, and it is taken whole after it."""
+    """A newer CCE, or a current one whose slot is valid, right behind a CCE's last beat: its
+    first two beats wait in the port's slice, no later beat is taken before the release, and
+    the rest follows two cycles after it."""
     env = Env(dut, 17)
     regions = default_regions()
     await env.start(regions)
@@ -976,21 +1006,21 @@ async def hold_off_from_first_beat(dut):
     for cce, llrs in newer.items():
         env.source.send_nowait(make_frame(llrs, 0, cce, 1))
     await ClockCycles(dut.clk_i, 120)
-    held = [log.cycles_of(tuser(0, cce, 1)) for cce in newer]
-    assert held == [[], []], f"beats of the newer occasion taken before the release: {held}"
+    await ReadOnly()
+    require_held(env, log, tuser(0, 0, 1), HOLD_NEWER)
+    assert log.cycles_of(tuser(0, 1, 1)) == [], "a CCE behind the held one crossed the port"
     assert env.valid_slots() == {base + cce for cce in current}
-    assert log.waits and log.waits[-1][1] == tuser(0, 0, 1), "the newer CCE is not waiting"
+    await RisingEdge(dut.clk_i)
     await env.pulse(dut.release_i, 0)
     await env.drain()
     release = log.release_cycles[-1]
-    for cce in newer:
-        cycles = log.cycles_of(tuser(0, cce, 1))
-        assert len(cycles) == BEATS and min(cycles) > release, \
-            f"CCE {cce} of occasion 1 taken at {cycles}, release at {release}"
+    require_released(log, tuser(0, 0, 1), release)
+    assert min(log.cycles_of(tuser(0, 1, 1))) > release
     assert env.occasion(0) == 1
     assert env.valid_slots() == {base + cce for cce in newer}
     for cce, llrs in newer.items():
         await check_slot(env, base + cce, llrs)
+    assert int(dut.hold_reason_o.value) == HOLD_NONE
 
     # A current CCE whose slot is valid, right behind the CCE that filled another slot, waits
     # with the traffic of another region behind it, and is stale once the region is released.
@@ -1001,14 +1031,15 @@ async def hold_off_from_first_beat(dut):
     env.source.send_nowait(make_frame(random_llrs(env.rng), 0, 1, 1))
     env.source.send_nowait(make_frame(behind, 2, 5, 0))
     await ClockCycles(dut.clk_i, 120)
-    assert log.cycles_of(tuser(0, 1, 1), mark) == [], "beats of the CCE for a valid slot taken"
+    await ReadOnly()
+    require_held(env, log, tuser(0, 1, 1), HOLD_VALID_SLOT, mark)
     assert log.cycles_of(tuser(2, 5, 0)) == []
     assert env.valid_slots() == {base, base + 1, base + 2}
     assert not env.events["stale"]
+    await RisingEdge(dut.clk_i)
     await env.pulse(dut.release_i, 0)
     await env.drain()
-    release = log.release_cycles[-1]
-    assert min(log.cycles_of(tuser(0, 1, 1), mark)) > release
+    require_released(log, tuser(0, 1, 1), log.release_cycles[-1], mark)
     assert env.event_info["stale"] == [tuser(0, 1, 1)]
     assert int(dut.stale_count_o.value) == 1
     assert env.valid_slots() == {regions[2][0] + 5}
@@ -1020,18 +1051,96 @@ async def hold_off_from_first_beat(dut):
     env.source.send_nowait(make_frame(first, 3, 0, 0))
     env.source.send_nowait(make_frame(second, 1, 4, 1))
     await ClockCycles(dut.clk_i, 60)
-    assert log.cycles_of(tuser(1, 4, 1)) == []
+    await ReadOnly()
+    require_held(env, log, tuser(1, 4, 1), HOLD_NEWER)
     assert env.slot_valid(regions[3][0])
+    await RisingEdge(dut.clk_i)
     await env.pulse(dut.force_release_i, 1)
     await env.drain()
-    assert min(log.cycles_of(tuser(1, 4, 1))) > log.release_cycles[-1]
+    require_released(log, tuser(1, 4, 1), log.release_cycles[-1])
     assert env.valid_slots() == {regions[2][0] + 5, regions[3][0], regions[1][0] + 4}
     await check_slot(env, regions[1][0] + 4, second)
     await check_slot(env, regions[3][0], first)
 
-    # Nothing competes for the array here, so a CCE once started is taken beat after beat.
-    assert not log.stalls_inside_cces(), log.stalls_inside_cces()
+    # Nothing competes for the array here, so a CCE once started is taken beat after beat,
+    # except behind the second beat of a held CCE.
+    held = {tuser(0, 0, 1), tuser(0, 1, 1), tuser(1, 4, 1)}
+    gaps = [gap for gap in log.stalls_inside_cces()
+            if not (gap[0] in held and gap[1] == SLICE_BEATS)]
+    assert not gaps, gaps
     assert not env.events["malformed"]
+
+
+@cocotb.test()
+async def cut_cce_after_engine_reset(dut):
+    """Beats waiting in the port's slice at the engine soft reset enter the ingest after it. The
+    rest of a CCE cut by the reset is one malformed CCE, never held, and a held CCE keeps its
+    first beats and is decided against the advanced counter."""
+    env = Env(dut, 23)
+    regions = default_regions()
+    await env.start(regions)
+    base = regions[0][0]
+
+    async def engine_reset():
+        # Advance, clamp from the next edge, the engine reset two edges later, as the host's
+        # sequencer gives them.
+        await env.pulse(dut.occasion_advance_i)
+        dut.clamp_i.value = 1
+        await ClockCycles(dut.clk_i, 2)
+        dut.engine_rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 16)
+        await ReadOnly()
+        assert int(dut.s_axis_llr_tready.value) == 0
+        assert int(dut.hold_reason_o.value) == HOLD_RESET
+        await RisingEdge(dut.clk_i)
+        dut.engine_rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 4)
+        dut.clamp_i.value = 0
+        await env.wait_ready()
+
+    # An older CCE (difference 8 from the counter 8) is cut after its fifth beat. Its rest has a
+    # newer tag once the counter advances, but it must not be held.
+    for _ in range(8):
+        await env.pulse(dut.release_i, 0)
+        await RisingEdge(dut.clk_i)
+    await ClockCycles(dut.clk_i, 2)
+    assert env.occasion(0) == 8
+    cut = frame_beats(random_llrs(env.rng), 0, 2, 0)
+    log = BeatLog(dut)
+    driven = await drive_beats(dut, cut[:5], lambda: False)
+    assert driven == 5
+    await engine_reset()
+    assert env.occasion(0) == 9
+    after = random_llrs(env.rng)
+    driver = cocotb.start_soon(drive_beats(dut, cut[driven:], lambda: False))
+    await driver
+    await env.source.send(make_frame(after, 0, 3, 9))
+    await env.drain()
+    assert env.event_info["malformed"] == [(tuser(0, 2, 0), BEATS - driven)], \
+        env.event_info["malformed"]
+    assert env.events["malformed"][0][2] & REASON_COUNT
+    assert not env.events["stale"]
+    assert env.valid_slots() == {base + 3}
+    await check_slot(env, base + 3, after)
+    await require_unwritten(env, base + 2)
+
+    # A CCE held with its first two beats in the slice is decided after the reset against the
+    # advanced counter, and is then current and written whole.
+    assert env.occasion(1) == 1
+    held = random_llrs(env.rng)
+    env.source.send_nowait(make_frame(held, 1, 6, 2))
+    await ClockCycles(dut.clk_i, 40)
+    await ReadOnly()
+    assert len(log.cycles_of(tuser(1, 6, 2))) == SLICE_BEATS
+    assert int(dut.hold_reason_o.value) == HOLD_NEWER
+    await RisingEdge(dut.clk_i)
+    await engine_reset()
+    await env.drain()
+    assert env.occasion(1) == 2
+    assert len(log.cycles_of(tuser(1, 6, 2))) == BEATS
+    assert env.valid_slots() == {regions[1][0] + 6}
+    await check_slot(env, regions[1][0] + 6, held)
+    assert len(env.event_info["malformed"]) == 1 and not env.events["stale"]
 
 
 @cocotb.test()

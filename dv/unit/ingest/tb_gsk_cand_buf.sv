@@ -21,7 +21,10 @@ module tb_gsk_cand_buf
     input  logic [NumRegions-1:0]           release_i,
     input  logic [NumRegions-1:0]           force_release_i,
     input  logic                            occasion_advance_i,
+    input  logic                            clamp_i,
     output logic [     Slots-1:0]           slot_valid_o,
+    output logic [           2:0]           hold_reason_o,
+    output logic [  LlrUserW-1:0]           hold_user_o,
     output logic [NumRegions-1:0][OccW-1:0] occasion_o,
     input  logic                            buf_req_valid_i,
     output logic                            buf_req_ready_o,
@@ -61,6 +64,8 @@ module tb_gsk_cand_buf
   gsk_buf_rd_req_t buf_req;
   gsk_buf_rd_rsp_t buf_rsp;
   gsk_llr_user_t event_user;
+  gsk_stream_hold_e hold_reason;
+  gsk_llr_user_t hold_user;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_region
     always_comb begin
@@ -76,9 +81,11 @@ module tb_gsk_cand_buf
   assign buf_rsp_data_o = buf_rsp.data;
   assign buf_rsp_uncorrectable_o = buf_rsp.uncorrectable;
   assign event_user_o = event_user;
+  assign hold_reason_o = hold_reason;
+  assign hold_user_o = hold_user;
 
-  // The counters sit on the block reset, as at the top level, and the buffer also on the
-  // engine reset.
+  // The counters and the port slice sit on the block reset, as at the top level, and the rest
+  // of the buffer also on the engine reset.
   gsk_occasions u_occasions (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -94,6 +101,7 @@ module tb_gsk_cand_buf
   ) u_dut (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni && engine_rst_ni),
+      .port_rst_ni          (rst_ni),
       .s_axis_llr_tvalid_i  (s_axis_llr_tvalid),
       .s_axis_llr_tready_o  (s_axis_llr_tready),
       .s_axis_llr_tdata_i   (s_axis_llr_tdata),
@@ -105,6 +113,10 @@ module tb_gsk_cand_buf
       .occasion_tag_i       (occasion_tag),
       .occasion_step_i      (occasion_step),
       .slot_valid_o         (slot_valid_o),
+      .freeze_i             (clamp_i),
+      .freeze_next_i        (occasion_advance_i),
+      .hold_reason_o        (hold_reason),
+      .hold_user_o          (hold_user),
       .buf_req_valid_i      (buf_req_valid_i),
       .buf_req_ready_o      (buf_req_ready_o),
       .buf_req_i            (buf_req),

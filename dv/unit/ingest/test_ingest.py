@@ -19,7 +19,7 @@ TESTS = ["well_formed_cces", "malformed_cces", "occasion_tags", "release_and_hol
          "scrub_enable_and_interval", "scrub_races_stream_writes", "ecc_inject_bit_sweep",
          "overlap_cces_malformed", "engine_reset_advances", "hold_off_from_first_beat",
          "range_malformed_any_tag", "current_cces_full_rate", "illegal_region_any_tag",
-         "past_end_region_malformed", "legal_flag_from_its_cycle"]
+         "past_end_region_malformed", "legal_flag_from_its_cycle", "cut_cce_after_engine_reset"]
 
 
 def file_list(name):
