@@ -52,7 +52,7 @@ diagram in the README is one of these bundles.
      - AXI4-Lite, descriptors through the DMA client port
      - ``gsk_dec_job_t`` per ring, job records
    * - LLR ingest and candidate buffer
-     - ``gsk_llr_ingest``, ``gsk_cand_buf``, ``gsk_occasions``
+     - ``gsk_llr_slice``, ``gsk_llr_ingest``, ``gsk_cand_buf``, ``gsk_occasions``
      - ``s_axis_llr`` with ``gsk_llr_user_t``, ``gsk_region_cfg_t``
      - slot valid bits, occasion counters, ``gsk_buf_rd_rsp_t``
    * - blind-search scheduler
