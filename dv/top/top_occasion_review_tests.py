@@ -12,6 +12,7 @@ Candidate = model.blind.Candidate
 Region = model.coreset.Region
 TABLE_READ_ERROR = 0x29
 DESC_HOLD = 1500  # cycles each beat of a held descriptor waits in memory
+SLICE_BEATS = 2  # beats of a held CCE that wait in the port's slice
 
 
 class ReviewBlock(occasions.Block):
@@ -97,7 +98,9 @@ class ReviewTest(OccasionTest):
         """Reads REGION_OCCASION back to back until it leaves occasion; returns the new value.
 
         A beat of the next occasion taken before a read that still returns occasion was
-        taken while that occasion was current, which the stream must hold off.
+        taken while that occasion was current, which the stream must hold off. Only the
+        first two beats of the next occasion's first CCE may be, as they wait in the port's
+        slice.
         """
         bench = self.bench
         tag = (occasion + 1) & 0xF
@@ -108,15 +111,15 @@ class ReviewTest(OccasionTest):
             counter = await bench.regs.read("OCCASION", region=region)
             if counter != occasion & 0xFF:
                 return counter
-            early = [cycle for cycle, tuser, _ in bench.llr_beats[start:]
-                     if cycle < issued
-                     and bench.map.decode("LLR_TUSER", tuser, "REGION") == region
+            later = [cycle for cycle, tuser, _ in bench.llr_beats[start:]
+                     if bench.map.decode("LLR_TUSER", tuser, "REGION") == region
                      and bench.map.decode("LLR_TUSER", tuser, "OCCASION") == tag]
+            early = [cycle for cycle in later[SLICE_BEATS:] if cycle < issued]
             if early and not reported:
                 reported = True
                 self.failures.append((
                     f"region {region} CCEs of occasion {occasion + 1} queued behind {occasion}",
-                    f"held off (tready low) until the release of {occasion}",
+                    f"held off behind its first two beats until the release of {occasion}",
                     f"{len(early)} beats taken from cycle {early[0]}, REGION_OCCASION still "
                     f"{occasion} at cycle {issued}"))
         raise TimeoutError(f"region {region} occasion {occasion} not released in {limit} "
@@ -401,7 +404,8 @@ class test_top_force_race(ReviewTest):
     0, 1 and 3 cycles later for k = 7, 8 and 9, a few cycles after the release with the
     read's latency. The counter must then read k + 1, and the jobs of k + 1, already
     waiting in their slots with their CCEs queued on the stream, must decode as the model
-    says rather than read WITHDRAWN. No beat of k + 1 may be taken while k is current.
+    says rather than read WITHDRAWN. No beat of k + 1 but the first two, which wait in the
+    port's slice, may be taken while k is current.
     """
 
     first = 7

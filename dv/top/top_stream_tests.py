@@ -17,6 +17,7 @@ LOG_STALE_CCE = 0x41
 RELEASE_WAIT = 30_000  # cycles for an occasion's decodes and release
 TAKE_WAIT = 3_000  # cycles for a CCE that must not be held off
 TAG_OFFSETS = {"current": 0, "newer": 1, "older": 15}
+SLICE_BEATS = 2  # beats of a held CCE that wait in the port's slice
 
 
 def stream_user(region, cce, tag):
@@ -67,7 +68,8 @@ class StreamTest(OccasionTest):
     def check_held(self, label, start, held, held_at, gap):
         """The CCE at position held of the items sent from beat start must be offered gap
         idle cycles after the beat before it, while occasion 0 is current, and no beat of it
-        may be taken before the release seen after cycle held_at."""
+        but the first two, which wait in the port's slice, may be taken before the release
+        seen after cycle held_at."""
         previous = self.beats_of(start, held - 1)[-1][0]
         presented = self.first_valid_after(previous)
         seen = presented - previous - 1
@@ -79,11 +81,11 @@ class StreamTest(OccasionTest):
             self.failures.append((f"{label}: stimulus", "CCE valid while occasion 0 is "
                                   "current", f"valid from cycle {presented}, release seen "
                                   f"after cycle {held_at}"))
-        early = [cycle for cycle, _, _ in self.beats_of(start, held)
+        early = [cycle for cycle, _, _ in self.beats_of(start, held)[SLICE_BEATS:]
                  if held_at is not None and cycle < held_at]
         if early:
-            self.failures.append((label, "held off from its first beat until occasion 0 is "
-                                  "released", f"{len(early)} beats taken from cycle "
+            self.failures.append((label, "held off behind its first two beats until occasion "
+                                  "0 is released", f"{len(early)} later beats taken from cycle "
                                   f"{early[0]} (valid from {presented}), REGION_OCCASION "
                                   f"still 0 at cycle {held_at}"))
 
@@ -180,9 +182,9 @@ class StreamTest(OccasionTest):
 # FIRST-BEAT HOLD-OFF
 class HoldOffTest(StreamTest):
     """Occasion 1's CCEs queued behind occasion 0's on region 0, jobs of both occasions
-    posted before the stream. The CCE that follows occasion 0's last CCE is held off from
-    its first beat until occasion 0 is released by its jobs, then taken whole, and
-    occasion 1 decodes as the model says.
+    posted before the stream. The CCE that follows occasion 0's last CCE is held off at its
+    first beat, with its first two beats in the port's slice, until occasion 0 is released
+    by its jobs, and occasion 1 decodes as the model says.
 
     gap is the number of idle cycles before the held CCE (None queues everything at once),
     and duplicate puts a second copy of occasion 0's CCE 3 in front of occasion 1.
