@@ -1209,9 +1209,10 @@ RTL for it was written (rows S1 to S9 below).
        beat lasts until the buffer is empty, which steady traffic of other
        regions can put off indefinitely.
      - minor
-     - None yet: it costs one cycle per CCE and loses nothing (known
-       issues).
-     - none
+     - The port was registered later and every first beat is now decided
+       in one cycle at the head of the slice, so the look-up mode is gone
+       (Review of the registered stream port).
+     - ingest ``current_cces_full_rate``
    * - R5
      - The overview, row RV6 and the test plan still described the beats taken
        early.
@@ -1221,8 +1222,9 @@ RTL for it was written (rows S1 to S9 below).
    * - R6
      - No register shows why the stream is held or which tuser waits.
      - minor
-     - None yet (known issues).
-     - none
+     - STATUS.STREAM_HOLD and the held beat's REGION, CCE and OCCASION,
+       added with the registered port (IP8).
+     - ingest ``hold_off_from_first_beat``
    * - A1
      - A take that raises a region's mark in the cycle that the mark is
        cleared left the order open.
@@ -1606,3 +1608,76 @@ Three contradictions outside the change were fixed with it: the
 one-record rule against the fatal stop (Normal operation), the INFO and SEQ
 of JOB_WRITE_ERROR in Fatal stop against the log table, and ENABLE cleared
 "at the end of" a fatal stop in the register map.
+
+Review of the registered stream port
+------------------------------------
+
+The stream port gained a two-beat register slice, so that ``tready`` leaves
+from a flop, and the hold-off moved to the first beat at the head of the
+slice (LLR stream, Hold-off at the port). A held CCE now has its first one
+or two beats in the slice. The specification was changed first and read by
+a reviewer who had no part in it, and the RTL was written after the fixes
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - IP1
+     - The rest of a CCE cut by the engine soft reset reached the fresh
+       ingest as a first beat. With an older tag that the advance made
+       newer, it was held and stopped the stream for every region.
+     - serious
+     - The slice counts tlast itself and marks first beats. A beat that the
+       ingest takes as first while the slice marks it as later starts a
+       CCE malformed by its count, never held and writing nothing. The
+       demapper must be reset with the block.
+     - ingest ``cut_cce_after_engine_reset``
+   * - IP2
+     - A scrub write-back pending behind stream writes could land on a
+       word that the stream had written since.
+     - serious
+     - The buffer already drops a write-back when a stream write to its
+       word is served after the scrub read. Where requests meet now says
+       so.
+     - ingest ``scrub_races_stream_writes``
+   * - IP3
+     - An older CCE that is also malformed by its count or tkeep could be
+       counted as stale or as malformed.
+     - to check
+     - Malformed outranks stale for every reason, as built.
+     - ingest ``cut_cce_after_engine_reset``
+   * - IP4
+     - The test plan still forbade the beats that the slice takes.
+     - minor
+     - The rows of the hold-off tests and of ``test_top_force_race`` allow
+       exactly the first two beats.
+     - top ``test_top_stream_holdoff_*``, ``test_top_force_race``
+   * - IP5
+     - The register header lacked the new fields and reset value.
+     - minor
+     - Added.
+     - none (header)
+   * - IP6
+     - "tready is low only while the slice is full" contradicted the
+       resets, when the slice may be empty.
+     - minor
+     - Reworded.
+     - none (text)
+   * - IP7
+     - The status example assumed the first beat at the head in the cycle
+       after its transfer.
+     - minor
+     - The example counts from the first cycle in which the beat is at the
+       head and held.
+     - none (text)
+   * - IP8
+     - STREAM_HOLD and HOLD_REGION did not say which CCE or tag waits.
+     - minor
+     - HOLD_CCE and HOLD_OCCASION added.
+     - ingest ``hold_off_from_first_beat``

@@ -740,12 +740,6 @@ listed with their best figures, which a release allows.
   and four RNTIs give four times that (`python3 dv/bler/run_bler.py --parts
   false --false-frames 1000 --workers 2` at 203578d). No false detection was
   counted at the recommended setting.
-- After a region write that changes a slot range while a slot is valid, the
-  ingest looks up every first beat, at one idle cycle per CCE, until no slot
-  is valid and the ingest is empty. Under steady traffic of other regions
-  that may not happen (design review, Review of the first-beat hold-off,
-  row R4). No register shows why the stream is held (row R6 of the same
-  review).
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
