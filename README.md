@@ -235,6 +235,7 @@ not, because its timing takes 11.5 GB, which the layouts left no room for.
 | `gsk_core` | small | 265,904 | 26,872 | +128.6 ps | 953d164 |
 | `gsk_sched` | large | | | +164.7 ps, +234.6 ps between flops | d6adf1f |
 | `gsk_host` | large | 38,985 | 6,536 | +216.6 ps | a42523f |
+| `gsk_cand_buf` with the registered stream port | large | 14,507 | 2,400 | +246.2 ps | 42e56b8 |
 | `gsk_llr_ingest` | large | 9,597 | 1,485 | +90.5 ps | d2275f7 |
 | `gsk_cand_buf` | large | 14,941 | 2,433 | +52.0 ps | d2275f7 |
 | `gsk_top` with the small core linked | small | 532,607 | 59,667 | -68.4 ps | top 78244ec, core d21233b |
