@@ -71,18 +71,12 @@ reduced configuration.
      -
      - +164.7 ps, +234.6 ps between flops
      - d6adf1f
-   * - ``gsk_llr_ingest``
-     - large
-     - 9,597
-     - 1,485
-     - +90.5 ps
-     - d2275f7
    * - ``gsk_cand_buf``
      - large
-     - 14,941
-     - 2,433
-     - +52.0 ps
-     - d2275f7
+     - 14,507
+     - 2,400
+     - +246.2 ps
+     - 42e56b8
    * - ``gsk_cand_buf``
      - small
      - 10,588

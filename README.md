@@ -227,11 +227,6 @@ listed with their best figures, which a release allows.
   for A up to 98, 17 above), because the decoder kills at the interleaved CRC
   bits. Four RNTIs give four times the one-RNTI figures of the results table.
   No false detection was counted at the recommended setting.
-- After a region write that changes a slot range while a slot is valid, the
-  ingest looks up every first beat, at one idle cycle per CCE, until no slot
-  is valid and the ingest is empty. Under steady traffic of other regions
-  that may not happen (design review, Review of the first-beat hold-off, row
-  R4). No register shows why the stream is held (row R6 of the same review).
 - The large `gsk_top` was last timed linked with its cores at 4ce2a19 (+27.4
   ps on the stream's `tready`, which the first-beat check decides from
   `tuser` in the same cycle). The ingest's shorter check, the host's
