@@ -56,6 +56,11 @@ One clock, ``clk_i``, drives every port. Port names follow the flat AXI
 naming, so cocotbext-axi binds by the prefixes ``s_axil``, ``m_axi``,
 ``s_axis_llr`` and ``m_axis_cw``.
 
+Every output, payloads, valids, readies and ``irq_o`` alike, is driven by a
+flop through wiring only, and no input reaches an output within a cycle. An
+output therefore changes only on a rising edge of ``clk_i`` or with
+``rst_ni``, and a ready may be high before its valid.
+
 .. list-table:: Clock, reset and interrupts
    :header-rows: 1
 
@@ -124,6 +129,25 @@ naming, so cocotbext-axi binds by the prefixes ``s_axil``, ``m_axi``,
    * - ``s_axil_rvalid``, ``s_axil_rready``
      - out, in
      - 1
+
+The subordinate holds one write and one read at a time. Its readies do not
+wait for the valids:
+
+- AWREADY is high in every cycle in which BVALID is low and no write address
+  waits for its data. WREADY is high in every cycle in which BVALID is low
+  and no write data waits for its address. AW and W can therefore complete
+  their handshakes on different edges, in either order.
+- A write is taken on the edge that completes the later of its AW and W
+  handshakes. The register changes on that edge, and BVALID is high from the
+  next cycle until the B handshake.
+- ARREADY is high in every cycle in which RVALID is low. A read samples the
+  registers on the edge of its AR handshake, and RVALID is high from the next
+  cycle until the R handshake. RDATA reads 0 while RVALID is low.
+
+Wherever this specification counts cycles from a write, or from the
+completion of a write's handshake, it means the edge on which the write is
+taken. When no write is pending, a master that raises AWVALID and WVALID
+together sees both handshakes, and the write taken, on the next edge.
 
 .. list-table:: AXI4 manager (descriptors, tables, payloads, records)
    :header-rows: 1
@@ -1998,8 +2022,8 @@ value, the rings are disabled and empty, and software must reprogram them.
      - after ``rst_ni`` rises
    * - ``s_axil``
      - awready, wready, arready, bvalid, rvalid low
-     - ready from the second rising edge, so a request held from the release
-       completes its address handshake on that edge
+     - awready, wready and arready rise on the first rising edge, so a
+       request held from the release completes its handshakes on the second
    * - ``m_axi``
      - awvalid, wvalid, arvalid, bready, rready low
      - idle until a ring is enabled
@@ -2081,7 +2105,8 @@ Where requests meet
 
    * - requests
      - outcome
-   * - AXI-Lite write and read of one register in one cycle
+   * - AXI-Lite write taken and AR handshake of a read of the same register
+       on one edge
      - the read returns the value before the write
    * - doorbell and abort on one ring
      - AXI-Lite writes are taken one at a time, so they never meet in one
