@@ -1,3 +1,4 @@
+SHELL         := /bin/bash
 GSK_ROOT      ?= $(abspath ..)
 GSK_SYN_TOP   ?= gsk_top
 GSK_SYN_BUILD ?= large
@@ -29,12 +30,17 @@ PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/
                  NUM_CORES=$(PNR_CORES)
 PNR_NAME      := $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
 
+# TIMING
+# An input-to-output path fails the timing run of gsk_top and is only listed for a unit,
+# unless STA_PORT_PATHS=fail is given.
 ifeq ($(GSK_SYN_TOP),gsk_top)
 NETLISTS      := $(CORE_NETLIST) $(RESULTS)/1_2_yosys.v
 FLOW_VARS     := SYNTH_CANONICALIZE_TCL=$(GSK_ROOT)/syn/core_blackbox.tcl
+STA_PORT_PATHS ?= fail
 else
 NETLISTS      := $(RESULTS)/1_2_yosys.v
 FLOW_VARS     :=
+STA_PORT_PATHS ?= list
 endif
 
 .PHONY: synth netlist core sta pnr pnr-check
@@ -52,11 +58,14 @@ netlist:
 	  TMPDIR=/tmp /usr/bin/time -v -o $(WORK)/synth_time.txt \
 	    $(FLOW) $(FLOW_VARS) $(RESULTS)/1_2_yosys.v
 
+# A report without its input-to-output count did not finish, so it fails as well.
 sta:
+	set -o pipefail; \
 	GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) GSK_STA_LIBS="$(SLOW_LIBS)" \
-	GSK_STA_NETLIST="$(NETLISTS)" \
+	GSK_STA_NETLIST="$(NETLISTS)" GSK_STA_PORT_PATHS=$(STA_PORT_PATHS) \
 	  /usr/bin/time -v -o $(WORK)/sta_time.txt \
 	  sta -exit $(GSK_ROOT)/syn/sta.tcl | tee $(WORK)/sta_slow.rpt
+	grep -q '^input to output paths ' $(WORK)/sta_slow.rpt
 
 pnr:
 	mkdir -p $(PNR_WORK)
