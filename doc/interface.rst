@@ -57,9 +57,9 @@ naming, so cocotbext-axi binds by the prefixes ``s_axil``, ``m_axi``,
 ``s_axis_llr`` and ``m_axis_cw``.
 
 Every output, payloads, valids, readies and ``irq_o`` alike, is driven by a
-flop through wiring only, and no input reaches an output within a cycle. An
-output therefore changes only on a rising edge of ``clk_i`` or with
-``rst_ni``, and a ready may be high before its valid.
+flop or a constant through wiring only, and no input reaches an output
+within a cycle. An output therefore changes only on a rising edge of
+``clk_i`` or with ``rst_ni``, and a ready may be high before its valid.
 
 .. list-table:: Clock, reset and interrupts
    :header-rows: 1
@@ -130,8 +130,9 @@ output therefore changes only on a rising edge of ``clk_i`` or with
      - out, in
      - 1
 
-The subordinate holds one write and one read at a time. Its readies do not
-wait for the valids:
+The subordinate holds one write and one read at a time, and its readies do
+not wait for the valids. Every ready is low while ``rst_ni`` is low and up
+to the first rising edge after it rises, and from that edge on:
 
 - AWREADY is high in every cycle in which BVALID is low and no write address
   waits for its data. WREADY is high in every cycle in which BVALID is low
@@ -148,6 +149,11 @@ Wherever this specification counts cycles from a write, or from the
 completion of a write's handshake, it means the edge on which the write is
 taken. When no write is pending, a master that raises AWVALID and WVALID
 together sees both handshakes, and the write taken, on the next edge.
+
+``rst_ni`` is the reset of the AXI4-Lite master as well, so the master must
+be reset with the block. A write whose AW or W handshake, but not both, has
+completed when ``rst_ni`` falls is lost without a response, and so is a
+write or read whose response has not been taken.
 
 .. list-table:: AXI4 manager (descriptors, tables, payloads, records)
    :header-rows: 1
