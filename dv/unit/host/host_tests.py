@@ -909,6 +909,88 @@ async def read_write_same_register(dut):
     assert await manual_read(dut, H["GSK_WATCHDOG_LIMIT"]) == 0xCAFE
 
 
+async def hand_write_half(dut, addr=None, data=None):
+    """Offer only the address or only the data of a write and return once it is taken."""
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_bready.value = 1
+    if addr is not None:
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_awvalid.value = 1
+        ready = dut.s_axil_awready
+    else:
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_wvalid.value = 1
+        ready = dut.s_axil_wready
+    for _ in range(10):
+        await ReadOnly()
+        taken = int(ready.value)
+        await FallingEdge(dut.clk_i)
+        if taken:
+            break
+    else:
+        raise AssertionError("half of a write never taken")
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    assert int(dut.s_axil_bvalid.value) == 0, "a write taken from one half"
+
+
+async def hand_write(dut, addr, data):
+    """Offer a whole write with AW and W together and return after its response."""
+    await FallingEdge(dut.clk_i)
+    dut.s_axil_awaddr.value = addr
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = data
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    aw_taken = w_taken = False
+    for _ in range(10):
+        await ReadOnly()
+        aw_taken = aw_taken or bool(int(dut.s_axil_awready.value))
+        w_taken = w_taken or bool(int(dut.s_axil_wready.value))
+        await FallingEdge(dut.clk_i)
+        if aw_taken:
+            dut.s_axil_awvalid.value = 0
+        if w_taken:
+            dut.s_axil_wvalid.value = 0
+        if int(dut.s_axil_bvalid.value):
+            assert int(dut.s_axil_bresp.value) == 0
+            return
+    raise AssertionError("no response to a whole write")
+
+
+@cocotb.test()
+async def write_half_lost_in_reset(dut):
+    """An address or data taken alone before rst_ni is lost, and the next whole write after the
+    reset lands with its own address and data."""
+    env = HostEnv(dut, seed=54)
+    env.sched.start()
+    for half in ("address", "data"):
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 3)
+        if half == "address":
+            await hand_write_half(dut, addr=H["GSK_WATCHDOG_LIMIT"])
+            assert int(dut.s_axil_awready.value) == 0, "address not held"
+            assert int(dut.s_axil_wready.value) == 1, "data not awaited"
+        else:
+            await hand_write_half(dut, data=0x5A5A)
+            assert int(dut.s_axil_wready.value) == 0, "data not held"
+            assert int(dut.s_axil_awready.value) == 1, "address not awaited"
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 3)
+        await hand_write(dut, H["GSK_SCRUB_INTERVAL"], 0x77)
+        assert await manual_read(dut, H["GSK_SCRUB_INTERVAL"]) == 0x77, half
+        assert await manual_read(dut, H["GSK_WATCHDOG_LIMIT"]) == \
+            H["GSK_WATCHDOG_LIMIT_RESET"], half
+
+
 @cocotb.test()
 async def engine_soft_reset(dut):
     """Sequenced engine reset: edge counts, ENGINE_RESET records in order, later jobs run."""

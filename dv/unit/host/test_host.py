@@ -36,6 +36,7 @@ TESTS = [
     "reset_in_mid_traffic",
     "first_cycle_after_reset",
     "read_write_same_register",
+    "write_half_lost_in_reset",
     "engine_soft_reset",
     "region_rings_and_overlap",
     "ring_mask_checks",
