@@ -95,11 +95,11 @@ make lint test coverage elab formal mutants
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | model, unit, core-level and top-level tests on both builds, every testbench built with coverage counters |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the data that the last `make test` left, per build and in total (`dv/coverage`) |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets, and that every output of `gsk_top` is driven by a flop or a constant through wiring only, with no input reaching an output, printing each port that breaks it |
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
 | `make mutants` | 30 deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each applied to its own copy of the tree, which builds one testbench and runs only the tests named in its row, or proves the copy equivalent (`make mutant-proofs` and `make mutant-runs` are its two halves) |
 | `make bler` | fixed-point model against a floating-point CA-SCL, BLER floor, noise-only cycles and false-detection estimate at the recommended setting (outside CI) |
-| `make synth` | ASAP7 synthesis with the OpenROAD flow, the core once and `gsk_top` with its cores as black boxes, and OpenSTA timing of the linked netlists (outside CI) |
+| `make synth` | ASAP7 synthesis with the OpenROAD flow, the core once and `gsk_top` with its cores as black boxes, and OpenSTA timing of the linked netlists, which fails on any path from an input other than the clock and `rst_ni` to an output (outside CI) |
 | `make pnr` | layout of every unit with the OpenROAD flow, one at a time, each checked by `syn/pnr_check.py` (outside CI); `make pnr-gsk_dma` runs one unit |
 | `make gl` | gate-level tests of the synthesized `gsk_top` at the reduced configuration, in Verilator and in Icarus from X (outside CI) |
 
@@ -746,6 +746,11 @@ listed with their best figures, which a release allows.
   that may not happen (design review, Review of the first-beat hold-off,
   row R4). No register shows why the stream is held (row R6 of the same
   review).
+- `make elab` fails on both builds on `s_axis_llr_tready`, which the
+  ingest still decides from `tuser` within the cycle, so it breaks the
+  interface specification's rule that every output leaves a flop. Every
+  other output meets the rule. `make synth` of `gsk_top` would fail on the
+  same path and has not been run since the rule was added.
 - An abort closes the ring's part only of the occasions current when it
   starts. Closing jobs of later occasions that the abort withdrew must be
   posted again after re-enable, or the region waits for FORCE.
