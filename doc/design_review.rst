@@ -1606,3 +1606,58 @@ Three contradictions outside the change were fixed with it: the
 one-record rule against the fatal stop (Normal operation), the INFO and SEQ
 of JOB_WRITE_ERROR in Fatal stop against the log table, and ENABLE cleared
 "at the end of" a fatal stop in the register map.
+
+Review of the registered port outputs
+-------------------------------------
+
+The AXI4-Lite readies were decoded from the valids in the cycle of the take,
+so an input of ``gsk_top`` reached an output within a cycle. The
+specification now says that every output is driven by a flop or a constant
+through wiring only, and gives the rules of the registered readies (Ports).
+The change was written first and read, from the requirements and the
+specification only, by a reviewer who had no part in it, before its RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - PR1
+     - CCE 1 of the current occasion follows CCE 0 back to back, and a CCE
+       of a newer occasion follows CCE 1. The LLR stream text takes the
+       first beat of CCE 1 in the cycle it is offered and holds the newer
+       one, which a ``tready`` fixed at the edge before cannot both do.
+     - serious
+     - None in this change. The LLR stream text is rewritten with the
+       registered stream port, and the rule is not relaxed for
+       ``tready``, which ``make elab`` reports until then (known issues).
+     - ``make elab``, both builds
+   * - PR2
+     - In the cycle after ``rst_ni`` rises nothing waits and BVALID and
+       RVALID are low, so the ready rules called for high readies, while
+       the reset table kept them low up to the first edge.
+     - minor
+     - The rules hold from the first rising edge after ``rst_ni`` rises,
+       and every ready is low before it.
+     - host ``first_cycle_after_reset``, top
+       ``test_top_first_cycle_access``
+   * - PR3
+     - The fixed AXI fields (SIZE, BURST, LOCK) are constants, which the
+       rule as written forbade.
+     - minor
+     - Outputs may be driven by a flop or a constant.
+     - ``make elab``, both builds
+   * - PR4
+     - An AW is taken alone, ``rst_ni`` falls and rises, and a master that
+       was not reset offers the W. It would pair with the next write's
+       address, and every later write would be one behind.
+     - minor
+     - The master must be reset with the block, and a write with one of
+       its two handshakes done when ``rst_ni`` falls is lost without a
+       response.
+     - host ``write_half_lost_in_reset``
