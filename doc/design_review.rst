@@ -1681,3 +1681,58 @@ below.
      - minor
      - HOLD_CCE and HOLD_OCCASION added.
      - ingest ``hold_off_from_first_beat``
+
+Review of the registered port outputs
+-------------------------------------
+
+The AXI4-Lite readies were decoded from the valids in the cycle of the take,
+so an input of ``gsk_top`` reached an output within a cycle. The
+specification now says that every output is driven by a flop or a constant
+through wiring only, and gives the rules of the registered readies (Ports).
+The change was written first and read, from the requirements and the
+specification only, by a reviewer who had no part in it, before its RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - PR1
+     - CCE 1 of the current occasion follows CCE 0 back to back, and a CCE
+       of a newer occasion follows CCE 1. The LLR stream text takes the
+       first beat of CCE 1 in the cycle it is offered and holds the newer
+       one, which a ``tready`` fixed at the edge before cannot both do.
+     - serious
+     - The rule is kept for ``tready``. The registered stream port
+       (Review of the registered stream port) lands with this change and
+       rewrites the LLR stream text, so the two no longer conflict.
+     - ``make elab``, both builds
+   * - PR2
+     - In the cycle after ``rst_ni`` rises nothing waits and BVALID and
+       RVALID are low, so the ready rules called for high readies, while
+       the reset table kept them low up to the first edge.
+     - minor
+     - The rules hold from the first rising edge after ``rst_ni`` rises,
+       and every ready is low before it.
+     - host ``first_cycle_after_reset``, top
+       ``test_top_first_cycle_access``
+   * - PR3
+     - The fixed AXI fields (SIZE, BURST, LOCK) are constants, which the
+       rule as written forbade.
+     - minor
+     - Outputs may be driven by a flop or a constant.
+     - ``make elab``, both builds
+   * - PR4
+     - An AW is taken alone, ``rst_ni`` falls and rises, and a master that
+       was not reset offers the W. It would pair with the next write's
+       address, and every later write would be one behind.
+     - minor
+     - The master must be reset with the block, and a write with one of
+       its two handshakes done when ``rst_ni`` falls is lost without a
+       response.
+     - host ``write_half_lost_in_reset``
