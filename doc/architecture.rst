@@ -271,6 +271,10 @@ leave in dispatch order.
   reads the lowest 32. The prefix counts of the placement and of the input
   interleaver are taken one cycle ahead, from the group that is in place in
   the next cycle, which costs no cycle because that group is known early.
+  The data bits that a group takes from the payload or c' are registered,
+  and the parity-check bits are added when the group is written in the next
+  cycle. This keeps the shift of the source pointer and the parity-check
+  chain in separate cycles, and it delays the butterflies by one cycle.
 - The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
   cycle and writes the E output bits into one half of the output buffer.
   Without coded-bit interleaving it writes one 64-bit word a cycle. With it,
@@ -301,7 +305,7 @@ of 1,024 bits (512 in the small build).
    * - reliability walk (beside the read)
      - at most 64 plus 6
    * - placement and butterflies
-     - N/32 + n
+     - N/32 + n + 1
    * - rate matching without coded-bit interleaving
      - 2 + ceil(E/64)
    * - rate matching with coded-bit interleaving

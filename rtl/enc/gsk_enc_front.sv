@@ -253,11 +253,13 @@ module gsk_enc_front #(
   logic [PcClasses-1:0] pc_acc_q;
   logic [NMax-1:0] u_q;
   logic place_last;
+  logic place_step;
   logic mask_shift;
 
   // The masks also shift in the cycle of an abort. That is harmless, because the next job clears
   // them, and it keeps the ring-abort input off the path into the prefix count.
   assign mask_shift = (state_q == StPlace) && walk_done;
+  assign place_step = mask_shift && !aborting;
 
   gsk_enc_walk #(
       .Cfg(Cfg)
@@ -313,6 +315,7 @@ module gsk_enc_front #(
   logic [LaneW:0] next_count;
   logic [Lanes-1:0][LaneW:0] data_below_q;
   logic [LaneW:0] data_count_q;
+  logic [Lanes-1:0] data_bits;
   logic [Lanes-1:0] u_group;
   logic [PcClasses-1:0] pc_acc_end;
 
@@ -335,6 +338,31 @@ module gsk_enc_front #(
     data_count_q <= next_count;
   end
 
+  for (genvar j = 0; j < Lanes; j++) begin : g_data_bits
+    assign data_bits[j] = data_mask[j] && window[data_below_q[j][LaneW-1:0]];
+  end
+
+  // The data bits of a group are registered and its parity-check bits added in the next cycle,
+  // when the group is written. This keeps the source shift off the parity chain and costs one
+  // cycle per job, before the butterflies.
+  logic                   place_valid_q;
+  logic [PlaceGroupW-1:0] place_index_q;
+  logic [      Lanes-1:0] place_data_q;
+  logic [      Lanes-1:0] place_pc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) place_valid_q <= 1'b0;
+    else place_valid_q <= place_step;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (place_step) begin
+      place_index_q <= place_group_q;
+      place_data_q  <= data_bits;
+      place_pc_q    <= pc_bits;
+    end
+  end
+
   // Parity-check register of TS 38.212 section 5.3.1.2: u_n of a parity-check position is the
   // XOR of the bits placed since the last parity-check position of the same class n mod 5.
   // Class r of this group holds the positions j = r mod 5.
@@ -342,11 +370,11 @@ module gsk_enc_front #(
     logic [PcClasses-1:0] acc;
     acc = pc_acc_q;
     for (int unsigned j = 0; j < Lanes; j++) begin
-      if (pc_bits[j]) begin
+      if (place_pc_q[j]) begin
         u_group[j] = acc[j%PcClasses];
         acc[j%PcClasses] = 1'b0;
       end else begin
-        u_group[j] = data_mask[j] && window[data_below_q[j][LaneW-1:0]];
+        u_group[j] = place_data_q[j];
         acc[j%PcClasses] = acc[j%PcClasses] ^ u_group[j];
       end
     end
@@ -463,17 +491,18 @@ module gsk_enc_front #(
           end else if (walk_done) begin
             place_group_q <= place_group_q + 1'b1;
             ptr_q <= ptr_q + PtrW'(data_count_q);
-            pc_acc_q <= {pc_acc_end[1:0], pc_acc_end[4:2]};
             stage_q <= '0;
             if (place_last) state_q <= StPolar;
           end
         end
         StPolar: begin
-          stage_q <= stage_q + 1'b1;
+          // The last group is written in the first cycle here, so the butterflies start a
+          // cycle later.
+          if (!place_valid_q) stage_q <= stage_q + 1'b1;
           if (aborting) begin
             status_q <= gsk_host_pkg::ErrJobAborted;
             state_q  <= StHand;
-          end else if (stage_q == job_q.n_log2 - 1'b1) begin
+          end else if (!place_valid_q && stage_q == job_q.n_log2 - 1'b1) begin
             state_q <= StHand;
           end
         end
@@ -481,6 +510,7 @@ module gsk_enc_front #(
           if (out_ready_i) state_q <= StIdle;
         end
       endcase
+      if (place_valid_q) pc_acc_q <= {pc_acc_end[1:0], pc_acc_end[4:2]};
     end
   end
 
@@ -488,7 +518,7 @@ module gsk_enc_front #(
   always_ff @(posedge clk_i) begin
     if (state_q == StCrc) cprime_q <= '0;
     else if (state_q == StIlv) cprime_q <= cprime_q | (IlvLen'(ilv_packed) << ilv_fill_q);
-    if (state_q == StPlace && walk_done) u_q[place_group_q*Lanes+:Lanes] <= u_group;
+    if (place_valid_q) u_q[place_index_q*Lanes+:Lanes] <= u_group;
     else if (state_q == StPolar) u_q <= x_next;
   end
 
