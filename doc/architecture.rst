@@ -931,13 +931,24 @@ Scheduler timing
 The scheduler is laid out part by part (``gsk_sched_jobs``,
 ``gsk_sched_cands`` and ``gsk_sched_dispatch``), and each part gives a third of
 the period to every port. A path that leaves one part and enters another in
-the same cycle must therefore stay short. We keep the choice of a task inside
-the job cursors, and none of the measures below moves a cycle at the
-scheduler's ports.
+the same cycle must therefore stay short, and no path may run from one part
+through a second into a third. We keep the choice of a task inside the job
+cursors.
 
 - The job cursors register the candidate-table allocation. The table reads
   the registered entry as if it had been written at the last edge, so every
-  reader sees the same state as with a direct write.
+  reader inside the table sees the same state as with a direct write.
+- The table's valid, stop, job-busy and job-open outputs come from flops.
+  The cursors read the entry that they allocated in the last cycle from
+  their own allocation register, for its stop and for its job's open flag.
+  The job-open flags are formed from the table's next state and lose no
+  cycle.
+- The job-busy flags follow the table one cycle late. A job that allocates
+  holds its own open entry until the flags show the allocation, so the lag
+  only delays the job's resolution.
+- The cursors register the close mask, because the stop that they compare
+  comes from the table. An entry therefore closes one cycle after its cursor
+  moves on or its job is flushed.
 - The cursors pick the free table entry themselves, from the table's valid
   bits and their own pending allocation.
 - A killed job's entry is treated as exhausted from the job's own kill flag,
@@ -947,8 +958,37 @@ scheduler's ports.
   counter moves by at most one a cycle, so in the cycle of a step the second
   pair is used. A larger jump, which only a testbench can make, is followed
   one cycle late.
+- Task selection and the CCE check read the first pair alone, and no task is
+  selected in a cycle in which a counter steps. A check picked against a
+  stale flag has no effect, because a check only ends for a job whose
+  occasion is still current.
 - The CCE check forms the slot index of every job beside its pick, and the
   pick only selects one.
+
+The occasion counters still reach ``release_o`` and ``region_clear_o`` of
+``gsk_sched_jobs`` through one compare per region in the same cycle.
+
+These registers move the following events at the scheduler's ports. No
+order between events changes.
+
+.. list-table:: Added cycles at the scheduler's ports
+   :header-rows: 1
+
+   * - event
+     - added cycles
+   * - candidate record, when closing the entry is the last thing it waits
+       for (a flushed job, or a detection that ends the candidate after its
+       other tasks)
+     - 1
+   * - job completion, in the same cases
+     - 1
+   * - region release after the last resolved job of the occasion
+     - 1, or 2 if that job's entry closed last
+   * - task chosen in the cycle of a counter step
+     - 1
+   * - first task of a job whose occasion has just become current, when its
+       CCEs are already valid
+     - 1
 
 Occasion release
 ~~~~~~~~~~~~~~~~

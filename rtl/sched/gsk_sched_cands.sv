@@ -90,6 +90,7 @@ module gsk_sched_cands
   logic      [ NumOpen-1:0] res_hit;
   logic      [ NumOpen-1:0] complete;
   logic      [ NumOpen-1:0] drop_free;
+  logic      [ NumOpen-1:0] valid_next;
   logic                     out_found;
   logic      [   OpenW-1:0] out_index;
   logic                     out_valid_q;
@@ -101,7 +102,7 @@ module gsk_sched_cands
     assign res_hit[i] = res_valid_i && (res_i.open == OpenW'(i));
     assign complete[i] = valid_view[i] && closed_view[i] && !ref_i[i] && !res_hit[i];
     assign drop_free[i] = complete[i] && job_drop_i[job_view[i]];
-    assign stop_o[i] = stop_view[i];
+    assign stop_o[i] = stop_q[i];
   end
 
   always_comb begin
@@ -116,6 +117,11 @@ module gsk_sched_cands
   end
 
   assign out_load = out_found && (!out_valid_q || cand_rec_ready_i);
+
+  for (genvar i = 0; i < NumOpen; i++) begin : gen_valid_next
+    assign valid_next[i] = valid_view[i] && !drop_free[i] &&
+        !(out_load && (out_index == OpenW'(i)));
+  end
 
   // RECORD VIEW
   // An allocation leaves the wide record alone and marks the entry fresh, because the
@@ -168,7 +174,7 @@ module gsk_sched_cands
         fresh_q[i]        <= 1'b0;
         alloc_status_q[i] <= CandOk;
       end else begin
-        valid_q[i]        <= valid_view[i];
+        valid_q[i]        <= valid_next[i];
         closed_q[i]       <= closed_view[i] || close_mask_i[i];
         has_rec_q[i]      <= has_rec_view[i];
         killed_q[i]       <= killed_view[i];
@@ -183,7 +189,6 @@ module gsk_sched_cands
           fresh_q[i]   <= 1'b0;
         end
         if ((take_detect || take_error) && (res_stop < stop_view[i])) stop_q[i] <= res_stop;
-        if (drop_free[i] || (out_load && (out_index == OpenW'(i)))) valid_q[i] <= 1'b0;
       end
     end
 
@@ -241,17 +246,45 @@ module gsk_sched_cands
   assign cand_rec_o = out_q;
 
   // JOB STATE
+  // Both job flags leave from flops, so no path runs through the table between the cursors
+  // and dispatch. The open flags are formed from the next state and lose no cycle, but they
+  // miss an allocation still on its way in, which the cursors add themselves. The busy flags
+  // follow one cycle late. That only delays a job's resolution, because a job that allocates
+  // holds its own open entry until the flags show it.
+  logic                   out_valid_next;
+  logic [   JobSlotW-1:0] out_job_next;
+  logic [NumJobSlots-1:0] job_busy;
+  logic [NumJobSlots-1:0] job_open_next;
+  logic [NumJobSlots-1:0] job_busy_q;
+  logic [NumJobSlots-1:0] job_open_q;
+
+  assign out_valid_next = out_load || (out_valid_q && !cand_rec_ready_i);
+  assign out_job_next   = out_load ? job_view[out_index] : out_job_q;
+
   always_comb begin
-    job_busy_o = '0;
-    job_open_o = '0;
+    job_busy = '0;
+    job_open_next = '0;
     for (int unsigned i = 0; i < NumOpen; i++) begin
       if (valid_view[i]) begin
-        job_open_o[job_view[i]] = 1'b1;
-        if (!closed_view[i] || ref_i[i] || res_hit[i]) job_busy_o[job_view[i]] = 1'b1;
+        if (!closed_view[i] || ref_i[i] || res_hit[i]) job_busy[job_view[i]] = 1'b1;
       end
+      if (valid_next[i]) job_open_next[job_view[i]] = 1'b1;
     end
-    if (out_valid_q) job_open_o[out_job_q] = 1'b1;
+    if (out_valid_next) job_open_next[out_job_next] = 1'b1;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_busy_q <= '0;
+      job_open_q <= '0;
+    end else begin
+      job_busy_q <= job_busy;
+      job_open_q <= job_open_next;
+    end
+  end
+
+  assign job_busy_o = job_busy_q;
+  assign job_open_o = job_open_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

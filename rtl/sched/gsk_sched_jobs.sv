@@ -100,6 +100,7 @@ module gsk_sched_jobs
   logic             [NumJobSlots-1:0] occ_current;
   logic             [NumJobSlots-1:0] occ_older;
   logic             [NumJobSlots-1:0] occ_newer;
+  logic                               occ_step_any;
   logic             [NumJobSlots-1:0] cursor_end;
   logic             [NumJobSlots-1:0] advance;
   logic             [NumJobSlots-1:0] resolved;
@@ -111,12 +112,18 @@ module gsk_sched_jobs
   logic             [NumJobSlots-1:0] withdraw_event;
   logic             [ NumRegions-1:0] occ_changed;
   gsk_cand_t                          cursor_cand        [NumJobSlots];  // candidate at the cursor
+  logic             [      StopW-1:0] cursor_stop        [NumJobSlots];
+  logic             [      StopW-1:0] stop_view          [    NumOpen];
+  logic             [NumJobSlots-1:0] job_open;
   logic             [         AW-1:0] cursor_a           [NumJobSlots];
   logic             [NumJobSlots-1:0] cursor_nmax_high;
 
   // The occasion flags are registered against the counters of the last cycle. A counter
   // moves by at most one a cycle, so in the cycle of a step the flags taken for the next
-  // occasion stand in. This keeps the counter compare off the task and check selection.
+  // occasion stand in. Task and check selection read the registered flags alone and choose
+  // no task in a step cycle, which keeps the counter compare off their paths.
+  assign occ_step_any = |occ_changed;
+
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_state
     logic occ_step;
     assign occ_step = occ_changed[job_q[j].region];
@@ -127,16 +134,17 @@ module gsk_sched_jobs
     assign cursor_cand[j] = job_q[j].cands[cand_q[j][CandW-1:0]];
     assign cursor_a[j] = job_q[j].sizes[size_q[j][SizeW-1:0]];
     assign cursor_nmax_high[j] = job_q[j].n_max_log2_ten;
+    assign cursor_stop[j] = stop_view[open_q[j]];
     // The open entry belongs to this job, so the job's own kill flag stands for the zero stop
     // of a killed job.
     assign advance[j] = valid_q[j] && open_valid_q[j] &&
-        (kill_q[j] || (size_q[j] >= open_stop_i[open_q[j]]));
+        (kill_q[j] || (size_q[j] >= cursor_stop[j]));
     // A closing job resolves only in its own occasion, so one with no candidate closes
     // nothing early. A dropped job never waits, so an abort always drains.
     assign resolved[j] = valid_q[j] && cursor_end[j] && !open_valid_q[j] && !job_busy_i[j] &&
         !(job_q[j].last_of_occasion && occ_newer[j] && !drop_q[j]);
-    assign done_ready[j] = resolved[j] && !job_open_i[j];
-    assign eligible[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_current[j] &&
+    assign done_ready[j] = resolved[j] && !job_open[j];
+    assign eligible[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_current_q[j] &&
         cand_ok_q[j] && !advance[j] && (open_valid_q[j] || free_valid) &&
         !region_overlap_i[job_q[j].region];
     assign walking[j] = valid_q[j] && kill_q[j] && walk_q[j] && !cursor_end[j] && !open_valid_q[j];
@@ -157,6 +165,18 @@ module gsk_sched_jobs
     assign intake_local[r] = valid_q[JobsPerRing*r];
     assign occ_diff = job_i[r].occasion - occasion_i[job_i[r].region];
     assign intake_stale[r] = occ_diff[OccW-1];
+  end
+
+  // OWN ALLOCATION
+  // The table shows its entries from flops, so the allocation of the last cycle, still on its
+  // way in, is read here from the cursors' own register.
+  for (genvar i = 0; i < NumOpen; i++) begin : gen_stop_view
+    assign stop_view[i] = (alloc_valid_q && (alloc_q.index == OpenW'(i))) ? alloc_q.stop :
+        open_stop_i[i];
+  end
+
+  for (genvar j = 0; j < NumJobSlots; j++) begin : gen_job_open
+    assign job_open[j] = job_open_i[j] || (alloc_valid_q && (alloc_q.job == JobSlotW'(j)));
   end
 
   // FREE TABLE ENTRY
@@ -190,7 +210,7 @@ module gsk_sched_jobs
   logic [NumJobSlots-1:0] sel_block;
 
   for (genvar j = 0; j < NumJobSlots; j++) begin : gen_sel_block
-    assign sel_block[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_current[j] &&
+    assign sel_block[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_current_q[j] &&
         (!check_done_q[j] || advance[j]);
   end
 
@@ -227,7 +247,8 @@ module gsk_sched_jobs
   // while a more urgent job arrives.
   logic [EntryIdxW:0] pipeline_tasks;
   assign pipeline_tasks = (EntryIdxW + 1)'(sel_valid_q) + (EntryIdxW + 1)'(issue_valid_q);
-  assign sel_fire = sel_found && (!sel_valid_q || sel_advance) && (room_i > pipeline_tasks);
+  assign sel_fire = sel_found && !occ_step_any && (!sel_valid_q || sel_advance) &&
+      (room_i > pipeline_tasks);
   assign sel_alloc = sel_fire && !open_valid_q[sel_job];
   assign walk_fire = walk_found && free_valid && !sel_alloc;
 
@@ -265,12 +286,26 @@ module gsk_sched_jobs
   assign alloc_valid_o = alloc_valid_q;
   assign alloc_o = alloc_q;
 
+  // The close leaves from a flop, because the stop it compares against comes from the table.
+  logic [NumOpen-1:0] close_mask;
+  logic [NumOpen-1:0] close_mask_q;
+
   always_comb begin
-    close_mask_o = '0;
+    close_mask = '0;
     for (int unsigned j = 0; j < NumJobSlots; j++) begin
-      if ((advance[j] || abort_event[j]) && open_valid_q[j]) close_mask_o[open_q[j]] = 1'b1;
+      if ((advance[j] || abort_event[j]) && open_valid_q[j]) close_mask[open_q[j]] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_mask_q <= '0;
+    end else begin
+      close_mask_q <= close_mask;
+    end
+  end
+
+  assign close_mask_o = close_mask_q;
 
   // CCE VALID CHECK
   // A job whose current candidate was never checked goes first, in ring priority, so an
@@ -301,7 +336,7 @@ module gsk_sched_jobs
         SlotW'(cursor_cand[j].start_cce);
     assign check_al[j] = cursor_cand[j].al_log2;
     assign check_want[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && !cand_ok_q[j] &&
-        occ_current[j] &&
+        occ_current_q[j] &&
         !(check_valid_q && (check_job_q == JobSlotW'(j)));
     assign check_fresh[j] = check_want[j] && !check_done_q[j];
   end
