@@ -966,7 +966,10 @@ cursors.
   pick only selects one.
 
 The occasion counters still reach ``release_o`` and ``region_clear_o`` of
-``gsk_sched_jobs`` through one compare per region in the same cycle.
+``gsk_sched_jobs`` in the same cycle, through one 8-bit compare per region
+and a gate. Registering them would move every release by a cycle, and with
+it the window in which a FORCE drops a release, so they are kept that short
+instead.
 
 These registers move the following events at the scheduler's ports. No
 order between events changes.
@@ -976,14 +979,14 @@ order between events changes.
 
    * - event
      - added cycles
-   * - candidate record, when closing the entry is the last thing it waits
-       for (a flushed job, or a detection that ends the candidate after its
-       other tasks)
+   * - candidate record, when the entry's close is the last thing it waits
+       for (a detection that ends the candidate after its other tasks)
      - 1
-   * - job completion, in the same cases
+   * - job completion, when its last entry closes last (as above, or a
+       flushed job)
      - 1
-   * - region release after the last resolved job of the occasion
-     - 1, or 2 if that job's entry closed last
+   * - region release after the last job of the occasion resolves
+     - 1, or 2 when that job's last entry closes last
    * - task chosen in the cycle of a counter step
      - 1
    * - first task of a job whose occasion has just become current, when its
