@@ -971,8 +971,12 @@ and a gate. Registering them would move every release by a cycle, and with
 it the window in which a FORCE drops a release, so they are kept that short
 instead.
 
-These registers move the following events at the scheduler's ports. No
-order between events changes.
+These registers move the following events at the scheduler's ports. The
+orders that the interface specification guarantees still hold. Between
+rings, where it leaves the order free, two job completions can trade places.
+Along a chain of dependent events the shifts add up. In the scheduler's
+random-traffic unit test (ten jobs over about 4,500 cycles) the last release
+comes 7 cycles later than without the registers.
 
 .. list-table:: Added cycles at the scheduler's ports
    :header-rows: 1
