@@ -271,6 +271,10 @@ leave in dispatch order.
   reads the lowest 32. The prefix counts of the placement and of the input
   interleaver are taken one cycle ahead, from the group that is in place in
   the next cycle, which costs no cycle because that group is known early.
+  The data bits that a group takes from the payload or c' are registered,
+  and the parity-check bits are added when the group is written in the next
+  cycle. This keeps the shift of the source pointer and the parity-check
+  chain in separate cycles, and it delays the butterflies by one cycle.
 - The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
   cycle and writes the E output bits into one half of the output buffer.
   Without coded-bit interleaving it writes one 64-bit word a cycle. With it,
@@ -301,7 +305,7 @@ of 1,024 bits (512 in the small build).
    * - reliability walk (beside the read)
      - at most 64 plus 6
    * - placement and butterflies
-     - N/32 + n
+     - N/32 + n + 1
    * - rate matching without coded-bit interleaving
      - 2 + ceil(E/64)
    * - rate matching with coded-bit interleaving
@@ -928,13 +932,24 @@ Scheduler timing
 The scheduler is laid out part by part (``gsk_sched_jobs``,
 ``gsk_sched_cands`` and ``gsk_sched_dispatch``), and each part gives a third of
 the period to every port. A path that leaves one part and enters another in
-the same cycle must therefore stay short. We keep the choice of a task inside
-the job cursors, and none of the measures below moves a cycle at the
-scheduler's ports.
+the same cycle must therefore stay short, and no path may run from one part
+through a second into a third. We keep the choice of a task inside the job
+cursors.
 
 - The job cursors register the candidate-table allocation. The table reads
   the registered entry as if it had been written at the last edge, so every
-  reader sees the same state as with a direct write.
+  reader inside the table sees the same state as with a direct write.
+- The table's valid, stop, job-busy and job-open outputs come from flops.
+  The cursors read the entry that they allocated in the last cycle from
+  their own allocation register, for its stop and for its job's open flag.
+  The job-open flags are formed from the table's next state and lose no
+  cycle.
+- The job-busy flags follow the table one cycle late. A job that allocates
+  holds its own open entry until the flags show the allocation, so the lag
+  only delays the job's resolution.
+- The cursors register the close mask, because the stop that they compare
+  comes from the table. An entry therefore closes one cycle after its cursor
+  moves on or its job is flushed.
 - The cursors pick the free table entry themselves, from the table's valid
   bits and their own pending allocation.
 - A killed job's entry is treated as exhausted from the job's own kill flag,
@@ -944,8 +959,44 @@ scheduler's ports.
   counter moves by at most one a cycle, so in the cycle of a step the second
   pair is used. A larger jump, which only a testbench can make, is followed
   one cycle late.
+- Task selection and the CCE check read the first pair alone, and no task is
+  selected in a cycle in which a counter steps. A check picked against a
+  stale flag has no effect, because a check only ends for a job whose
+  occasion is still current.
 - The CCE check forms the slot index of every job beside its pick, and the
   pick only selects one.
+
+The occasion counters still reach ``release_o`` and ``region_clear_o`` of
+``gsk_sched_jobs`` in the same cycle, through one 8-bit compare per region
+and a gate. Registering them would move every release by a cycle, and with
+it the window in which a FORCE drops a release, so they are kept that short
+instead.
+
+These registers move the following events at the scheduler's ports. The
+orders that the interface specification guarantees still hold. Between
+rings, where it leaves the order free, two job completions can trade places.
+Along a chain of dependent events the shifts add up. In the scheduler's
+random-traffic unit test (ten jobs over about 4,500 cycles) the last release
+comes 7 cycles later than without the registers.
+
+.. list-table:: Added cycles at the scheduler's ports
+   :header-rows: 1
+
+   * - event
+     - added cycles
+   * - candidate record, when the entry's close is the last thing it waits
+       for (a detection that ends the candidate after its other tasks)
+     - 1
+   * - job completion, when its last entry closes last (as above, or a
+       flushed job)
+     - 1
+   * - region release after the last job of the occasion resolves
+     - 1, or 2 when that job's last entry closes last
+   * - task chosen in the cycle of a counter step
+     - 1
+   * - first task of a job whose occasion has just become current, when its
+       CCEs are already valid
+     - 1
 
 Occasion release
 ~~~~~~~~~~~~~~~~
