@@ -83,8 +83,6 @@ module gsk_host_fetch #(
   localparam int unsigned TableBeatW = 5;
   localparam int unsigned DescBeats = EntryBeats;
   localparam int unsigned NMaxUplink = 10;
-  localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen;
-  localparam int unsigned CceLlrs = gsk_pkg::LlrPerCce;
   localparam int unsigned MaxAlLog2 = 4;
 
   typedef enum logic [3:0] {
@@ -214,64 +212,38 @@ module gsk_host_fetch #(
   assign chosen_ring = !eligible[RingUrgent];
 
   // TABLE ENTRY CHECKS
-  logic [CceW-1:0] region_cces;
-  logic [EntriesPerBeat-1:0] entry_in_job;
-  logic [EntriesPerBeat-1:0] entry_bad_agg;
-  logic [EntriesPerBeat-1:0] entry_bad_range;
-  logic [EntriesPerBeat-1:0] entry_bad_align;
-  logic [EntriesPerBeat-1:0] entry_bad_ke;
+  logic [EntriesPerBeat-1:0]                entry_in_job;
   logic [EntriesPerBeat-1:0][MaxAlLog2-1:0] entry_al_log2;
-  logic [EntriesPerBeat-1:0][CceW-1:0] entry_start;
-  logic [EntriesPerBeat-1:0][CandW-1:0] entry_index;
+  logic [EntriesPerBeat-1:0][     CceW-1:0] entry_start;
+  logic [EntriesPerBeat-1:0][    CandW-1:0] entry_index;
+  logic                                     beat_agg_hit;
+  logic [         CandW-1:0]                beat_agg_first;
+  logic                                     beat_range_hit;
+  logic [         CandW-1:0]                beat_range_first;
+  logic                                     beat_align_hit;
+  logic [         CandW-1:0]                beat_align_first;
+  logic                                     beat_ke_hit;
+  logic [         CandW-1:0]                beat_ke_first;
 
-  assign region_cces = region_cfg_i[region].cce_count;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < EntriesPerBeat; slot++) begin
-      logic [7:0] level;
-      level = rd_data_i.data[WordW*slot+8+:8];
-      entry_start[slot] = rd_data_i.data[WordW*slot+:8];
-      entry_index[slot] = CandW'(beat_q) * CandW'(EntriesPerBeat) + CandW'(slot);
-      entry_in_job[slot] = ((CandW + 1)'(beat_q) * (CandW + 1)'(EntriesPerBeat) + (CandW + 1)'(slot))
-          < (CandW + 1)'(cand_count);
-      entry_al_log2[slot] = MaxAlLog2'(level_code(level).log2);
-      entry_bad_agg[slot] = !level_code(level).legal;
-      entry_bad_range[slot] = !entry_bad_agg[slot]
-          && ((9'(entry_start[slot]) + 9'(level)) > 9'(region_cces));
-      entry_bad_align[slot] = !entry_bad_agg[slot] && ((entry_start[slot] & (level - 8'd1)) != '0);
-      entry_bad_ke[slot] = !entry_bad_agg[slot] &&
-          ((13'(max_a_q) + 13'(DciCrcLen)) > (13'(CceLlrs) << entry_al_log2[slot]));
-    end
-  end
-
-  // FIRST FAILING SLOT OF A BEAT
-  typedef struct packed {
-    logic             hit;
-    logic [CandW-1:0] index;
-  } first_t;
-
-  function automatic first_t first_slot(input logic [EntriesPerBeat-1:0] bad,
-                                        input logic [EntriesPerBeat-1:0][CandW-1:0] index);
-    first_t result;
-    result = '0;
-    for (int slot = EntriesPerBeat - 1; slot >= 0; slot--) begin
-      if (bad[slot]) begin
-        result.hit   = 1'b1;
-        result.index = index[slot];
-      end
-    end
-    return result;
-  endfunction
-
-  first_t beat_agg;
-  first_t beat_range;
-  first_t beat_align;
-  first_t beat_ke;
-
-  assign beat_agg   = first_slot(entry_bad_agg & entry_in_job, entry_index);
-  assign beat_range = first_slot(entry_bad_range & entry_in_job, entry_index);
-  assign beat_align = first_slot(entry_bad_align & entry_in_job, entry_index);
-  assign beat_ke    = first_slot(entry_bad_ke & entry_in_job, entry_index);
+  gsk_host_table u_table (
+      .data_i       (rd_data_i.data),
+      .beat_i       (beat_q),
+      .cand_count_i (cand_count),
+      .region_cces_i(region_cfg_i[region].cce_count),
+      .max_a_i      (max_a_q),
+      .in_job_o     (entry_in_job),
+      .index_o      (entry_index),
+      .start_o      (entry_start),
+      .al_log2_o    (entry_al_log2),
+      .agg_hit_o    (beat_agg_hit),
+      .agg_first_o  (beat_agg_first),
+      .range_hit_o  (beat_range_hit),
+      .range_first_o(beat_range_first),
+      .align_hit_o  (beat_align_hit),
+      .align_first_o(beat_align_first),
+      .ke_hit_o     (beat_ke_hit),
+      .ke_first_o   (beat_ke_first)
+  );
 
   // SEQUENCE
   logic desc_last;
@@ -395,21 +367,21 @@ module gsk_host_fetch #(
           if (rd_data_valid_i) begin
             beat_q       <= beat_q + 1'b1;
             read_error_q <= read_error_q || rd_data_i.error;
-            if (beat_agg.hit && !flags_q[FlagAggLevel]) begin
+            if (beat_agg_hit && !flags_q[FlagAggLevel]) begin
               flags_q[FlagAggLevel] <= 1'b1;
-              first_agg_q <= beat_agg.index;
+              first_agg_q <= beat_agg_first;
             end
-            if (beat_range.hit && !flags_q[FlagCceRange]) begin
+            if (beat_range_hit && !flags_q[FlagCceRange]) begin
               flags_q[FlagCceRange] <= 1'b1;
-              first_range_q <= beat_range.index;
+              first_range_q <= beat_range_first;
             end
-            if (beat_align.hit && !flags_q[FlagCceAlign]) begin
+            if (beat_align_hit && !flags_q[FlagCceAlign]) begin
               flags_q[FlagCceAlign] <= 1'b1;
-              first_align_q <= beat_align.index;
+              first_align_q <= beat_align_first;
             end
-            if (beat_ke.hit && !flags_q[FlagKE]) begin
+            if (beat_ke_hit && !flags_q[FlagKE]) begin
               flags_q[FlagKE] <= 1'b1;
-              first_ke_q <= beat_ke.index;
+              first_ke_q <= beat_ke_first;
             end
             if (table_last) state_q <= FFinal;
           end
