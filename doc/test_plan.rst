@@ -48,9 +48,10 @@ therefore writes ``clk_i`` low and ``rst_ni`` high at once, before that
 evaluation, and asserts ``rst_ni`` 100 ps later, so every flop on it sees a
 falling edge. A reset that is low from time 0 has no edge, and Verilator
 would leave its flops random until the first clock edge. The engine reset
-(``engine_rst_n``) is made inside the design and can start low, so the bench
-also writes it high before the first evaluation, and it then falls at that
-evaluation or with ``rst_ni``. ``GSK_STATE_SEED``
+(``engine_rst_n``) is made inside the design and can start low in this way.
+The assertions of the engine's units are therefore disabled while their
+reset is low, and the RAM and register-array wrappers take the reset of the
+logic that drives them for their address assertions. ``GSK_STATE_SEED``
 replaces the Verilator seed of every run with the same stimulus, to repeat
 tests from other start states. A seed of 0 is not repeatable, because
 Verilator then takes part of the state from the system.

@@ -55,7 +55,7 @@ class TopTest(uvm_test):
 
     def build_phase(self):
         dut = cocotb.top
-        cocotb.start_soon(power_on_reset(dut, derived_resets=("engine_rst_n",)))
+        cocotb.start_soon(power_on_reset(dut))
         start_clock(dut)
         self.build = get_build(os.environ.get("GSK_BUILD", "large"))
         self.bench = TopBench(dut, self.build)

@@ -5,6 +5,7 @@ module gsk_ram_1r1w #(
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,   // disables the assertions only
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [Width-1:0] wdata_i,
@@ -173,10 +174,10 @@ module gsk_ram_1r1w #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   write_address_in_range_a :
-  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Words);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> 32'(waddr_i) < Words);
 
   read_address_in_range_a :
-  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Words);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> 32'(raddr_i) < Words);
 `endif
 
 endmodule

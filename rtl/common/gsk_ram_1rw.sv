@@ -5,6 +5,7 @@ module gsk_ram_1rw #(
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,   // disables the assertions only
     input  logic             req_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -243,7 +244,7 @@ module gsk_ram_1rw #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   address_in_range_a :
-  assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Words);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> 32'(addr_i) < Words);
 `endif
 
 endmodule

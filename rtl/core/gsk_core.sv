@@ -180,6 +180,7 @@ module gsk_core #(
       .Width(RowLlrs * RecLlrW)
   ) u_chan_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (chan_wr_valid_i),
       .waddr_i({chan_wr_slot_i, chan_wr_row_i}),
       .wdata_i(chan_wr_data_i),
@@ -214,6 +215,7 @@ module gsk_core #(
       .Width(NodeW)
   ) u_node_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (plan_wr_valid_i && plan_wr_i.sel == PlanWrNode),
       .waddr_i({plan_wr_i.slot, plan_wr_i.addr}),
       .wdata_i(plan_wr_i.node),
@@ -230,6 +232,7 @@ module gsk_core #(
       .Width(InfoW)
   ) u_info_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (plan_wr_valid_i && plan_wr_i.sel == PlanWrInfo),
       .waddr_i(info_waddr),
       .wdata_i(plan_wr_i.info),

@@ -111,6 +111,7 @@ module gsk_psum #(
           .NumReads(1)
       ) u_bank (
           .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
           .we_i         (write_q && write_stage_q == StageW'(t) && bank_we[k]),
           .waddr_i      (1'b0),
           .wdata_i      (bank_wdata[k][Bits-1:0]),

@@ -108,6 +108,7 @@ module gsk_stage_mem #(
           .NumReads(Reads)
       ) u_bank (
           .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
           .we_i         (we),
           .waddr_i      (AddrW'(wr_word_i)),
           .wdata_i      (bank_wdata[k][Llrs-1:0]),

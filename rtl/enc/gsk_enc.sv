@@ -159,6 +159,7 @@ module gsk_enc #(
       .Width(WordW)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (engine_rst_ni),
       .we_i   (wr_en),
       .waddr_i(wr_addr),
       .wdata_i(wr_data),

@@ -259,6 +259,7 @@ module gsk_cand_mem #(
       .Width(BufWordW)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),

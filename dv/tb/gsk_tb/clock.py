@@ -38,23 +38,16 @@ async def reset(dut, cycles=5, reset_name="rst_ni", clock_name="clk_i"):
     await RisingEdge(clock)
 
 
-async def power_on_reset(dut, reset_name="rst_ni", clock_name="clk_i", derived_resets=()):
+async def power_on_reset(dut, reset_name="rst_ni", clock_name="clk_i"):
     """Clock low and reset high before the first evaluation, then a falling reset edge.
 
     Verilator starts the inputs from random values as well. A deposit would wait for the
     first evaluation, which could then take a clock edge from random state, so both inputs
     are written at once. Start this task from the build phase, which runs before that
     evaluation.
-
-    A reset made inside the design can start low with no edge, and Verilator would then keep
-    its flops random up to the first clock edge, where resetless assertions sample them.
-    Each net in derived_resets is written high as well, so that Verilator takes its first
-    value as high and sees it fall, either at the first evaluation or with the reset.
     """
     getattr(dut, clock_name).value = Immediate(0)
     rst = getattr(dut, reset_name)
     rst.value = Immediate(1)
-    for name in derived_resets:
-        getattr(dut, name).value = Immediate(1)
     await Timer(100, unit="ps")
     rst.value = 0
