@@ -15,7 +15,7 @@ module gsk_path_limit #(
     /* verilator lint_on SYNCASYNCNET */
     input  logic                              start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the limit fields, A and the list size are read here.
+    // Tag, slots, RNTIs and K of the task belong to the path controller and the core.
     input  gsk_pkg::gsk_task_t                start_task_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              cancel_i,
