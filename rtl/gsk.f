@@ -19,6 +19,7 @@ rtl/host/gsk_host_errlog.sv
 rtl/host/gsk_host_logmerge.sv
 rtl/host/gsk_host_srst.sv
 rtl/host/gsk_host_check.sv
+rtl/host/gsk_host_table.sv
 rtl/host/gsk_host_fetch.sv
 rtl/host/gsk_host_tracker.sv
 rtl/host/gsk_host.sv
@@ -55,6 +56,7 @@ rtl/core/gsk_crc_check.sv
 rtl/core/gsk_sorter.sv
 rtl/core/gsk_path_assign.sv
 rtl/core/gsk_path_select.sv
+rtl/core/gsk_path_limit.sv
 rtl/core/gsk_path_ctrl.sv
 rtl/core/gsk_bank_table.sv
 rtl/core/gsk_stage_mem.sv
