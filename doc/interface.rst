@@ -1867,7 +1867,8 @@ from that beat on. It is never held and writes no word of the buffer.
 
 A beat is at the head of the slice at the earliest in the cycle after its
 transfer. A first beat that is not held enters the ingest in the cycle in
-which it is at the head, whatever its tag and CCE index. CCEs that are
+which it is at the head, whatever its tag and CCE index, unless it waits for
+the buffer as below. CCEs that are
 not held are therefore taken at one beat a cycle, with regions, occasions
 and CCE indices in any order. ``tready`` is low while the slice is full,
 which happens while the beat at the head is held off or waits for the
