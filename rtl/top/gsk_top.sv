@@ -477,6 +477,8 @@ module gsk_top
   // INGEST LOG EVENTS
   // A CCE event and an uncorrectable read can meet in one cycle, and a host event takes the
   // log first, so each kind waits in its own queue. CCE events go first.
+  // The queues sit on the block reset and only their inputs are clamped, so an event taken
+  // before edge 1 of the engine soft reset is still logged, as it is counted.
   gsk_host_pkg::gsk_log_event_t cce_event;
   gsk_host_pkg::gsk_log_event_t ecc_event;
   gsk_host_pkg::gsk_log_event_t cce_event_head;
@@ -512,7 +514,7 @@ module gsk_top
       .Depth (2)
   ) u_cce_events (
       .clk_i      (clk_i),
-      .rst_ni     (engine_rst_n),
+      .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (cce_event_push),
       .in_ready_o (cce_event_room),
@@ -528,7 +530,7 @@ module gsk_top
       .Depth (4)
   ) u_ecc_events (
       .clk_i      (clk_i),
-      .rst_ni     (engine_rst_n),
+      .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (ecc_event_push),
       .in_ready_o (ecc_event_room),
@@ -540,7 +542,7 @@ module gsk_top
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign log_valid[LogIngest] = (cce_event_valid || ecc_event_valid) && !clamp;
+  assign log_valid[LogIngest] = cce_event_valid || ecc_event_valid;
   assign log_event[LogIngest] = cce_event_valid ? cce_event_head : ecc_event_head;
 
   // SCHEDULER
