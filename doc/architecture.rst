@@ -487,6 +487,11 @@ full write slice. The event outputs therefore skip the commit hold. A tlast
 on a first beat is always malformed, so ``stale_o`` looks only at a CCE past
 its first beat.
 
+The CCE and ECC events wait for the error log in two short queues in
+``gsk_top``. They sit on ``rst_ni`` with only their inputs clamped, so an
+event that the ingest gives in the cycle before edge 1 is logged during the
+engine soft reset, as it is counted.
+
 The ingest registers the reason why the head waits (STATUS.STREAM_HOLD) with
 the ``tuser`` of a held first beat. The register resets to RESET, which it
 also shows while the clamp is set or the fill runs, and the host reads it
