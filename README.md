@@ -251,15 +251,6 @@ listed with their best figures, which a release allows.
     detailed routing, +15.4 and +0.4 ps (953d164). The host has changed
     since;
   - `gsk_enc_front`, -8.9 ps between flops (467d1ef, one run).
-- The engine reset is made inside the block and can start low from a random
-  initial state, with no falling edge, and Verilator resets an asynchronous
-  flop only on an edge. The top-level bench therefore writes the internal net
-  `engine_rst_n` high before the first evaluation, beside `rst_ni`, so the
-  reset always falls before the first clock edge. Without this workaround
-  the address assertions of the RAM wrappers, which have no reset, failed at
-  the first edge from the start states 0, 10 and 18 of the large build
-  (`GSK_STATE_SEED`). Giving those assertions the engine reset would remove
-  it and has not been done.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be
