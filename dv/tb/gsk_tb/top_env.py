@@ -2,6 +2,7 @@ import random
 from dataclasses import dataclass, field
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamBus,
                            AxiStreamFrame, AxiStreamSink, AxiStreamSource)
@@ -499,6 +500,25 @@ def occasion_llrs(region, transmissions, rng, noise_es_n0=0.0):
         used |= cces
         bits = model.stimulus.dci_encode(payload, rnti, cand.e, n_max_log2)
         llrs8 = model.stimulus.quantize(model.stimulus.qpsk_awgn(bits, es_n0, rng))
+        model.stimulus.candidate_streams(region, cand.start_cce, cand.aggregation, llrs8, cce_llrs)
+    return cce_llrs
+
+
+def clean_llrs(region, transmissions):
+    """Per-CCE 8-bit stream LLRs without noise: 0 on every CCE, then each transmitted PDCCH
+    on its CCEs at a fixed magnitude (positive for bit 0).
+
+    transmissions: list of (Candidate, payload bits, rnti, magnitude, n_max_log2).
+    """
+    cce_llrs = {cce: np.zeros(LLR_PER_CCE, dtype=np.int64) for cce in range(region.cce_count)}
+    used = set()
+    for cand, payload, rnti, magnitude, n_max_log2 in transmissions:
+        cces = set(range(cand.start_cce, cand.start_cce + cand.aggregation))
+        if cces & used:
+            raise ValueError("transmitted PDCCHs overlap")
+        used |= cces
+        bits = np.asarray(model.stimulus.dci_encode(payload, rnti, cand.e, n_max_log2))
+        llrs8 = (1 - 2 * bits.astype(np.int64)) * int(magnitude)
         model.stimulus.candidate_streams(region, cand.start_cce, cand.aggregation, llrs8, cce_llrs)
     return cce_llrs
 
