@@ -1887,3 +1887,60 @@ specification counts a split read once, on one ID. The read
 limit was never approached in this traffic, because the descriptor reader
 and the encoder each wait for their own data, so 8 outstanding reads are
 not exercised here.
+
+RNTI neighbour tests
+--------------------
+
+A payload is reported only when its CRC checks after descrambling with a
+listed RNTI. The closest miss is a DCI scrambled with a one-bit neighbour
+b = a XOR (1 << k) of a listed RNTI a, because its CRC differs from a's in
+one scrambled CRC bit only. ``test_top_rnti.py`` sends such DCIs without
+noise, one candidate per neighbour, so that k runs from 0 to 15 in each test
+and every scrambled CRC bit is covered. No neighbour may itself be listed.
+Each test also sends one control per listed RNTI, a DCI of the same kind
+scrambled with that RNTI, so that the test fails if nothing is detected at
+all.
+
+Every neighbour must read DETECTED clear in the model and at the port,
+every control must be detected with its own payload and RNTI index, and
+every candidate record must equal the model's as a 64-byte image with
+CYCLES masked. The stream LLRs are ``(1 - 2 c) m`` for code bit c, with the
+magnitude m drawn per candidate from 3, 9, 20, 31 and 100 (100 saturates to
+31 on ingest), and 0 on CCEs that no candidate covers. Each AL8 codeword is
+also checked against py3gpp's chain before it is sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``test_top_rnti_neighbours_one``
+     - one listed RNTI drawn from the test's seed (0x645D), LIMIT_ENABLE 0,
+       A = 40, 16 neighbours at AL1, AL2 and AL4 and one AL4 control in a
+       64-CCE one-symbol region
+   * - ``test_top_rnti_neighbours_four``
+     - RNTIs 0x0000, 0xFFFF, 0x4A3C and 0x9153 with four neighbours each
+       (k = i, i + 4, i + 8 and i + 12 for RNTI i), the recommended word 3,
+       payload sizes 24 and 40 searched in that order with the DCI sent at
+       40, AL1 to AL8 candidates and one AL2 control per RNTI in a 60-CCE
+       interleaved two-symbol region (B = 6, R = 2)
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_rnti.py`` at 9ab86e1
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_rnti_neighbours_one``
+     - pass, 7,540 cycles, 6 s
+     - pass, 11,382 cycles, 5 s
+   * - ``test_top_rnti_neighbours_four``
+     - pass, 10,140 cycles, 10 s
+     - pass, 17,519 cycles, 7 s
+
+In every run no neighbour was detected and every control was. The
+neighbours stopped at the leaf of their differing CRC bit, which moves
+towards the end of the code as k falls, since RNTI bit 0 scrambles the last
+CRC bit. We checked once that the test can fail, by sending one neighbour
+with k = 3 scrambled by the listed RNTI itself, which both checks of that
+candidate reported.
