@@ -1944,3 +1944,129 @@ towards the end of the code as k falls, since RNTI bit 0 scrambles the last
 CRC bit. We checked once that the test can fail, by sending one neighbour
 with k = 3 scrambled by the listed RNTI itself, which both checks of that
 candidate reported.
+
+Registered LLR stream port tests
+--------------------------------
+
+The LLR stream port has a two-beat register slice, and the hold-off is
+decided on the first beat at the head of the slice (interface
+specification, LLR stream, Hold-off at the port). ``test_top_ingest.py``
+checks what this change shows at the ports and in STATUS, on both builds.
+The tests drive ``s_axis_llr`` beat by beat from a driver of their own,
+which offers each beat after a set number of idle cycles and holds it until
+it is taken, and they record ``tready`` in every cycle and the cycle of
+every AXI4-Lite handshake.
+
+We number a cycle by the rising edge that ends it, so a beat transferred in
+cycle t has its handshake on that edge. A STATUS read returns the state of
+the cycle before its AR handshake. The specification gives no read timing
+for REGION_OCCASION, BUFFER_INIT_BUSY or ENGINE_RESET_BUSY, so the tests
+take such a value as true in the cycle before the AR handshake and allow
+one cycle where that matters. A register write is taken at an edge between
+the cycle in which both its AW and W handshakes are done and the cycle
+before its B handshake, and the tests use whichever end is the weaker bound.
+No job runs while a test counts beats a cycle, because rate-recovery reads
+may delay the stream and scrub accesses may not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_ingest_hold_newer``, ``test_top_ingest_hold_valid_slot``
+     - occasion 0 of region 2 (or 3) at one beat a cycle, then occasion 1's
+       CCE 0 (or a copy of occasion 0's CCE 5), with the jobs posted only
+       once STATUS shows the hold. Every beat up to the held first beat is
+       taken in the cycle it is offered, and so is the second beat. ``tready``
+       is low from the cycle after the second beat to the cycle p before
+       it rises, the third beat is taken in p + 1, and p is not before the
+       last REGION_OCCASION read that returned the old counter. STATUS reads
+       NONE up to one cycle after the first beat, NEWER (or VALID_SLOT)
+       with the held beat's region, CCE and tag from two cycles after it to
+       p, and neither hold from p + 1 on. Records, counters and log against
+       the occasion model
+     - IP4, R6
+   * - ``test_top_ingest_hold_second_late``
+     - as above on region 1, with the held CCE's second beat offered five
+       idle cycles after its first. ``tready`` stays high until the second
+       beat is taken in the cycle it is offered
+     - IP4
+   * - ``test_top_stream_hold_status``
+     - occasion 0's jobs run while its last CCEs stream in, and the held
+       CCE of region 1 carries tag 2, two occasions ahead (occasion 1 has
+       no CCE and is closed by empty jobs). STATUS must read NEWER with
+       region 1, CCE 0 and tag 2 from four cycles after the first beat until
+       ``tready`` rises after the second release, and the third beat
+       follows at once
+     - IP7, IP8
+   * - ``test_top_ingest_malformed_first_beat``
+     - between occasion 0's CCEs at one beat a cycle, with newer tags, a
+       one-beat CCE, a first beat with tkeep 0x7FFF, CCE index 8 of an
+       8-CCE region and a CCE of a region with CCE_COUNT 0, and with an
+       older tag, a five-beat CCE and a CCE with a bad tkeep on beat 3. None
+       is held and all pass at one beat a cycle. A newer CCE with a bad
+       tkeep on beat 3 is held as NEWER and then counted malformed. The log
+       holds seven MALFORMED_CCE entries in stream order with their beat
+       counts, CNT_MALFORMED_CCE rises by 7 and CNT_STALE_CCE not at all
+     - IP3
+   * - ``test_top_ingest_region_write_full_rate``
+     - 24 CCEs of regions 0 and 2 in random CCE order, interleaved, at one
+       beat a cycle while region 1 is released with FORCE and moved from
+       BASE_SLOT 16 to 40. Every beat must be taken in the cycle it is
+       offered, during and after the write, and so must region 1's CCEs at
+       its new place in shuffled order. All three regions then decode as
+       the model says
+     - R4
+   * - ``test_top_ingest_region_write_held``
+     - occasion 1's CCE 0 of region 1 held behind occasion 0, then a write
+       of CCE_COUNT 0. ``tready`` stays low up to the write, the held beat
+       enters as malformed and the CCE is taken to its tlast, with one
+       MALFORMED_CCE entry and no stale count. After FORCE and the old
+       CCE_COUNT, occasion 1 decodes as the model says
+     -
+   * - ``test_top_ingest_engine_reset_held``, ``test_top_ingest_engine_reset_held_copy``
+     - ENGINE_RESET.START while a held CCE of region 1 (occasion 1's CCE 0,
+       or a copy of occasion 0's CCE 5) has both of its first beats in the
+       slice. ``tready`` is low from edge 1 through the last busy STATUS
+       read, every busy read gives STREAM_HOLD RESET, ``tready`` rises by
+       edge 0 + 25 + BUFFER_WORDS + 17, and the third beat is taken in the
+       first cycle with ``tready`` high. The CCE is then current and
+       written, or older and stale, and occasion 1 decodes as the model
+       says
+     -
+   * - ``test_top_engine_reset_mid_cce``
+     - ENGINE_RESET.START aimed at each cycle from two before to eight after
+       the first beat of one CCE at one beat a cycle with a current tag,
+       from one to eight after it with an older tag of difference 8, and
+       once with a held newer tag. The remainder must be taken without a
+       hold, and the counts and log must match one of the cases in which
+       the slice held 0, 1 or 2 of the beats taken before edge 1: the CCE
+       complete before the reset (nothing, or STALE_CCE for the older tag),
+       cut (one MALFORMED_CCE with its own beat count) or whole after it
+       (STALE_CCE, or nothing for the held tag). Edge 0 must have fallen at
+       every offset from 0 to 6 (current) and 1 to 6 (older) beats, and
+       occasion 2 then decodes as the model says
+     - IP1
+   * - ``test_top_ingest_rst_slice``
+     - ``rst_ni`` while a held CCE has both its first beats in the slice,
+       and again in mid-CCE at one beat a cycle, with the demapper reset
+       too. ``tready`` is low in reset and through the zero fill, every
+       STATUS read in the zero fill gives STREAM_HOLD RESET, the first read
+       after the reset returns the header's STATUS reset value 0x32, the
+       first beat of a CCE waiting from the release is taken in the first
+       cycle with ``tready`` high, by BUFFER_WORDS + 17 cycles, and the next
+       occasion decodes with no CCE counted malformed or stale
+     - IP1, IP5, IP6
+   * - ``test_top_scrub_writeback_meets_stream``
+     - SCRUB_INTERVAL 0. Each attempt restarts the scrub walk with the
+       engine soft reset, writes occasion A with a single-bit error in CCE
+       3's first word (word 24), releases it, streams region 1 at one beat
+       a cycle while scrubbing is turned on, leaves a gap of idle cycles and
+       streams occasion B, whose CCE 3 carries A's LLRs negated. The gaps
+       run around a calibrated count of the cycles that the scrubber takes
+       to reach word 24, and one of them must be the shortest to count the
+       correction, so that the scrub read falls at the end of the gap. B's
+       records must be the model's in every attempt and
+       CNT_ECC_CORRECTED must rise by at most 1
+     - IP2

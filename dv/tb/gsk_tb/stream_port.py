@@ -1,0 +1,166 @@
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+LLR_PER_BEAT = 16
+BEATS_PER_CCE = 7
+LAST_KEEP = 0x0FFF
+FULL_KEEP = 0xFFFF
+
+
+def stream_user(region, cce, tag):
+    return region | cce << 2 | (tag & 0xF) << 10
+
+
+def cce_beats(region, cce, tag, llrs, keep_fault=None, beats=BEATS_PER_CCE):
+    """Beats of one CCE as dicts (data, keep, user, last, idle).
+
+    keep_fault puts tkeep 0x7FFF on that beat (0-based). A beats count other than 7 cuts
+    the CCE short or repeats its first beats, with tlast on the final one.
+    """
+    values = [int(v) & 0xFF for v in llrs]
+    out = []
+    for index in range(beats):
+        chunk = values[(index % BEATS_PER_CCE) * LLR_PER_BEAT:][:LLR_PER_BEAT]
+        data = sum(value << (8 * lane) for lane, value in enumerate(chunk))
+        keep = LAST_KEEP if len(chunk) < LLR_PER_BEAT else FULL_KEEP
+        if index == keep_fault:
+            keep = 0x7FFF
+        out.append(dict(data=data, keep=keep, user=stream_user(region, cce, tag),
+                        last=int(index == beats - 1), idle=0))
+    return out
+
+
+# PORT TRACE
+class PortTrace:
+    """Cycle-by-cycle record of the LLR port and of the AXI4-Lite handshakes.
+
+    Cycles are numbered like TopBench.cycle: values seen in cycle c are those sampled after
+    falling edge c, so a handshake seen in cycle c completes at rising edge c.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.ready = {}  # cycle -> tready
+        self.valid = {}  # cycle -> tvalid
+        self.reset_low = set()
+        self.reads = []  # (cycle, address) of AR handshakes
+        self.writes = []  # (cycle, address) of AW handshakes
+        self.write_data = []  # cycles of W handshakes
+        self.responses = []  # cycles of B handshakes
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = self.bench.cycle
+            self.ready[cycle] = int(dut.s_axis_llr_tready.value)
+            self.valid[cycle] = int(dut.s_axis_llr_tvalid.value)
+            if not int(dut.rst_ni.value):
+                self.reset_low.add(cycle)
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.reads.append((cycle, int(dut.s_axil_araddr.value)))
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self.writes.append((cycle, int(dut.s_axil_awaddr.value)))
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                self.write_data.append(cycle)
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                self.responses.append(cycle)
+
+    def ready_cycles(self, first, last):
+        """tready of every cycle from first to last, both included."""
+        return [self.ready.get(cycle) for cycle in range(first, last + 1)]
+
+    def first_ready(self, after, value=1):
+        """First cycle after the given one with tready at value, None if not seen yet."""
+        return next((cycle for cycle in sorted(self.ready)
+                     if cycle > after and self.ready[cycle] == value), None)
+
+    async def read(self, name, **where):
+        """Register read; returns (cycle of its AR handshake, value)."""
+        bench = self.bench
+        address = bench.map.offset(name, **where)
+        start = len(self.reads)
+        value = await bench.regs.read(name, **where)
+        cycle = next(c for c, a in self.reads[start:] if a & 0xFFC == address)
+        return cycle, value
+
+    async def write(self, name, value, **where):
+        """Register write; returns (cycle in which both its AW and W handshakes are done,
+        cycle of its B handshake). The write is taken at an edge between the two."""
+        bench = self.bench
+        address = bench.map.offset(name, **where)
+        start_aw, start_w, start_b = len(self.writes), len(self.write_data), len(self.responses)
+        await bench.regs.write(name, value, **where)
+        aw = next(c for c, a in self.writes[start_aw:] if a & 0xFFC == address)
+        w = self.write_data[start_w]
+        return max(aw, w), self.responses[start_b]
+
+
+# CYCLE-EXACT BEATS
+class BeatDriver:
+    """Drives s_axis_llr beat by beat with a set number of idle cycles before each beat.
+
+    The bench's AxiStreamSource stops driving the port once its queue is empty, so this
+    driver may be used between its frames, never during them.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.busy = False
+        self.stopped = False
+
+    def _idle(self):
+        self.dut.s_axis_llr_tvalid.value = 0
+        self.dut.s_axis_llr_tlast.value = 0
+
+    def _offer(self, beat):
+        dut = self.dut
+        dut.s_axis_llr_tdata.value = beat["data"]
+        dut.s_axis_llr_tkeep.value = beat["keep"]
+        dut.s_axis_llr_tuser.value = beat["user"]
+        dut.s_axis_llr_tlast.value = beat["last"]
+        dut.s_axis_llr_tvalid.value = 1
+
+    def stop(self):
+        """Withdraws the offered beat at once and ends the current send (a demapper reset)."""
+        self.stopped = True
+        self._idle()
+
+    async def send(self, beats, limit=200_000):
+        """Offers each beat after its idle cycles and holds it until it is taken. Returns the
+        number of beats taken, which is short of the list when a beat waits longer than
+        limit cycles (it is then left offered) or when stop() is called."""
+        dut = self.dut
+        if self.busy or not self.bench.llr.idle():
+            raise RuntimeError("the LLR port is driven by another source")
+        self.busy = True
+        self.stopped = False
+        taken = 0
+        try:
+            await RisingEdge(dut.clk_i)
+            for beat in beats:
+                if beat.get("idle", 0):
+                    self._idle()
+                    for _ in range(beat["idle"]):
+                        await RisingEdge(dut.clk_i)
+                        if self.stopped:
+                            return taken
+                if self.stopped:
+                    return taken
+                self._offer(beat)
+                for _ in range(limit):
+                    await RisingEdge(dut.clk_i)
+                    if self.stopped:
+                        return taken
+                    if int(dut.s_axis_llr_tready.value) and int(dut.rst_ni.value):
+                        break
+                else:
+                    return taken
+                taken += 1
+            self._idle()
+            return taken
+        finally:
+            self.busy = False
