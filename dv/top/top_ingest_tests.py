@@ -692,7 +692,8 @@ class test_top_engine_reset_mid_cce(EngineResetTest):
             after = await self.stream_counts()
             counts = (after["malformed"] - before["malformed"], after["stale"] - before["stale"])
             if (counts, log) not in outcomes:
-                self.failures.append((f"{step}: {sent} beats before edge 1",
+                self.failures.append((f"{step}: {sent} beats before edge 1 (beats in cycles "
+                                      f"{cycles}, edge 0 from {edge0} to {latest})",
                                       f"one of {self.show(outcomes)}",
                                       (counts, [(hex(c), s, hex(i)) for c, s, i in log])))
             status = await self.status()
@@ -709,6 +710,9 @@ class test_top_engine_reset_mid_cce(EngineResetTest):
         self.figures.update(write_latency=latency,
                             offsets={kind: sorted(values) for kind, values in covered.items()})
 
+        # The held round left a valid slot, which FORCE clears
+        self.block.settle()
+        await self.force(0, self.block.regions[0].counter)
         self.block.settle()
         occasion = self.block.regions[0].counter
         self.transmit(setup, occasion, [Candidate(0, 4), Candidate(4, 2), Candidate(6, 2)])
@@ -783,26 +787,32 @@ class test_top_ingest_rst_slice(IngestTest):
                     return
             else:
                 await self.wait_beats(len(bench.llr_beats) + 17, STATUS_WAIT)
-            self.driver.stop()
-            await driven
-            await self.restart(label, setup.region)
+            await self.restart(label, setup.region, driven)
 
-    async def restart(self, label, region):
+    async def restart(self, label, region, driven):
+        """rst_ni for 8 cycles. The driver withdraws its beat one cycle into the reset, as a
+        demapper reset with the block would, since tvalid may not fall without a transfer
+        outside reset."""
         bench = self.bench
         dut = cocotb.top
         mark = bench.cycle
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 0
-        await ClockCycles(dut.clk_i, 8)
+        await FallingEdge(dut.clk_i)
+        self.driver.stop()
+        await driven
+        await ClockCycles(dut.clk_i, 7)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         bench.rings, bench.regions = {}, {}
         self.reset_model()
 
-        # A CCE offered from the release of rst_ni
+        # A CCE offered from the second cycle after the release of rst_ni, once the
+        # stream source has restarted
         self.transmit(RegionSetup(0, region), 0, [Candidate(0, 4), Candidate(4, 4)])
         fresh = self.items(0, 0)
         start = len(bench.llr_beats)
+        await RisingEdge(dut.clk_i)
         driven = self.drive(self.beats(fresh))
         first = await self.status()
         if first["word"] != STATUS_RESET_VALUE:

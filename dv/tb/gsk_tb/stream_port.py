@@ -155,8 +155,12 @@ class BeatDriver:
                     await RisingEdge(dut.clk_i)
                     if self.stopped:
                         return taken
-                    if int(dut.s_axis_llr_tready.value) and int(dut.rst_ni.value):
+                    if int(dut.s_axis_llr_tready.value) and int(dut.s_axis_llr_tvalid.value) \
+                            and int(dut.rst_ni.value):
                         break
+                    # The stream source writes tvalid low when it restarts after a reset,
+                    # so the beat is written again every cycle.
+                    self._offer(beat)
                 else:
                     return taken
                 taken += 1
