@@ -278,13 +278,13 @@ class HoldTest(IngestTest):
 
 @pyuvm.test()
 class test_top_ingest_hold_newer(HoldTest):
-    """Occasion 1's CCE 0 of region 2 right behind occasion 0's last CCE."""
+    """IP4. Occasion 1's CCE 0 of region 2 right behind occasion 0's last CCE."""
 
 
 @pyuvm.test()
 class test_top_ingest_hold_valid_slot(HoldTest):
-    """A copy of occasion 0's CCE 5 of region 3 right behind occasion 0's last CCE, held as
-    VALID_SLOT, then stale after the release."""
+    """IP4. A copy of occasion 0's CCE 5 of region 3 right behind occasion 0's last CCE,
+    held as VALID_SLOT, then stale after the release."""
 
     kind = "valid_slot"
     index = 3
@@ -292,8 +292,8 @@ class test_top_ingest_hold_valid_slot(HoldTest):
 
 @pyuvm.test()
 class test_top_ingest_hold_second_late(HoldTest):
-    """The held CCE's second beat is offered 5 idle cycles after its first, and tready must
-    stay high until it is taken."""
+    """IP4. The held CCE's second beat is offered 5 idle cycles after its first, and tready
+    must stay high until it is taken."""
 
     index = 1
     second_idle = 5
@@ -620,7 +620,7 @@ class test_top_ingest_engine_reset_held_copy(EngineResetHeldTest):
 
 @pyuvm.test()
 class test_top_engine_reset_mid_cce(EngineResetTest):
-    """IP1. ENGINE_RESET.START swept over the beats of one CCE of region 0 sent at one beat
+    """IP1 and IP6. ENGINE_RESET.START swept over the beats of one CCE of region 0 sent at one beat
     a cycle, with a current tag and with an older tag of difference 8, and once with a held
     newer tag. After each reset the CCE's remainder must be taken without a hold and
     counted once: as malformed with the tuser of its first remaining beat and its own beat
@@ -764,12 +764,12 @@ class test_top_engine_reset_mid_cce(EngineResetTest):
 # RST_NI WITH BEATS IN THE SLICE
 @pyuvm.test()
 class test_top_ingest_rst_slice(IngestTest):
-    """rst_ni while a held CCE of region 0 has its first two beats in the slice, and again
-    while a CCE streams at one beat a cycle. The demapper is reset with the block. tready
-    must be low in reset, during the zero fill and in its first clear cycle, the first read
-    of STATUS must give its reset value, a CCE waiting from the release must be taken in
-    the first cycle with tready high, and the next occasion must decode as the model says
-    with no CCE counted malformed or stale."""
+    """IP1, IP5 and IP6. rst_ni while a held CCE of region 0 has its first two beats in the
+    slice, and again while a CCE streams at one beat a cycle. The demapper is reset with
+    the block. tready must be low in reset and during the zero fill, the first read of
+    STATUS must give its reset value, a CCE waiting from the release must be taken in the
+    first cycle with tready high, and the next occasion must decode as the model says with
+    no CCE counted malformed or stale."""
 
     async def body(self):
         bench = self.bench
