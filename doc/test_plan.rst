@@ -1939,12 +1939,13 @@ also checked against py3gpp's chain before it is sent.
      - pass, 10,140 cycles, 10 s
      - pass, 17,519 cycles, 7 s
 
-In every run no neighbour was detected and every control was. The
-neighbours stopped at the leaf of their differing CRC bit, which moves
-towards the end of the code as k falls, since RNTI bit 0 scrambles the last
-CRC bit. We checked once that the test can fail, by sending one neighbour
-with k = 3 scrambled by the listed RNTI itself, which both checks of that
-candidate reported.
+We ran them again at f185b86, with the registered stream port merged, with
+the same results and cycle counts. In every run no neighbour was detected
+and every control was. The neighbours stopped at the leaf of their
+differing CRC bit, which moves towards the end of the code as k falls,
+since RNTI bit 0 scrambles the last CRC bit. We checked once that the test
+can fail, by sending one neighbour with k = 3 scrambled by the listed RNTI
+itself, which both checks of that candidate reported.
 
 Registered LLR stream port tests
 --------------------------------
@@ -2072,70 +2073,70 @@ may delay the stream and scrub accesses may not.
        CNT_ECC_CORRECTED must rise by at most 1
      - IP2
 
-.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_ingest.py`` at e9ea934 (simulated cycles, wall time)
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_ingest.py`` at f185b86 (simulated cycles, wall time)
    :header-rows: 1
 
    * - test
      - large
      - small
    * - ``test_top_ingest_hold_newer``
-     - pass, 4,300, 5 s
-     - pass, 4,526, 4 s
+     - pass, 4,300, 7 s
+     - pass, 4,526, 5 s
    * - ``test_top_ingest_hold_valid_slot``
-     - pass, 4,321, 6 s
-     - pass, 4,547, 4 s
+     - pass, 4,320, 8 s
+     - pass, 4,546, 5 s
    * - ``test_top_ingest_hold_second_late``
-     - pass, 4,306, 7 s
-     - pass, 4,532, 2 s
+     - pass, 4,306, 4 s
+     - pass, 4,532, 3 s
    * - ``test_top_stream_hold_status``
-     - pass, 4,249, 5 s
-     - pass, 4,475, 4 s
+     - pass, 4,248, 5 s
+     - pass, 4,474, 4 s
    * - ``test_top_ingest_malformed_first_beat``
-     - pass, 4,364, 7 s
+     - pass, 4,364, 6 s
      - pass, 4,346, 2 s
    * - ``test_top_ingest_region_write_full_rate``
-     - pass, 4,952, 7 s
-     - pass, 5,946, 5 s
+     - pass, 4,952, 9 s
+     - pass, 5,946, 3 s
    * - ``test_top_ingest_region_write_held``
-     - pass, 3,351, 5 s
-     - pass, 2,827, 3 s
+     - pass, 3,350, 4 s
+     - pass, 2,826, 1 s
    * - ``test_top_ingest_engine_reset_held``
-     - pass, 5,435, 6 s
-     - pass, 3,375, 3 s
+     - pass, 5,434, 5 s
+     - pass, 3,374, 2 s
    * - ``test_top_ingest_engine_reset_held_copy``
-     - pass, 5,444, 9 s
-     - pass, 3,384, 3 s
+     - pass, 5,444, 7 s
+     - pass, 3,384, 2 s
    * - ``test_top_engine_reset_mid_cce``
-     - fail, 46,283, 55 s
-     - fail, 15,038, 14 s
+     - pass, 46,292, 67 s
+     - pass, 15,048, 8 s
    * - ``test_top_ingest_rst_slice``
-     - pass, 8,547, 14 s
-     - pass, 5,963, 3 s
+     - pass, 8,546, 8 s
+     - pass, 5,962, 5 s
    * - ``test_top_scrub_writeback_meets_stream``
-     - pass, 73,904, 90 s
+     - pass, 73,904, 67 s
      - pass, 41,648, 33 s
 
-The held CCE's first beat entered the ingest about 990 cycles (large) and
-1,740 cycles (small) after its transfer, when occasion 0 was released.
-In ``test_top_stream_hold_status`` the second beat was taken two cycles
-after the first on both builds, because the previous CCE's last beat waited
-for the buffer, which is the case of IP7. STATUS read BUFFER in 1 to 4
-reads of the hold tests with jobs running. This is reported and not
-required, since no test forces a buffer wait at a known cycle. After the
-engine soft reset, ``tready`` rose 2,071 cycles after edge 0 on the large
-build and 535 on the small build, and the held CCE's third beat was taken
-in that cycle. Edge 0 of the sweep fell at every offset from -1 to 8
-cycles after the first beat with the current tag, and from 1 to 8 with the
-older tag, on both builds. The scrubber took 78 cycles from SCRUB_ENABLE to
-the correction of word 24 with the stream idle, and the shortest gap that
-counted it was 73 on both builds.
+Every test passed on both builds. The held CCE's first beat entered the
+ingest about 990 cycles (large) and 1,740 cycles (small) after its
+transfer, when occasion 0 was released. In ``test_top_stream_hold_status``
+the second beat was taken two cycles after the first on both builds,
+because the previous CCE's last beat waited for the buffer, which is the
+case of IP7. STATUS read BUFFER in up to 4 reads of the hold tests with
+jobs running. This is reported and not required, since no test forces a
+buffer wait at a known cycle. After the engine soft reset, ``tready`` rose
+2,071 cycles after edge 0 on the large build and 535 on the small build,
+and the held CCE's third beat was taken in that cycle. Edge 0 of the sweep
+fell at every offset from -1 to 8 cycles after the first beat with the
+current tag, and from 1 to 8 with the older tag, on both builds. The
+scrubber took 78 cycles from SCRUB_ENABLE to the correction of word 24 with
+the stream idle, and the shortest gap that counted it was 73 on both
+builds.
 
-``test_top_engine_reset_mid_cce`` fails in one round on both builds. An
-older CCE (tag difference 8) whose last beat is transferred at edge 0 is
-counted in CNT_STALE_CCE but leaves no STALE_CCE entry in the error log,
-where the interface specification (Resets) has it complete as usual, that
-is counted and logged. The rounds with edge 0 one cycle earlier or later,
-and with a current tag at the same offset, pass.
+At e9ea934, before the fix merged at f185b86, ``test_top_engine_reset_mid_cce``
+failed in one round on both builds. An older CCE (tag difference 8) whose
+last beat was transferred at edge 0 was counted in CNT_STALE_CCE but left
+no STALE_CCE entry in the error log, because the ingest's log event was
+cleared by the engine reset. The other 22 runs passed there too.
 
 These outcomes are not checked at the ports: the cycle rule of a CCE whose
 last beat meets a release (Where requests meet), the stream's rate under
