@@ -2116,7 +2116,8 @@ may delay the stream and scrub accesses may not.
      - pass, 73,904, 67 s
      - pass, 41,648, 33 s
 
-Every test passed on both builds. The held CCE's first beat entered the
+Every test passed on both builds, and again from the random start state of
+``GSK_STATE_SEED=2``. The held CCE's first beat entered the
 ingest about 990 cycles (large) and 1,740 cycles (small) after its
 transfer, when occasion 0 was released. In ``test_top_stream_hold_status``
 the second beat was taken two cycles after the first on both builds,
