@@ -1889,3 +1889,257 @@ specification counts a split read once, on one ID. The read
 limit was never approached in this traffic, because the descriptor reader
 and the encoder each wait for their own data, so 8 outstanding reads are
 not exercised here.
+
+RNTI neighbour tests
+--------------------
+
+A payload is reported only when its CRC checks after descrambling with a
+listed RNTI. The closest miss is a DCI scrambled with a one-bit neighbour
+b = a XOR (1 << k) of a listed RNTI a, because its CRC differs from a's in
+one scrambled CRC bit only. ``test_top_rnti.py`` sends such DCIs without
+noise, one candidate per neighbour, so that k runs from 0 to 15 in each test
+and every scrambled CRC bit is covered. No neighbour may itself be listed.
+Each test also sends one control per listed RNTI, a DCI of the same kind
+scrambled with that RNTI, so that the test fails if nothing is detected at
+all.
+
+Every neighbour must read DETECTED clear in the model and at the port,
+every control must be detected with its own payload and RNTI index, and
+every candidate record must equal the model's as a 64-byte image with
+CYCLES masked. The stream LLRs are ``(1 - 2 c) m`` for code bit c, with the
+magnitude m drawn per candidate from 3, 9, 20, 31 and 100 (100 saturates to
+31 on ingest), and 0 on CCEs that no candidate covers. Each AL8 codeword is
+also checked against py3gpp's chain before it is sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``test_top_rnti_neighbours_one``
+     - one listed RNTI drawn from the test's seed (0x645D), LIMIT_ENABLE 0,
+       A = 40, 16 neighbours at AL1, AL2 and AL4 and one AL4 control in a
+       64-CCE one-symbol region
+   * - ``test_top_rnti_neighbours_four``
+     - RNTIs 0x0000, 0xFFFF, 0x4A3C and 0x9153 with four neighbours each
+       (k = i, i + 4, i + 8 and i + 12 for RNTI i), the recommended word 3,
+       payload sizes 24 and 40 searched in that order with the DCI sent at
+       40, AL1 to AL8 candidates and one AL2 control per RNTI in a 60-CCE
+       interleaved two-symbol region (B = 6, R = 2)
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_rnti.py`` at 9ab86e1
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_rnti_neighbours_one``
+     - pass, 7,540 cycles, 6 s
+     - pass, 11,382 cycles, 5 s
+   * - ``test_top_rnti_neighbours_four``
+     - pass, 10,140 cycles, 10 s
+     - pass, 17,519 cycles, 7 s
+
+We ran them again at f185b86, with the registered stream port merged, with
+the same results and cycle counts. In every run no neighbour was detected
+and every control was. The neighbours stopped at the leaf of their
+differing CRC bit, which moves towards the end of the code as k falls,
+since RNTI bit 0 scrambles the last CRC bit. We checked once that the test
+can fail, by sending one neighbour with k = 3 scrambled by the listed RNTI
+itself, which both checks of that candidate reported.
+
+Registered LLR stream port tests
+--------------------------------
+
+The LLR stream port has a two-beat register slice, and the hold-off is
+decided on the first beat at the head of the slice (interface
+specification, LLR stream, Hold-off at the port). ``test_top_ingest.py``
+checks what this change shows at the ports and in STATUS, on both builds.
+The tests drive ``s_axis_llr`` beat by beat from a driver of their own,
+which offers each beat after a set number of idle cycles and holds it until
+it is taken, and they record ``tready`` in every cycle and the cycle of
+every AXI4-Lite handshake.
+
+We number a cycle by the rising edge that ends it, so a beat transferred in
+cycle t has its handshake on that edge. A STATUS read returns the state of
+the cycle before its AR handshake. The specification gives no read timing
+for REGION_OCCASION, BUFFER_INIT_BUSY or ENGINE_RESET_BUSY, so the tests
+take such a value as true in the cycle before the AR handshake and allow
+one cycle where that matters. A register write is taken at an edge between
+the cycle in which both its AW and W handshakes are done and the cycle
+before its B handshake, and the tests use whichever end is the weaker bound.
+No job runs while a test counts beats a cycle, because rate-recovery reads
+may delay the stream and scrub accesses may not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_ingest_hold_newer``, ``test_top_ingest_hold_valid_slot``
+     - occasion 0 of region 2 (or 3) at one beat a cycle, then occasion 1's
+       CCE 0 (or a copy of occasion 0's CCE 5), with the jobs posted only
+       once STATUS shows the hold. Every beat up to the held first beat is
+       taken in the cycle it is offered, and so is the second beat. ``tready``
+       is low from the cycle after the second beat to the cycle p before
+       it rises, the third beat is taken in p + 1, and p is not before the
+       last REGION_OCCASION read that returned the old counter. STATUS reads
+       NONE up to one cycle after the first beat, NEWER (or VALID_SLOT)
+       with the held beat's region, CCE and tag from two cycles after it to
+       p, and neither hold from p + 1 on. Records, counters and log against
+       the occasion model
+     - IP4, R6
+   * - ``test_top_ingest_hold_second_late``
+     - as above on region 1, with the held CCE's second beat offered five
+       idle cycles after its first. ``tready`` stays high until the second
+       beat is taken in the cycle it is offered
+     - IP4
+   * - ``test_top_stream_hold_status``
+     - occasion 0's jobs run while its last CCEs stream in, and the held
+       CCE of region 1 carries tag 2, two occasions ahead (occasion 1 has
+       no CCE and is closed by empty jobs). STATUS must read NEWER with
+       region 1, CCE 0 and tag 2 from four cycles after the first beat until
+       ``tready`` rises after the second release, and the third beat
+       follows at once
+     - IP7, IP8
+   * - ``test_top_ingest_malformed_first_beat``
+     - between occasion 0's CCEs at one beat a cycle, with newer tags, a
+       one-beat CCE, a first beat with tkeep 0x7FFF, CCE index 8 of an
+       8-CCE region and a CCE of a region with CCE_COUNT 0, and with an
+       older tag, a five-beat CCE and a CCE with a bad tkeep on beat 3. None
+       is held and all pass at one beat a cycle. A newer CCE with a bad
+       tkeep on beat 3 is held as NEWER and then counted malformed. The log
+       holds seven MALFORMED_CCE entries in stream order with their beat
+       counts, CNT_MALFORMED_CCE rises by 7 and CNT_STALE_CCE not at all
+     - IP3
+   * - ``test_top_ingest_region_write_full_rate``
+     - 24 CCEs of regions 0 and 2 in random CCE order, interleaved, at one
+       beat a cycle while region 1 is released with FORCE and moved from
+       BASE_SLOT 16 to 40. Every beat must be taken in the cycle it is
+       offered, during and after the write, and so must region 1's CCEs at
+       its new place in shuffled order. All three regions then decode as
+       the model says
+     - R4
+   * - ``test_top_ingest_region_write_held``
+     - occasion 1's CCE 0 of region 1 held behind occasion 0, then a write
+       of CCE_COUNT 0. ``tready`` stays low up to the write, the held beat
+       enters as malformed and the CCE is taken to its tlast, with one
+       MALFORMED_CCE entry and no stale count. After FORCE and the old
+       CCE_COUNT, occasion 1 decodes as the model says
+     -
+   * - ``test_top_ingest_engine_reset_held``, ``test_top_ingest_engine_reset_held_copy``
+     - ENGINE_RESET.START while a held CCE of region 1 (occasion 1's CCE 0,
+       or a copy of occasion 0's CCE 5) has both of its first beats in the
+       slice. ``tready`` is low from edge 1 through the last busy STATUS
+       read, every busy read gives STREAM_HOLD RESET, ``tready`` rises by
+       edge 0 + 25 + BUFFER_WORDS + 17, and the third beat is taken in the
+       first cycle with ``tready`` high. The CCE is then current and
+       written, or older and stale, and occasion 1 decodes as the model
+       says
+     -
+   * - ``test_top_engine_reset_mid_cce``
+     - ENGINE_RESET.START aimed at each cycle from two before to eight after
+       the first beat of one CCE at one beat a cycle with a current tag,
+       from one to eight after it with an older tag of difference 8, and
+       once with a held newer tag. The remainder must be taken without a
+       hold, and the counts and log must match one of the cases in which
+       the slice held 0, 1 or 2 of the beats taken before edge 1: the CCE
+       complete before the reset (nothing, or STALE_CCE for the older tag),
+       cut (one MALFORMED_CCE with its own beat count) or whole after it
+       (STALE_CCE, or nothing for the held tag). Edge 0 must have fallen at
+       every offset from 0 to 6 (current) and 1 to 6 (older) beats, and
+       occasion 2 then decodes as the model says
+     - IP1
+   * - ``test_top_ingest_rst_slice``
+     - ``rst_ni`` while a held CCE has both its first beats in the slice,
+       and again in mid-CCE at one beat a cycle, with the demapper reset
+       too. ``tready`` is low in reset and through the zero fill, every
+       STATUS read in the zero fill gives STREAM_HOLD RESET, the first read
+       after the reset returns the header's STATUS reset value 0x32, the
+       first beat of a CCE waiting from the release is taken in the first
+       cycle with ``tready`` high, by BUFFER_WORDS + 17 cycles, and the next
+       occasion decodes with no CCE counted malformed or stale
+     - IP1, IP5, IP6
+   * - ``test_top_scrub_writeback_meets_stream``
+     - SCRUB_INTERVAL 0. Each attempt restarts the scrub walk with the
+       engine soft reset, writes occasion A with a single-bit error in CCE
+       3's first word (word 24), releases it, streams region 1 at one beat
+       a cycle while scrubbing is turned on, leaves a gap of idle cycles and
+       streams occasion B, whose CCE 3 carries A's LLRs negated. The gaps
+       run around a calibrated count of the cycles that the scrubber takes
+       to reach word 24, and one of them must be the shortest to count the
+       correction, so that the scrub read falls at the end of the gap. B's
+       records must be the model's in every attempt and
+       CNT_ECC_CORRECTED must rise by at most 1
+     - IP2
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_ingest.py`` at f185b86 (simulated cycles, wall time)
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_ingest_hold_newer``
+     - pass, 4,300, 7 s
+     - pass, 4,526, 5 s
+   * - ``test_top_ingest_hold_valid_slot``
+     - pass, 4,320, 8 s
+     - pass, 4,546, 5 s
+   * - ``test_top_ingest_hold_second_late``
+     - pass, 4,306, 4 s
+     - pass, 4,532, 3 s
+   * - ``test_top_stream_hold_status``
+     - pass, 4,248, 5 s
+     - pass, 4,474, 4 s
+   * - ``test_top_ingest_malformed_first_beat``
+     - pass, 4,364, 6 s
+     - pass, 4,346, 2 s
+   * - ``test_top_ingest_region_write_full_rate``
+     - pass, 4,952, 9 s
+     - pass, 5,946, 3 s
+   * - ``test_top_ingest_region_write_held``
+     - pass, 3,350, 4 s
+     - pass, 2,826, 1 s
+   * - ``test_top_ingest_engine_reset_held``
+     - pass, 5,434, 5 s
+     - pass, 3,374, 2 s
+   * - ``test_top_ingest_engine_reset_held_copy``
+     - pass, 5,444, 7 s
+     - pass, 3,384, 2 s
+   * - ``test_top_engine_reset_mid_cce``
+     - pass, 46,292, 67 s
+     - pass, 15,048, 8 s
+   * - ``test_top_ingest_rst_slice``
+     - pass, 8,546, 8 s
+     - pass, 5,962, 5 s
+   * - ``test_top_scrub_writeback_meets_stream``
+     - pass, 73,904, 67 s
+     - pass, 41,648, 33 s
+
+Every test passed on both builds, and again from the random start state of
+``GSK_STATE_SEED=2``. The held CCE's first beat entered the
+ingest about 990 cycles (large) and 1,740 cycles (small) after its
+transfer, when occasion 0 was released. In ``test_top_stream_hold_status``
+the second beat was taken two cycles after the first on both builds,
+because the previous CCE's last beat waited for the buffer, which is the
+case of IP7. STATUS read BUFFER in up to 4 reads of the hold tests with
+jobs running. This is reported and not required, since no test forces a
+buffer wait at a known cycle. After the engine soft reset, ``tready`` rose
+2,071 cycles after edge 0 on the large build and 535 on the small build,
+and the held CCE's third beat was taken in that cycle. Edge 0 of the sweep
+fell at every offset from -1 to 8 cycles after the first beat with the
+current tag, and from 1 to 8 with the older tag, on both builds. The
+scrubber took 78 cycles from SCRUB_ENABLE to the correction of word 24 with
+the stream idle, and the shortest gap that counted it was 73 on both
+builds.
+
+At e9ea934, before the fix merged at f185b86, ``test_top_engine_reset_mid_cce``
+failed in one round on both builds. An older CCE (tag difference 8) whose
+last beat was transferred at edge 0 was counted in CNT_STALE_CCE but left
+no STALE_CCE entry in the error log, because the ingest's log event was
+cleared by the engine reset. The other 22 runs passed there too.
+
+These outcomes are not checked at the ports: the cycle rule of a CCE whose
+last beat meets a release (Where requests meet), the stream's rate under
+steady rate-recovery reads, and STREAM_HOLD BUFFER at a known cycle.
