@@ -1212,7 +1212,8 @@ RTL for it was written (rows S1 to S9 below).
      - The port was registered later and every first beat is now decided
        in one cycle at the head of the slice, so the look-up mode is gone
        (Review of the registered stream port).
-     - ingest ``current_cces_full_rate``
+     - ingest ``current_cces_full_rate``, top
+       ``test_top_ingest_region_write_full_rate``
    * - R5
      - The overview, row RV6 and the test plan still described the beats taken
        early.
@@ -1637,7 +1638,8 @@ below.
        ingest takes as first while the slice marks it as later starts a
        CCE malformed by its count, never held and writing nothing. The
        demapper must be reset with the block.
-     - ingest ``cut_cce_after_engine_reset``
+     - ingest ``cut_cce_after_engine_reset``, top
+       ``test_top_engine_reset_mid_cce`` and ``test_top_ingest_rst_slice``
    * - IP2
      - A scrub write-back pending behind stream writes could land on a
        word that the stream had written since.
@@ -1645,42 +1647,48 @@ below.
      - The buffer already drops a write-back when a stream write to its
        word is served after the scrub read. Where requests meet now says
        so.
-     - ingest ``scrub_races_stream_writes``
+     - ingest ``scrub_races_stream_writes``, top
+       ``test_top_scrub_writeback_meets_stream``
    * - IP3
      - An older CCE that is also malformed by its count or tkeep could be
        counted as stale or as malformed.
      - to check
      - Malformed outranks stale for every reason, as built.
-     - ingest ``cut_cce_after_engine_reset``
+     - ingest ``cut_cce_after_engine_reset``, top
+       ``test_top_ingest_malformed_first_beat``
    * - IP4
      - The test plan still forbade the beats that the slice takes.
      - minor
      - The rows of the hold-off tests and of ``test_top_force_race`` allow
        exactly the first two beats.
-     - top ``test_top_stream_holdoff_*``, ``test_top_force_race``
+     - top ``test_top_stream_holdoff_*``, ``test_top_force_race``,
+       ``test_top_ingest_hold_newer``, ``test_top_ingest_hold_valid_slot``
+       and ``test_top_ingest_hold_second_late``
    * - IP5
      - The register header lacked the new fields and reset value.
      - minor
      - Added.
-     - none (header)
+     - top ``test_top_ingest_rst_slice`` (STATUS after ``rst_ni``)
    * - IP6
      - "tready is low only while the slice is full" contradicted the
        resets, when the slice may be empty.
      - minor
      - Reworded.
-     - none (text)
+     - top ``test_top_engine_reset_mid_cce`` and
+       ``test_top_ingest_rst_slice``
    * - IP7
      - The status example assumed the first beat at the head in the cycle
        after its transfer.
      - minor
      - The example counts from the first cycle in which the beat is at the
        head and held.
-     - none (text)
+     - top ``test_top_stream_hold_status``
    * - IP8
      - STREAM_HOLD and HOLD_REGION did not say which CCE or tag waits.
      - minor
      - HOLD_CCE and HOLD_OCCASION added.
-     - ingest ``hold_off_from_first_beat``
+     - ingest ``hold_off_from_first_beat``, top
+       ``test_top_stream_hold_status``
 
 Review of the registered port outputs
 -------------------------------------
