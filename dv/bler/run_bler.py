@@ -1,5 +1,6 @@
 import argparse
 import pickle
+import subprocess
 import sys
 import time
 import zlib
@@ -12,7 +13,8 @@ import numpy as np
 REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
-from gsk_model import budget, coding, decoder, planner, reference, stimulus  # noqa: E402
+from gsk_model import budget, coding, decoder, float_list, planner, reference  # noqa: E402
+from gsk_model import stimulus  # noqa: E402
 from gsk_model.decoder import Limit  # noqa: E402
 
 PAYLOAD_BITS = 40
@@ -51,7 +53,8 @@ RECOMMENDED = Setting(11, 56, 32)
 
 # Es/N0 near the floating-point crossing of BLER 1e-2 at A = 40, used to place the grids
 CROSSING = {1: 3.25, 2: -1.0, 4: -4.25, 8: -7.25, 16: -10.25}
-GAP_GRIDS = {4: [-4.75, -4.5, -4.25, -4.0, -3.75], 8: [-7.75, -7.5, -7.25, -7.0, -6.75]}
+GAP_STEPS = [-0.5, -0.25, 0.0, 0.25, 0.5, 0.75, 1.0]  # dB from the crossing
+NEIGHBOUR_STEPS = [0.0, 3.0]
 FLOOR_STEPS = [0.0, 0.5, 1.0, 1.5, 2.0, 2.5, 3.0]  # dB above the crossing
 FLOOR_MARGIN = 0.3  # the floating-point point sits this far below
 
@@ -269,18 +272,105 @@ def clean_job(job):
     return plan.n, result.detected and np.array_equal(result.payload, payload)
 
 
-# FLOATING-POINT CACHE
-def _cached_float(pool, key, jobs):
-    """Run signal jobs, taking the floating-point outcome of every frame from the cache."""
-    path = CACHE / f"float_{key}.pkl"
+# DECODERS OF THE SIGNAL PARTS
+WIDE = 1 << 20  # saturation that no experiment reaches
+ENTRY_8_BIT = 127
+
+
+class Fixed(NamedTuple):
+    """Fixed-point model at a setting (None for LIMIT_ENABLE clear), with its arithmetic."""
+
+    setting: Setting = None
+    stage_max: int = decoder.INT_MAX
+    combine_max: int = coding.REC_MAX
+    entry_max: int = coding.CHAN_MAX
+
+    def label(self):
+        name = "limit off" if self.setting is None else str(tuple(self.setting))
+        if self.stage_max != decoder.INT_MAX:
+            name += f", stage {'wide' if self.stage_max == WIDE else self.stage_max}"
+        if self.combine_max != coding.REC_MAX:
+            name += f", combining {'wide' if self.combine_max == WIDE else self.combine_max}"
+        if self.entry_max != coding.CHAN_MAX:
+            name += f", entry {self.entry_max}"
+        return f"fixed {name}"
+
+
+class LeafRules(NamedTuple):
+    """Floating-point decoder with the product's rule on the integer LLRs of the core."""
+
+    entry_max: int = coding.CHAN_MAX
+
+    def label(self):
+        return f"leaf rules on integer LLRs, entry {self.entry_max}, combining wide"
+
+
+class Float(NamedTuple):
+    """Floating-point references on exact LLRs: CA-SCL, or the product's CRC-bit rule."""
+
+    hard_crc: bool = False
+
+    def label(self):
+        return "float hard CRC bits" if self.hard_crc else "float CA-SCL"
+
+
+RECOMMENDED_FIXED = Fixed(RECOMMENDED)
+LIMIT_OFF = Fixed()
+CA_SCL = Float()
+HARD_CRC = Float(True)
+GAP_DECODERS = (RECOMMENDED_FIXED, LIMIT_OFF, CA_SCL, HARD_CRC)
+ARITHMETIC = (Fixed(stage_max=255), Fixed(stage_max=WIDE), Fixed(stage_max=WIDE, combine_max=WIDE),
+              LeafRules(), LeafRules(ENTRY_8_BIT))
+
+
+def run_decoder(spec, plan, channel, rnti):
+    """Outcome (detected, payload) of one decoder on one received frame."""
+    if isinstance(spec, Float):
+        exact = coding.rate_recover_float(channel, plan.code)
+        if spec.hard_crc:
+            result = float_list.decode(plan, exact, LIST_SIZE, rnti)
+            return result.detected, result.payload
+        detected, payload, _ = reference.float_scl(exact, plan, LIST_SIZE, rnti)
+        return detected, payload
+    entry = np.clip(stimulus.quantize(channel, SCALE), -spec.entry_max, spec.entry_max)
+    if isinstance(spec, LeafRules):
+        llrs = coding.rate_recover(entry, plan.code, WIDE)
+        result = float_list.decode(plan, llrs.astype(np.float64), LIST_SIZE, rnti)
+        return result.detected, result.payload
+    llrs = coding.rate_recover(entry, plan.code, spec.combine_max)
+    limit = None if spec.setting is None else spec.setting.limit
+    gate = 0 if spec.setting is None else spec.setting.gate_factor
+    result = decoder.decode(plan, llrs, LIST_SIZE, rnti, limit=limit, gate_factor=gate,
+                            stage_max=spec.stage_max)
+    return result.detected, result.payload
+
+
+def point_job(job):
+    """Frame errors of the given decoders on one frame."""
+    level, es_n0, frame, specs = job
+    plan, payload, channel = signal_frame(level, PAYLOAD_BITS, 9, es_n0, frame)
+    errors = []
+    for spec in specs:
+        detected, decoded = run_decoder(spec, plan, channel, [RNTI])
+        errors.append(not (detected and np.array_equal(decoded, payload)))
+    return errors
+
+
+def run_point(pool, level, es_n0, frames, specs, cache_dir):
+    """Frame errors of every decoder at one point, each frame decoded once per tree."""
+    path = Path(cache_dir) / f"al{level}_a{PAYLOAD_BITS}_{es_n0:+.2f}.pkl"
     cache = pickle.loads(path.read_bytes()) if path.exists() else {}
-    results = pool.map(signal_job, [job + (job[4] not in cache,) for job in jobs], chunksize=8)
-    for job, (_, exact) in zip(jobs, results):
-        if exact is not None:
-            cache[job[4]] = exact
-    CACHE.mkdir(parents=True, exist_ok=True)
+    jobs = []
+    for frame in range(frames):
+        missing = tuple(spec for spec in specs if frame not in cache.get(spec, {}))
+        if missing:
+            jobs.append((level, es_n0, frame, missing))
+    for job, errors in zip(jobs, pool.imap(point_job, jobs, chunksize=4)):
+        for spec, error in zip(job[3], errors):
+            cache.setdefault(spec, {})[job[2]] = error
+    path.parent.mkdir(parents=True, exist_ok=True)
     path.write_bytes(pickle.dumps(cache))
-    return [fixed for fixed, _ in results], [cache[job[4]] for job in jobs]
+    return {spec: np.array([cache[spec][frame] for frame in range(frames)]) for spec in specs}
 
 
 def crossing(grid, rates):
@@ -295,59 +385,118 @@ def crossing(grid, rates):
     return float("nan")
 
 
+def describe(value, grid):
+    if np.isfinite(value):
+        return f"{value:+.2f} dB"
+    return f"above {grid[-1]:+.2f} dB"
+
+
 # PARTS
-def run_gap(pool, settings, frames, log):
-    """Fixed-point against floating-point CA-SCL at 1e-2, N = 512, K = 64, AL4 and AL8."""
+def run_gap(pool, specs, frames, levels, log, cache_dir):
+    """Crossings of BLER 1e-2 and the gaps to both floating-point references, N = 512, K = 64."""
     out = {}
-    for level, grid in GAP_GRIDS.items():
-        fixed_rates, float_rates = [], []
+    for level in levels:
+        grid = [CROSSING[level] + step for step in GAP_STEPS]
+        rates = {spec: [] for spec in specs}
         for es_n0 in grid:
-            jobs = [(level, PAYLOAD_BITS, 9, es_n0, frame, settings) for frame in range(frames)]
-            fixed, exact = _cached_float(pool, f"al{level}_a{PAYLOAD_BITS}_{es_n0:+.2f}", jobs)
-            fixed_rates.append(np.mean(fixed, axis=0))
-            float_rates.append(float(np.mean(exact)))
-            log(f"gap AL{level} {es_n0:+.2f} dB, {frames} frames: float {float_rates[-1]:.4f}, "
-                "fixed " + " ".join(f"{rate:.4f}" for rate in fixed_rates[-1]))
-        reference_crossing = crossing(grid, float_rates)
-        for k in range(len(settings)):
-            fixed_crossing = crossing(grid, [row[k] for row in fixed_rates])
-            out[(level, k)] = fixed_crossing - reference_crossing
-            log(f"gap AL{level} setting {k}: float {reference_crossing:.2f} dB, fixed "
-                f"{fixed_crossing:.2f} dB, gap {out[(level, k)]:.2f} dB (target at most 0.30)")
+            errors = run_point(pool, level, es_n0, frames, specs, cache_dir)
+            for spec in specs:
+                rates[spec].append(float(errors[spec].mean()))
+            log(f"gap AL{level} {es_n0:+.2f} dB, {frames} frames: " + ", ".join(
+                f"{spec.label()} {int(errors[spec].sum())}" for spec in specs))
+        crossings = {spec: crossing(grid, rates[spec]) for spec in specs}
+        for spec in specs:
+            log(f"gap AL{level} {spec.label()}: BLER " + " ".join(
+                f"{100 * rate:.2f}" for rate in rates[spec]) + " %, crossing "
+                + describe(crossings[spec], grid))
+        for spec in specs:
+            if isinstance(spec, Float):
+                continue
+            for reference_spec in (CA_SCL, HARD_CRC):
+                if reference_spec not in specs:
+                    continue
+                gap = crossings[spec] - crossings[reference_spec]
+                out[(level, spec, reference_spec)] = gap
+                if np.isfinite(gap):
+                    shown = f"{gap:.2f} dB"
+                elif np.isfinite(crossings[reference_spec]):
+                    shown = f"more than {grid[-1] - crossings[reference_spec]:.2f} dB"
+                else:
+                    shown = "not measured, the reference does not cross on the grid"
+                log(f"gap AL{level} {spec.label()} against {reference_spec.label()}: {shown} "
+                    "(target at most 0.30)")
+        if CA_SCL in specs and HARD_CRC in specs:
+            log(f"gap AL{level} float hard CRC bits against float CA-SCL: "
+                f"{crossings[HARD_CRC] - crossings[CA_SCL]:.2f} dB")
     return out
 
 
-def run_floor(pool, settings, frames, levels, log, causes=False):
-    """Fixed-point BLER at the crossing and above against floating point 0.3 dB lower.
+def run_floor(pool, specs, frames, levels, log, cache_dir, causes=False):
+    """Fixed-point BLER at the crossing and above against each reference 0.3 dB lower.
 
-    With causes, every frame that the first setting loses is decoded again on the same noise
+    With causes, every frame that the first decoder loses is decoded again on the same noise
     with the limit off (which also clears the gate), with GATE_FACTOR 0, and by the
     floating-point CA-SCL, once as usual and once with the hard CRC rule of the fixed-point
     decoder.
     """
     misses = []
+    fixed_specs = [spec for spec in specs if not isinstance(spec, Float)]
+    reference_specs = [spec for spec in specs if isinstance(spec, Float)]
     for level in levels:
         for step in FLOOR_STEPS:
             es_n0 = CROSSING[level] + step
-            jobs = [(level, PAYLOAD_BITS, 9, es_n0, frame, settings) for frame in range(frames)]
-            fixed, _ = zip(*pool.map(signal_job, [job + (False,) for job in jobs], chunksize=8))
-            rates = np.mean(fixed, axis=0)
             below = es_n0 - FLOOR_MARGIN
-            jobs = [(level, PAYLOAD_BITS, 9, below, frame, ()) for frame in range(frames)]
-            _, exact = _cached_float(pool, f"al{level}_a{PAYLOAD_BITS}_{below:+.2f}", jobs)
-            float_rate = float(np.mean(exact))
-            for k, rate in enumerate(rates):
-                if rate > float_rate:
-                    misses.append((level, es_n0, k))
-            log(f"floor AL{level} {es_n0:+.2f} dB, {frames} frames: fixed "
-                + " ".join(f"{rate:.5f}" for rate in rates)
-                + f", float at {below:+.2f} dB {float_rate:.5f}")
-            if causes:
-                lost = [(level, PAYLOAD_BITS, 9, es_n0, frame, settings[0])
-                        for frame, errors in enumerate(fixed) if errors[0]]
+            fixed = run_point(pool, level, es_n0, frames, fixed_specs, cache_dir)
+            exact = run_point(pool, level, below, frames, reference_specs, cache_dir)
+            for spec in fixed_specs:
+                for reference_spec in reference_specs:
+                    if fixed[spec].sum() > exact[reference_spec].sum():
+                        misses.append((level, es_n0, spec, reference_spec))
+            log(f"floor AL{level} {es_n0:+.2f} dB, {frames} frames, errors: " + ", ".join(
+                f"{spec.label()} {int(fixed[spec].sum())}" for spec in fixed_specs)
+                + f", at {below:+.2f} dB " + ", ".join(
+                f"{spec.label()} {int(exact[spec].sum())}" for spec in reference_specs))
+            if causes and fixed_specs and isinstance(fixed_specs[0].setting, Setting):
+                lost = [(level, PAYLOAD_BITS, 9, es_n0, frame, fixed_specs[0].setting)
+                        for frame in np.flatnonzero(fixed[fixed_specs[0]])]
                 for line in pool.map(cause_job, lost):
                     log(f"floor AL{level} {es_n0:+.2f} dB lost {line}")
+    for spec in fixed_specs:
+        for reference_spec in reference_specs:
+            points = [f"AL{level} {es_n0:+.2f}" for level, es_n0, fixed_spec, other in misses
+                      if fixed_spec == spec and other == reference_spec]
+            log(f"floor {spec.label()} against {reference_spec.label()} 0.3 dB lower: "
+                f"{len(points)} points above" + (f" ({', '.join(points)})" if points else ""))
     return misses
+
+
+def neighbour_job(job):
+    """Detections of a DCI scrambled by the listed RNTI with RNTI bit 15 - (j - 8) flipped."""
+    level, es_n0, j, frame, specs = job
+    rng = np.random.default_rng(seed("neighbour", level, es_n0, j, frame))
+    plan = plan_of(level)
+    payload = rng.integers(0, 2, PAYLOAD_BITS)
+    sent = RNTI ^ (1 << (15 - (j - 8)))
+    channel = stimulus.qpsk_awgn(coding.dci_encode(payload, sent, plan.code.e, 9), es_n0, rng)
+    return [run_decoder(spec, plan, channel, [RNTI])[0] for spec in specs]
+
+
+def run_neighbour(pool, specs, frames, levels, log):
+    """Rate at which an unlisted RNTI one bit from the listed one is reported as the listed."""
+    table = {}
+    for level in levels:
+        for step in NEIGHBOUR_STEPS:
+            es_n0 = CROSSING[level] + step
+            jobs = [(level, es_n0, j, frame, specs) for j in range(8, 24)
+                    for frame in range(frames)]
+            counts = np.array(pool.map(neighbour_job, jobs, chunksize=8)).reshape(
+                16, frames, len(specs)).sum(axis=1)
+            for k, spec in enumerate(specs):
+                table[(level, step, spec)] = counts[:, k]
+                log(f"neighbour AL{level} {es_n0:+.2f} dB, {frames} frames a bit, {spec.label()}, "
+                    f"reported of p_8 .. p_23: " + " ".join(str(int(c)) for c in counts[:, k])
+                    + f", rate {counts[:, k].sum() / (16 * frames):.2e}")
+    return table
 
 
 def run_noise(pool, settings, frames, levels, points, list_sizes, log):
@@ -457,36 +606,54 @@ def run_clean(pool, settings, frames, log):
     return ok
 
 
+def commit():
+    try:
+        return subprocess.run(["git", "-C", str(REPO), "describe", "--always", "--dirty"],
+                              capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "unknown"
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--parts", default="gap,floor,noise,false,clean")
+    parser.add_argument("--parts", default="gap,floor,neighbour,noise,false,clean")
     parser.add_argument("--frames", type=int, default=2000, help="frames a point, gap part")
+    parser.add_argument("--arithmetic", action="store_true",
+                        help="add the arithmetic experiments to the gap part")
     parser.add_argument("--floor-frames", type=int, default=10000)
     parser.add_argument("--floor-causes", action="store_true",
                         help="decode each lost frame of the floor part again, one change at a time")
+    parser.add_argument("--neighbour-frames", type=int, default=500, help="frames a CRC bit")
     parser.add_argument("--noise-frames", type=int, default=500)
     parser.add_argument("--false-frames", type=int, default=2000, help="candidates a cell")
     parser.add_argument("--false-levels", default="4")
-    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--workers", type=int, default=3)
     parser.add_argument("--levels", default="1,2,4,8,16")
+    parser.add_argument("--cache", default=str(CACHE), help="frame outcomes kept between parts")
     args = parser.parse_args()
     parts = args.parts.split(",")
     levels = [int(level) for level in args.levels.split(",") if level]
     settings = [RECOMMENDED]
     start = time.time()
+    print(f"tree {commit()}, parts {args.parts}, levels {args.levels}, {args.workers} workers",
+          flush=True)
     print(f"recommended BASE_FACTOR {RECOMMENDED.base_factor}, SLOPE_FACTOR "
           f"{RECOMMENDED.slope_factor}, GATE_FACTOR {RECOMMENDED.gate_factor}, LLR scale "
           f"{SCALE}", flush=True)
 
     def log(text):
-        print(text, flush=True)
+        print(f"[{time.time() - start:6.0f} s] {text}", flush=True)
 
     with Pool(args.workers) as pool:
         if "gap" in parts:
-            run_gap(pool, settings, args.frames, log)
+            specs = GAP_DECODERS + (ARITHMETIC if args.arithmetic else ())
+            run_gap(pool, specs, args.frames, levels, log, args.cache)
         if "floor" in parts:
-            misses = run_floor(pool, settings, args.floor_frames, levels, log, args.floor_causes)
-            log(f"floor: {len(misses)} points above the floating-point BLER 0.3 dB lower")
+            run_floor(pool, GAP_DECODERS, args.floor_frames, levels, log, args.cache,
+                      args.floor_causes)
+        if "neighbour" in parts:
+            run_neighbour(pool, (RECOMMENDED_FIXED, CA_SCL, HARD_CRC), args.neighbour_frames,
+                          levels, log)
         if "noise" in parts:
             table = run_noise(pool, settings, args.noise_frames, levels, NOISE_POINTS, (8, 4), log)
             noise_summary(table, settings, log)

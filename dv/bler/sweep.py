@@ -46,7 +46,7 @@ def main():
     parser.add_argument("--gap-frames", type=int, default=400)
     parser.add_argument("--frames", type=int, default=100, help="signal frames a point")
     parser.add_argument("--noise-frames", type=int, default=50)
-    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--workers", type=int, default=3)
     parser.add_argument("--levels", default=",".join(map(str, LEVELS)))
     parser.add_argument("--list-sizes", default="8,4")
     parser.add_argument("--setting", action="append", type=parse,
@@ -63,7 +63,8 @@ def main():
 
     with Pool(args.workers) as pool:
         if "gap" in args.parts:
-            run_bler.run_gap(pool, settings, args.gap_frames, log)
+            specs = tuple(run_bler.Fixed(setting) for setting in settings) + (run_bler.CA_SCL,)
+            run_bler.run_gap(pool, specs, args.gap_frames, levels, log, run_bler.CACHE)
         if "kills" in args.parts:
             run_kills(pool, settings, args.frames, levels, log)
         if "noise" in args.parts:

@@ -242,8 +242,12 @@ def saturate(values, limit):
     return np.clip(np.asarray(values, dtype=np.int64), -limit, limit)
 
 
-def rate_recover(channel_llrs, code):
-    """Recovered 7-bit LLRs d_0..d_{N-1} from E channel LLRs (6-bit)."""
+def rate_recover(channel_llrs, code, combine_max=REC_MAX):
+    """Recovered 7-bit LLRs d_0..d_{N-1} from E channel LLRs (6-bit).
+
+    combine_max is the saturation of repetition combining, which only model experiments
+    change. Shortening fills stay at +63.
+    """
     channel_llrs = np.asarray(channel_llrs, dtype=np.int64)
     n, e = code.n, code.e
     y = np.zeros(n, dtype=np.int64)
@@ -251,7 +255,7 @@ def rate_recover(channel_llrs, code):
         y[:] = channel_llrs[:n]
         for start in range(n, e, n):
             chunk = channel_llrs[start:start + n]
-            y[: len(chunk)] = np.clip(y[: len(chunk)] + chunk, -REC_MAX, REC_MAX)
+            y[: len(chunk)] = np.clip(y[: len(chunk)] + chunk, -combine_max, combine_max)
     elif code.mode == PUNCTURE:
         y[n - e:] = channel_llrs
     else:

@@ -23,12 +23,12 @@ def f_op(a, b):
     return np.where((a ^ b) < 0, -magnitude, magnitude)
 
 
-def g_op(a, b, u):
-    return np.minimum(np.maximum(b + np.where(u != 0, -a, a), -INT_MAX), INT_MAX)
+def g_op(a, b, u, limit=INT_MAX):
+    return np.minimum(np.maximum(b + np.where(u != 0, -a, a), -limit), limit)
 
 
-def sat_add(a, b):
-    return np.minimum(np.maximum(a + b, -INT_MAX), INT_MAX)
+def sat_add(a, b, limit=INT_MAX):
+    return np.minimum(np.maximum(a + b, -limit), limit)
 
 
 def hard(x):
@@ -96,7 +96,7 @@ class ListDecoder:
     """CA-SCL decoder state for one task. Use decode() rather than this class."""
 
     def __init__(self, plan, list_size, rnti=(), rnti_valid=None, scale=0, limit=None,
-                 track_banks=False, gate_factor=0):
+                 track_banks=False, gate_factor=0, stage_max=INT_MAX):
         if list_size not in (1, 2, 4, 8):
             raise ValueError("list size must be 1, 2, 4 or 8")
         if not 0 <= scale <= SCALE_MAX:
@@ -109,6 +109,7 @@ class ListDecoder:
         self.plan = plan
         self.size = list_size
         self.scale = int(scale)
+        self.stage_max = int(stage_max)
 
         # one path runs without the limit, so that L = 1 decides exactly as SC
         self.limit_rule = limit if list_size > 1 else None
@@ -131,7 +132,8 @@ class ListDecoder:
         self.crc = np.full(paths, plan.crc_init, dtype=np.int64)
         self.mask = np.full(paths, self.rnti_valid, dtype=np.int64)
         # alpha, beta, hold (2N each) and decided (N) side by side, so a clone is one gather
-        self.state = np.zeros((paths, 7 * n), dtype=np.int16)
+        wide = self.stage_max > INT_MAX
+        self.state = np.zeros((paths, 7 * n), dtype=np.int64 if wide else np.int16)
         self.special = {(node.size_log2, node.leaf): node for node in plan.nodes}
         self.visited = []
         self.fork_passes = 0
@@ -311,7 +313,7 @@ class ListDecoder:
         h = alpha.copy()
         m = node.size // 2
         while m >= 1:
-            h[:, :m] = sat_add(h[:, :m], h[:, m:2 * m])
+            h[:, :m] = sat_add(h[:, :m], h[:, m:2 * m], self.stage_max)
             m //= 2
         llr = h[:, 0]
         hd = hard(llr)
@@ -340,20 +342,22 @@ class ListDecoder:
         leaf = node.leaf
         if node.size == 2:
             u0, (alpha,) = self._leaf_step(f_op(alpha[:, 0], alpha[:, 1]), leaf, [alpha])
-            u1, (alpha, u0) = self._leaf_step(g_op(alpha[:, 0], alpha[:, 1], u0), leaf + 1,
+            u1, (alpha, u0) = self._leaf_step(g_op(alpha[:, 0], alpha[:, 1], u0, self.stage_max),
+                                              leaf + 1,
                                               [alpha, u0])
             return np.stack([u0 ^ u1, u1], axis=1)
         b0 = f_op(alpha[:, 0], alpha[:, 2])
         b1 = f_op(alpha[:, 1], alpha[:, 3])
         u0, (alpha, b0, b1) = self._leaf_step(f_op(b0, b1), leaf, [alpha, b0, b1])
-        u1, (alpha, b0, b1, u0) = self._leaf_step(g_op(b0, b1, u0), leaf + 1,
+        u1, (alpha, b0, b1, u0) = self._leaf_step(g_op(b0, b1, u0, self.stage_max), leaf + 1,
                                                   [alpha, b0, b1, u0])
         v0 = u0 ^ u1
         v1 = u1
-        c0 = g_op(alpha[:, 0], alpha[:, 2], v0)
-        c1 = g_op(alpha[:, 1], alpha[:, 3], v1)
+        c0 = g_op(alpha[:, 0], alpha[:, 2], v0, self.stage_max)
+        c1 = g_op(alpha[:, 1], alpha[:, 3], v1, self.stage_max)
         u2, (v0, v1, c0, c1) = self._leaf_step(f_op(c0, c1), leaf + 2, [v0, v1, c0, c1])
-        u3, (v0, v1, u2) = self._leaf_step(g_op(c0, c1, u2), leaf + 3, [v0, v1, u2])
+        u3, (v0, v1, u2) = self._leaf_step(g_op(c0, c1, u2, self.stage_max), leaf + 3,
+                                           [v0, v1, u2])
         return np.stack([v0 ^ u2 ^ u3, v1 ^ u3, u2 ^ u3, u3], axis=1)
 
     def _execute(self, node, stage):
@@ -388,7 +392,7 @@ class ListDecoder:
         self.hold[:, half:2 * half] = self.beta[:, half:2 * half]
         alpha = self.alpha[:, 1 << stage:2 << stage]
         self._write_stage(stage - 1, g_op(alpha[:, :half], alpha[:, half:],
-                                          self.hold[:, half:2 * half]))
+                                          self.hold[:, half:2 * half], self.stage_max))
         self._walk(stage - 1, leaf + half)
         left = self.hold[:, half:2 * half]
         right = self.beta[:, half:2 * half]
@@ -435,7 +439,7 @@ class ListDecoder:
 
 
 def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, limit=None, scale=None,
-           track_banks=False, gate_factor=0):
+           track_banks=False, gate_factor=0, stage_max=INT_MAX):
     """Decode one task.
 
     plan: planner.Plan (dci_plan or plain_plan). llrs: N recovered LLRs (7-bit, d_0 first).
@@ -443,11 +447,13 @@ def decode(plan, llrs, list_size=8, rnti=(), rnti_valid=None, limit=None, scale=
     default). limit: Limit of the descriptor, None when LIMIT_ENABLE is clear. scale: the
     16-bit LLR scale S that rate recovery forms, computed from llrs and the plan's code when
     not given. gate_factor: GATE_FACTOR of the descriptor, 0 for the hard CRC rule.
+    stage_max: saturation of the stage LLRs. Only model experiments change it from the
+    core's 127, and the 16-bit metric is kept as it is.
     """
     if scale is None:
         scale = llr_scale(llrs, plan.code)
     decoder = ListDecoder(plan, list_size, rnti, rnti_valid, scale, limit, track_banks,
-                          gate_factor)
+                          gate_factor, stage_max)
     result = decoder.run(llrs)
     if result.et_index == plan.n and decoder.visited != plan.nodes:
         raise AssertionError("walk order differs from the node list")

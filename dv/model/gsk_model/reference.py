@@ -1,5 +1,6 @@
 import numpy as np
 
+from . import float_list
 from . import planner as pl
 
 INT_MAX = 127
@@ -105,7 +106,15 @@ def float_scl(llrs, plan, list_size=8, rnti=(), crc_fork=True, exact=True):
     decoder's rule: hard decision and an immediate check. With exact cleared, f and the
     path metric use the min-sum forms. Returns (detected, payload, rnti index) with the
     payload as a_0..a_{A-1}.
+
+    Without crc_fork and exact this is float_list.decode, which keeps the fixed-point
+    decoder's path indices and its fork order (metric, parent, bit). The code below sorts
+    bit 0 of every path ahead of bit 1 and packs the survivors, so equal metrics would go
+    another way.
     """
+    if not crc_fork and not exact:
+        result = float_list.decode(plan, llrs, list_size, rnti)
+        return result.detected, result.payload, result.rnti_index
     f_op = _f_exact if exact else _f_min_sum
     penalty = _penalty_exact if exact else _penalty_min_sum
     n = plan.n
