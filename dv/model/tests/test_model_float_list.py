@@ -128,3 +128,31 @@ def test_noiseless_leaf_only_plan():
     x = _leaf_only_codeword(plan, pattern, payload.astype(np.int64), 0x0BAD)
     result = float_list.decode(plan, 1.0 - 2.0 * x, 8, [0x0BAD])
     assert result.detected and list(result.payload) == list(payload.astype(np.int8))
+
+
+@pytest.mark.parametrize("a,e", [(12, 72), (12, 84), (16, 64)])
+def test_node_rules_agree_with_leaves(a, e):
+    """Rate-0, REP, rate-1 and SPC nodes give the leaf-by-leaf min-sum metrics exactly.
+
+    Nothing saturates, as every root magnitude is at most 1 and E is below 128.
+    """
+    rng = np.random.default_rng(a * e)
+    plan = planner.dci_plan(a, e)
+    detected = 0
+    for trial in range(150):
+        payload = rng.integers(0, 2, a)
+        bits = coding.dci_encode(payload, 0x77, e)
+        channel = np.where(bits == 0, 1, -1) * (rng.random(e) > 0.1)
+        channel = np.where(rng.random(e) < 0.06, -channel, channel)
+        llrs = coding.rate_recover(channel, plan.code)
+        assert np.abs(llrs).sum() <= decoder.INT_MAX
+        fixed = decoder.decode(plan, llrs, 8, [0x77, 0x1])
+        result = float_list.decode(plan, llrs.astype(np.float64), 8, [0x77, 0x1])
+        assert (result.detected, result.et_index) == (fixed.detected, fixed.et_index)
+        if result.detected:
+            metrics = [m if np.isfinite(m) else decoder.METRIC_NONE for m in result.path_metrics]
+            assert metrics == fixed.path_metrics[:8]
+            assert result.selected_path == fixed.selected_path
+            assert list(result.payload) == list(fixed.payload)
+            detected += 1
+    assert 0 < detected < 150
