@@ -790,6 +790,26 @@ both of its values and spends one of the t bits that are left for detection.
 We measured this (false detection below) and keep the tail on the hard rule.
 GATE_FACTOR 0 is the hard rule at every CRC bit.
 
+The RNTI-scrambled bits p_8 to p_23 have a second reason to stay hard, and
+they are never flipped, forked or gated. A path that takes the other value
+at p_j to match listed RNTI a carries the payload and CRC that are sent to
+b = a XOR 2^(23 - j), the RNTI one bit away. When b is another UE of the
+same search space, a decoder that lets that path through reports b's DCI
+as a's, which is a wrong payload for a listed RNTI. The floating-point
+CA-SCL forks every CRC bit and checks the CRC at the end, so it does this.
+With b's DCI on the channel and only a listed, it reported a at p_8 in 8.5
+to 20 % of the frames at the crossings of AL2 to AL16 and in 17 to 43 % at
+3 dB above them. At AL1 it did so at p_13 to p_20, at most 3 frames of 200
+at any bit. The fixed-point decoder and a floating-point decoder with the
+hard rule reported none (neighbour part of ``make bler``, measured results
+below).
+
+The hard tail is also the whole of the loss against the CA-SCL. A
+floating-point decoder with the same rule is 0.10 to 0.49 dB behind the
+CA-SCL at BLER 1e-2, and the fixed-point decoder is within 0.14 dB of it.
+A frame is lost where the transmitted path's decision at a tail bit has the
+wrong sign, which no limit or arithmetic change can recover.
+
 Early termination and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1306,19 +1326,43 @@ test measures the real cycles.
 Measured results
 ----------------
 
-``make bler`` runs ``dv/bler/run_bler.py``, which has five parts at the
-recommended setting, all at fixed seeds and with at most four worker
+``make bler`` runs ``dv/bler/run_bler.py``, which has six parts at the
+recommended setting, all at fixed seeds and with at most three worker
 processes:
 
-- ``gap``: the fixed-point model against a floating-point CA-SCL with exact
-  LLR updates (log-domain f and path metric), N = 512, K = 64 (A = 40), L = 8,
-  one RNTI, QPSK over AWGN, AL4 and AL8, 2,000 frames a point. The
-  floating-point decoder forks every information bit, CRC bits included, has
-  no limit, and returns the most likely of its L paths that passes the CRC.
-  Its result for every frame is cached under ``build/bler``.
+- ``gap``: the Es/N0 at BLER 1e-2 of the fixed-point model at the
+  recommended setting and with LIMIT_ENABLE clear, and of two
+  floating-point references, N = 512, K = 64 (A = 40), L = 8, one RNTI,
+  QPSK over AWGN, every level, 2,000 frames a point on seven points from
+  0.5 dB below to 1 dB above the level's floating-point crossing in 0.25 dB
+  steps. It gives the gap of each fixed-point decoder to each reference.
 - ``floor``: every level from its crossing to 3 dB above it in 0.5 dB steps,
-  the fixed-point BLER against the floating-point BLER 0.3 dB lower, 10,000
-  frames a point.
+  the fixed-point BLER of both settings against the BLER of each reference
+  0.3 dB lower, 10,000 frames a point.
+- ``neighbour``: a DCI scrambled by the unlisted RNTI b = a XOR 2^(23 - j)
+  is decoded with only a listed, for each scrambled CRC bit p_j (j = 8 to
+  23), at each level's floating-point crossing and 3 dB above it, 500
+  frames a bit. It counts the frames reported as a's, by the fixed-point
+  model at the recommended setting and by both references.
+
+The first reference is a floating-point CA-SCL with exact LLR updates
+(log-domain f and path metric). It forks every information bit, CRC bits
+included, has no limit, and returns the most likely of its L paths that
+passes the CRC. The second (``gsk_model.float_list``) is the product's
+decoder in floating point: leaf-by-leaf min-sum SCL on the unsaturated
+floating-point LLRs, with the fork order, path indices, selection and hard
+kills at every CRC bit of the fixed-point decoder, and neither limit nor
+gate. Its gap is the arithmetic's own loss. The model tests show that the
+node rules give exactly the leaf-by-leaf list where nothing saturates, so
+the fixed-point decoder with LIMIT_ENABLE clear differs from it only by
+quantization and saturation. Every frame outcome is cached under
+``build/bler`` (``--cache``), so the floor part reuses the gap's frames
+where their points meet. ``--arithmetic`` adds to the gap part the
+fixed-point model with wider stage LLRs (9 bits, unsaturated) and
+unsaturated repetition combining, which are model options off by default,
+and the floating-point decoder on the integer LLRs with 6-bit and 8-bit
+entry saturation.
+
 - ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
   and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR
   scales of the AL16, AL4 and AL1 crossings (-10.25, -4.25 and +3.25 dB),
@@ -1597,3 +1641,115 @@ the tail, which no limit setting can recover.
 noiseless codewords of each of AL8 and AL16 with A = 84 and 140 at
 N = 1,024, and the model tests detect one with A = 100 at each level
 (``test_n1024_clean_codeword_recommended``).
+
+Gap to both floating-point references
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gap part ran at f9f4b17 with both references and both settings at every
+level (``python3 dv/bler/run_bler.py --parts gap --workers 3``, 2,000 frames
+a point, 3,327 s on the shared machine). The CA-SCL columns at AL4 and AL8
+repeat the earlier tables frame for frame, as the seeds are the same.
+
+.. list-table:: Es/N0 at BLER 1e-2 and gaps, 2,000 frames a point, f9f4b17
+   :header-rows: 1
+
+   * - level
+     - CA-SCL
+     - float, hard CRC rule
+     - fixed (11, 56, 32)
+     - fixed, LIMIT_ENABLE clear
+     - gap to CA-SCL, (11, 56, 32) / clear
+     - gap to hard-rule float, (11, 56, 32) / clear
+   * - AL1
+     - +3.06 dB
+     - +3.16 dB
+     - +2.94 dB
+     - +3.17 dB
+     - -0.11 / 0.11 dB
+     - -0.22 / 0.01 dB
+   * - AL2
+     - -0.97 dB
+     - -0.66 dB
+     - -0.65 dB
+     - -0.65 dB
+     - 0.32 / 0.32 dB
+     - 0.01 / 0.01 dB
+   * - AL4
+     - -4.28 dB
+     - -3.93 dB
+     - -3.90 dB
+     - -3.90 dB
+     - 0.38 / 0.38 dB
+     - 0.02 / 0.02 dB
+   * - AL8
+     - -7.30 dB
+     - -6.81 dB
+     - -6.75 dB
+     - -6.78 dB
+     - 0.55 / 0.52 dB
+     - 0.06 / 0.03 dB
+   * - AL16
+     - -10.30 dB
+     - -10.03 dB
+     - -9.89 dB
+     - -9.92 dB
+     - 0.41 / 0.37 dB
+     - 0.14 / 0.11 dB
+
+The gap to the CA-SCL (the requirements' figure, target at most 0.3 dB) is
+missed at AL2, AL4, AL8 and AL16 by both settings. The gap to the
+floating-point decoder with the hard rule is at most 0.14 dB at every
+level, so the fixed-point arithmetic costs little and the loss against the
+CA-SCL is the hard CRC rule's own. The hard-rule float is 0.10, 0.31, 0.36,
+0.49 and 0.27 dB behind the CA-SCL from AL1 to AL16. At AL1 the gate on p_0
+to p_2 gains 0.23 dB over LIMIT_ENABLE clear, which puts the recommended
+setting ahead of both references there. At AL8 and AL16 the limit loses
+frames below the crossing (6.90 against 5.15 % at -7.75 dB and 6.40 against
+4.40 % at -10.75 dB) but costs only 0.03 dB at 1e-2.
+
+RNTI neighbours
+~~~~~~~~~~~~~~~
+
+The neighbour part ran at f9f4b17 (``python3 dv/bler/run_bler.py --parts
+neighbour --neighbour-frames 200 --workers 3``, 200 frames a bit, 3,200 a
+point, 820 s). The table gives the frames reported as the listed RNTI's,
+of the 3,200 of each point, with the bits that gave them.
+
+.. list-table:: DCI for b = a XOR 2^(23 - j) reported as a's, of 3,200 frames (200 a bit), f9f4b17
+   :header-rows: 1
+
+   * - level
+     - Es/N0
+     - CA-SCL
+     - float, hard CRC rule
+     - fixed (11, 56, 32)
+   * - AL1
+     - +3.25 / +6.25 dB
+     - 5 (p_13 1, p_14 3, p_16 1) / 7 (p_14 3, p_16 3, p_20 1)
+     - 0 / 0
+     - 0 / 0
+   * - AL2
+     - -1.00 / +2.00 dB
+     - 17 / 34, all at p_8
+     - 0 / 0
+     - 0 / 0
+   * - AL4
+     - -4.25 / -1.25 dB
+     - 31 / 79, all at p_8
+     - 0 / 0
+     - 0 / 0
+   * - AL8
+     - -7.25 / -4.25 dB
+     - 24 / 78, all at p_8
+     - 0 / 0
+     - 0 / 0
+   * - AL16
+     - -10.25 / -7.25 dB
+     - 40 / 85, all at p_8
+     - 0 / 0
+     - 0 / 0
+
+The rate of the CA-SCL rises with Es/N0, because the other paths of its
+list fall further behind and the path that differs from the sent codeword
+only at the weakest tail bit stays on it. A fixed-point decoder that took
+that bit through a gate would do the same.

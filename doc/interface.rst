@@ -1222,12 +1222,14 @@ decoding order is the ``et_index``), for every value the interface accepts.
      - 32
 
 At these values the limit ends near 0.26 S and the gate is twice the mean
-recovered-LLR magnitude. They were chosen while the gate also acted on the
-tail. With the tail on the hard rule they miss the BLER gap target at AL4
-and AL8, and they miss the noise-only cycle target in several cells. The
-false-detection estimate is above the floating-point decoder's by the cost
-of killing at the interleaved CRC bits (the microarchitecture specification
-has the figures).
+recovered-LLR magnitude. The BLER at 1e-2 is within 0.14 dB of a
+floating-point decoder with the same hard CRC rule at every aggregation
+level, and at most 0.03 dB behind LIMIT_ENABLE clear. Against the floating-point
+CA-SCL the gap target is missed at AL2 to AL16 whatever the factors,
+because the tail keeps the hard rule, and the noise-only cycle target is
+missed in several cells. The false-detection estimate is above the
+floating-point decoder's by the cost of killing at the interleaved CRC bits
+(the microarchitecture specification has the figures).
 LIMIT_ENABLE = 0 gives decoding with hard CRC kills only, whatever
 GATE_FACTOR holds.
 
