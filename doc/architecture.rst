@@ -1751,5 +1751,4 @@ of the 3,200 of each point, with the bits that gave them.
 
 The rate of the CA-SCL rises with Es/N0, because the other paths of its
 list fall further behind and the path that differs from the sent codeword
-only at the weakest tail bit stays on it. A fixed-point decoder that took
-that bit through a gate would do the same.
+only at the weakest tail bit stays on it.
