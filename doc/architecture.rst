@@ -1360,8 +1360,9 @@ quantization and saturation. Every frame outcome is cached under
 where their points meet. ``--arithmetic`` adds to the gap part the
 fixed-point model with wider stage LLRs (9 bits, unsaturated) and
 unsaturated repetition combining, which are model options off by default,
-and the floating-point decoder on the integer LLRs with 6-bit and 8-bit
-entry saturation.
+the floating-point decoder on the integer LLRs with 6-bit and 8-bit
+entry saturation, and the fixed-point model with stream LLRs at 8 units per
+LLR instead of 4.
 
 - ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
   and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR

@@ -284,6 +284,7 @@ class Fixed(NamedTuple):
     stage_max: int = decoder.INT_MAX
     combine_max: int = coding.REC_MAX
     entry_max: int = coding.CHAN_MAX
+    scale: float = SCALE
 
     def label(self):
         name = "limit off" if self.setting is None else str(tuple(self.setting))
@@ -293,6 +294,8 @@ class Fixed(NamedTuple):
             name += f", combining {'wide' if self.combine_max == WIDE else self.combine_max}"
         if self.entry_max != coding.CHAN_MAX:
             name += f", entry {self.entry_max}"
+        if self.scale != SCALE:
+            name += f", {self.scale:g} stream units per LLR"
         return f"fixed {name}"
 
 
@@ -320,7 +323,7 @@ CA_SCL = Float()
 HARD_CRC = Float(True)
 GAP_DECODERS = (RECOMMENDED_FIXED, LIMIT_OFF, CA_SCL, HARD_CRC)
 ARITHMETIC = (Fixed(stage_max=255), Fixed(stage_max=WIDE), Fixed(stage_max=WIDE, combine_max=WIDE),
-              LeafRules(), LeafRules(ENTRY_8_BIT))
+              LeafRules(), LeafRules(ENTRY_8_BIT), Fixed(scale=2 * SCALE))
 
 
 def run_decoder(spec, plan, channel, rnti):
@@ -332,7 +335,8 @@ def run_decoder(spec, plan, channel, rnti):
             return result.detected, result.payload
         detected, payload, _ = reference.float_scl(exact, plan, LIST_SIZE, rnti)
         return detected, payload
-    entry = np.clip(stimulus.quantize(channel, SCALE), -spec.entry_max, spec.entry_max)
+    scale = spec.scale if isinstance(spec, Fixed) else SCALE
+    entry = np.clip(stimulus.quantize(channel, scale), -spec.entry_max, spec.entry_max)
     if isinstance(spec, LeafRules):
         llrs = coding.rate_recover(entry, plan.code, WIDE)
         result = float_list.decode(plan, llrs.astype(np.float64), LIST_SIZE, rnti)
