@@ -45,10 +45,25 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   ring has its own dispatch stage, so a job waiting for the scheduler or the
   encoder never holds the other ring.
 - AXI4 128-bit manager with 8 reads outstanding and bursts that never cross 4 KiB.
+- Registered ports: every output of `gsk_top` leaves a flop or is a constant,
+  and no input reaches an output in the same cycle (`make elab` checks both,
+  `make synth` checks the second on the netlist):
+
+  | outputs | driven by |
+  |---|---|
+  | `s_axil_awready`, `wready`, `arready`, `bvalid`, `bresp`, `rvalid`, `rresp`, `rdata` | flops of the AXI4-Lite port (`gsk_host_axil`) |
+  | `m_axi` AW and W channels, `bready` | register slices of the write side (`gsk_dma_wr`) |
+  | `m_axi` AR channel, `rready` | register slices of the read side (`gsk_dma_rd`) |
+  | `m_axi_awlock`, `m_axi_arlock` | constant 0 (`gsk_top`) |
+  | `m_axis_cw_*` | output register of the codeword stream (`gsk_enc_out`) |
+  | `s_axis_llr_tready` | two-beat input slice of the LLR stream (`gsk_llr_slice`) |
+  | `irq_o` | interrupt flops of the register file (`gsk_host_regs`) |
 - AXI4-Stream LLR input with CORESET regions (1 to 3 symbols, interleaved or
   not), occasion tags, SECDED candidate buffer with background scrubbing
   (passes counted in `CNT_SCRUB_PASSES`) and error injection at any bit of the
-  code word.
+  code word. A CCE's hold-off is decided in one cycle at the head of the input
+  slice, so the stream runs at one beat a cycle in any CCE order, and STATUS
+  shows why the stream is held and which CCE waits.
 - Occasion release across both rings: a ring mask per region, a closing job
   per ring of the mask (which may carry no candidate), overlapping regions
   refused, occasion counters that survive the engine soft reset, and a FORCE
