@@ -1753,3 +1753,72 @@ of the 3,200 of each point, with the bits that gave them.
 The rate of the CA-SCL rises with Es/N0, because the other paths of its
 list fall further behind and the path that differs from the sent codeword
 only at the weakest tail bit stays on it.
+
+Floor against both references
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor part ran at f9f4b17 with 2,000 frames a point instead of 10,000
+(``python3 dv/bler/run_bler.py --parts floor --floor-frames 2000 --workers
+3``, 2,059 s), and its points at the crossing, +0.5 and +1.0 dB reuse the
+frames of the gap part. Each entry gives the frame errors of the
+fixed-point decoder at the point and of the reference 0.3 dB lower. The
+two settings differ only up to 1 dB above the crossings, where the
+recommended setting has 9, 1 and 0 errors at AL1 and 53, 20 at AL8 and 51,
+13 at AL16, so the table gives LIMIT_ENABLE clear.
+
+.. list-table:: Floor part, frame errors of 2,000, fixed point with LIMIT_ENABLE clear / hard-rule float / CA-SCL, f9f4b17
+   :header-rows: 1
+
+   * - level
+     - crossing
+     - +0.5 dB
+     - +1.0 dB
+     - +1.5 dB
+     - +2.0 dB
+     - +2.5 dB
+     - +3.0 dB
+   * - AL1
+     - 15 / 35 / 18
+     - 5 / 10 / 7
+     - 1 / 6 / 1
+     - 0 / 3 / 0
+     - 0 / 0 / 0
+     - 0 / 0 / 0
+     - 0 / 0 / 0
+   * - AL2
+     - 38 / 62 / 59
+     - 11 / 35 / 14
+     - 2 / 13 / 6
+     - 2 / 4 / 0
+     - 0 / 0 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+   * - AL4
+     - 48 / 70 / 41
+     - 14 / 31 / 15
+     - 9 / 12 / 1
+     - 4 / 4 / 1
+     - 2 / 4 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+   * - AL8
+     - 43 / 68 / 31
+     - 19 / 30 / 7
+     - 7 / 9 / 1
+     - 2 / 7 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+     - 0 / 1 / 0
+   * - AL16
+     - 40 / 73 / 35
+     - 12 / 26 / 12
+     - 4 / 10 / 3
+     - 4 / 1 / 0
+     - 1 / 1 / 0
+     - 0 / 0 / 0
+     - 0 / 1 / 0
+
+Against the CA-SCL the recommended setting is above at 14 points (13 with
+LIMIT_ENABLE clear) at AL2 to AL16, which is the floor of the hard rule
+found before. Against the hard-rule float both settings are above at one
+point, AL16 +1.5 dB (-8.75 dB), with 4 errors against 1.
