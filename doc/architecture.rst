@@ -1763,8 +1763,8 @@ The floor part ran at f9f4b17 with 2,000 frames a point instead of 10,000
 frames of the gap part. Each entry gives the frame errors of the
 fixed-point decoder at the point and of the reference 0.3 dB lower. The
 two settings differ only up to 1 dB above the crossings, where the
-recommended setting has 9, 1 and 0 errors at AL1 and 53, 20 at AL8 and 51,
-13 at AL16, so the table gives LIMIT_ENABLE clear.
+recommended setting has 9, 1 and 0 errors at AL1, 47 at AL4, 53 and 20 at
+AL8 and 51 and 13 at AL16, so the table gives LIMIT_ENABLE clear.
 
 .. list-table:: Floor part, frame errors of 2,000, fixed point with LIMIT_ENABLE clear / hard-rule float / CA-SCL, f9f4b17
    :header-rows: 1
