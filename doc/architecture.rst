@@ -1822,3 +1822,52 @@ Against the CA-SCL the recommended setting is above at 14 points (13 with
 LIMIT_ENABLE clear) at AL2 to AL16, which is the floor of the hard rule
 found before. Against the hard-rule float both settings are above at one
 point, AL16 +1.5 dB (-8.75 dB), with 4 errors against 1.
+
+Arithmetic of the fixed-point decoder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We decoded the gap part's frames at AL8 and AL16 again with the model's
+arithmetic changed one step at a time, all with LIMIT_ENABLE clear
+(``python3 dv/bler/run_bler.py --parts gap --arithmetic --levels 16`` and
+``--levels 8`` at f9f4b17, 549 s and 498 s, and the stream-scale row with
+``--levels 16,8`` at d02ff43, 200 s, the other rows taken from the cache).
+
+.. list-table:: Es/N0 at BLER 1e-2 with LIMIT_ENABLE clear, 2,000 frames a point
+   :header-rows: 1
+
+   * - decoder
+     - AL8
+     - AL16
+   * - fixed point, as the core
+     - -6.78 dB
+     - -9.92 dB
+   * - stage LLRs 9 bits
+     - -6.78 dB
+     - -9.92 dB
+   * - stage LLRs unsaturated
+     - -6.78 dB
+     - -9.92 dB
+   * - stage LLRs and repetition combining unsaturated
+     - -6.78 dB
+     - -9.92 dB
+   * - float leaf-by-leaf on the same integer LLRs, 6-bit entry
+     - -6.78 dB
+     - -9.92 dB
+   * - same with 8-bit entry (no entry saturation)
+     - -6.78 dB
+     - -9.92 dB
+   * - fixed point as the core, stream LLRs at 8 units per LLR
+     - -6.83 dB
+     - -9.93 dB
+   * - float hard CRC rule on exact LLRs
+     - -6.81 dB
+     - -10.03 dB
+
+The 8-bit stage LLRs, the saturating g after a saturated operand, the 7-bit
+repetition staging and the 6-bit entry saturation moved no crossing, and
+the frame errors of the first six rows differ by at most one frame of
+2,000 at any point. Doubling the stream scale gains 0.05 dB at AL8 and 0.01
+dB at AL16. The 0.11 dB that remains at AL16 is not explained by any of
+these steps. It comes from about 20 % more lost frames at every point below
+the crossing (40 against 29 at -10.25 dB), which 2,000 frames a point only
+just resolve. No change to the core's arithmetic is indicated.
