@@ -1868,6 +1868,6 @@ repetition staging and the 6-bit entry saturation moved no crossing, and
 the frame errors of the first six rows differ by at most one frame of
 2,000 at any point. Doubling the stream scale gains 0.05 dB at AL8 and 0.01
 dB at AL16. The 0.11 dB that remains at AL16 is not explained by any of
-these steps. It comes from about 20 % more lost frames at every point below
-the crossing (40 against 29 at -10.25 dB), which 2,000 frames a point only
-just resolve. No change to the core's arithmetic is indicated.
+these steps. It comes from 10 to 38 % more lost frames at the four lowest
+points (40 against 29 at -10.25 dB), which 2,000 frames a point only just
+resolve. No change to the core's arithmetic is indicated.
