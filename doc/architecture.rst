@@ -1344,6 +1344,20 @@ processes:
   23), at each level's floating-point crossing and 3 dB above it, 500
   frames a bit. It counts the frames reported as a's, by the fixed-point
   model at the recommended setting and by both references.
+- ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
+  and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR
+  scales of the AL16, AL4 and AL1 crossings (-10.25, -4.25 and +3.25 dB),
+  with one and four RNTIs, at L = 8 with the large build's cycle budget and
+  L = 4 with the small build's. It reports the budgeted cycles, the
+  false detections counted and the estimate above, 500 candidates a cell.
+- ``false``: the estimate above at L = 8, 4 and 2 with one and four RNTIs,
+  for the recommended setting and for GATE_FACTOR 0 at the same limit, on
+  the same AL4 noise-only candidates at -4.25 dB with payload sizes 12, 40,
+  84 and 140, 2,000 candidates a cell (``--false-frames``). It gives each
+  figure with its spread over 1,000 resamplings of the candidates, and the
+  ratio of the two settings with its 5 to 95 % range.
+- ``clean``: noiseless AL8 and AL16 codewords with A = 84 and 140 at
+  N_MAX 10 (N = 1,024), 20 each.
 
 The first reference is a floating-point CA-SCL with exact LLR updates
 (log-domain f and path metric). It forks every information bit, CRC bits
@@ -1363,21 +1377,6 @@ unsaturated repetition combining, which are model options off by default,
 the floating-point decoder on the integer LLRs with 6-bit and 8-bit
 entry saturation, and the fixed-point model with stream LLRs at 8 units per
 LLR instead of 4.
-
-- ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
-  and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR
-  scales of the AL16, AL4 and AL1 crossings (-10.25, -4.25 and +3.25 dB),
-  with one and four RNTIs, at L = 8 with the large build's cycle budget and
-  L = 4 with the small build's. It reports the budgeted cycles, the
-  false detections counted and the estimate above, 500 candidates a cell.
-- ``false``: the estimate above at L = 8, 4 and 2 with one and four RNTIs,
-  for the recommended setting and for GATE_FACTOR 0 at the same limit, on
-  the same AL4 noise-only candidates at -4.25 dB with payload sizes 12, 40,
-  84 and 140, 2,000 candidates a cell (``--false-frames``). It gives each
-  figure with its spread over 1,000 resamplings of the candidates, and the
-  ratio of the two settings with its 5 to 95 % range.
-- ``clean``: noiseless AL8 and AL16 codewords with A = 84 and 140 at
-  N_MAX 10 (N = 1,024), 20 each.
 
 ``python3 dv/bler/run_bler.py --parts noise --noise-frames 30`` or the like
 runs one part. ``dv/bler/sweep.py`` runs the noise part and a count of
