@@ -389,9 +389,11 @@ def crossing(grid, rates):
     return float("nan")
 
 
-def describe(value, grid):
+def describe(value, grid, rates):
     if np.isfinite(value):
         return f"{value:+.2f} dB"
+    if rates[0] < TARGET_BLER:
+        return f"below {grid[0]:+.2f} dB"
     return f"above {grid[-1]:+.2f} dB"
 
 
@@ -412,7 +414,7 @@ def run_gap(pool, specs, frames, levels, log, cache_dir):
         for spec in specs:
             log(f"gap AL{level} {spec.label()}: BLER " + " ".join(
                 f"{100 * rate:.2f}" for rate in rates[spec]) + " %, crossing "
-                + describe(crossings[spec], grid))
+                + describe(crossings[spec], grid, rates[spec]))
         for spec in specs:
             if isinstance(spec, Float):
                 continue
