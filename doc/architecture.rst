@@ -1870,3 +1870,43 @@ dB at AL16. The 0.11 dB that remains at AL16 is not explained by any of
 these steps. It comes from 10 to 38 % more lost frames at the four lowest
 points (40 against 29 at -10.25 dB), which 2,000 frames a point only just
 resolve. No change to the core's arithmetic is indicated.
+
+The floor part ran again at AL8 and AL16 with 4,000 frames a point at
+d02ff43 (``python3 dv/bler/run_bler.py --parts floor --levels 16,8
+--floor-frames 4000 --workers 3``, 976 s), whose first 2,000 frames are
+those above. The part's decoders are the same at both trees.
+
+.. list-table:: Floor part, frame errors of 4,000, fixed point with LIMIT_ENABLE clear / hard-rule float / CA-SCL, d02ff43
+   :header-rows: 1
+
+   * - level
+     - crossing
+     - +0.5 dB
+     - +1.0 dB
+     - +1.5 dB
+     - +2.0 dB
+     - +2.5 dB
+     - +3.0 dB
+   * - AL8
+     - 78 / 148 / 72
+     - 35 / 45 / 14
+     - 14 / 15 / 4
+     - 5 / 10 / 0
+     - 0 / 3 / 0
+     - 0 / 0 / 0
+     - 1 / 2 / 0
+   * - AL16
+     - 80 / 131 / 76
+     - 36 / 50 / 21
+     - 10 / 22 / 4
+     - 5 / 10 / 0
+     - 3 / 5 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+
+With 4,000 frames neither setting is above the hard-rule float 0.3 dB lower
+at any point of AL8 or AL16, so the AL16 point above at 2,000 frames was
+not a floor, and the fixed-point decoder shows no floor of its own where
+the part ran. Against the CA-SCL both settings are above at every point
+that lost a frame, which is the floor of the hard rule. AL1, AL2 and AL4
+ran with 2,000 frames only.
