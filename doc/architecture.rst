@@ -1401,6 +1401,20 @@ processes:
   23), at each level's floating-point crossing and 3 dB above it, 500
   frames a bit. It counts the frames reported as a's, by the fixed-point
   model at the recommended setting and by both references.
+- ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
+  and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR
+  scales of the AL16, AL4 and AL1 crossings (-10.25, -4.25 and +3.25 dB),
+  with one and four RNTIs, at L = 8 with the large build's cycle budget and
+  L = 4 with the small build's. It reports the budgeted cycles, the
+  false detections counted and the estimate above, 500 candidates a cell.
+- ``false``: the estimate above at L = 8, 4 and 2 with one and four RNTIs,
+  for the recommended setting and for GATE_FACTOR 0 at the same limit, on
+  the same AL4 noise-only candidates at -4.25 dB with payload sizes 12, 40,
+  84 and 140, 2,000 candidates a cell (``--false-frames``). It gives each
+  figure with its spread over 1,000 resamplings of the candidates, and the
+  ratio of the two settings with its 5 to 95 % range.
+- ``clean``: noiseless AL8 and AL16 codewords with A = 84 and 140 at
+  N_MAX 10 (N = 1,024), 20 each.
 
 The first reference is a floating-point CA-SCL with exact LLR updates
 (log-domain f and path metric). It forks every information bit, CRC bits
@@ -1420,21 +1434,6 @@ unsaturated repetition combining, which are model options off by default,
 the floating-point decoder on the integer LLRs with 6-bit and 8-bit
 entry saturation, and the fixed-point model with stream LLRs at 8 units per
 LLR instead of 4.
-
-- ``noise``: noise-only candidates for every level, payload sizes 12, 40, 84
-  and 140 bits where K fits E, N_MAX 9 and (large build) 10, at the LLR
-  scales of the AL16, AL4 and AL1 crossings (-10.25, -4.25 and +3.25 dB),
-  with one and four RNTIs, at L = 8 with the large build's cycle budget and
-  L = 4 with the small build's. It reports the budgeted cycles, the
-  false detections counted and the estimate above, 500 candidates a cell.
-- ``false``: the estimate above at L = 8, 4 and 2 with one and four RNTIs,
-  for the recommended setting and for GATE_FACTOR 0 at the same limit, on
-  the same AL4 noise-only candidates at -4.25 dB with payload sizes 12, 40,
-  84 and 140, 2,000 candidates a cell (``--false-frames``). It gives each
-  figure with its spread over 1,000 resamplings of the candidates, and the
-  ratio of the two settings with its 5 to 95 % range.
-- ``clean``: noiseless AL8 and AL16 codewords with A = 84 and 140 at
-  N_MAX 10 (N = 1,024), 20 each.
 
 ``python3 dv/bler/run_bler.py --parts noise --noise-frames 30`` or the like
 runs one part. ``dv/bler/sweep.py`` runs the noise part and a count of
@@ -1810,3 +1809,161 @@ of the 3,200 of each point, with the bits that gave them.
 The rate of the CA-SCL rises with Es/N0, because the other paths of its
 list fall further behind and the path that differs from the sent codeword
 only at the weakest tail bit stays on it.
+
+Floor against both references
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor part ran at f9f4b17 with 2,000 frames a point instead of 10,000
+(``python3 dv/bler/run_bler.py --parts floor --floor-frames 2000 --workers
+3``, 2,059 s), and its points at the crossing, +0.5 and +1.0 dB reuse the
+frames of the gap part. Each entry gives the frame errors of the
+fixed-point decoder at the point and of the reference 0.3 dB lower. The
+two settings differ only up to 1 dB above the crossings, where the
+recommended setting has 9, 1 and 0 errors at AL1, 47 at AL4, 53 and 20 at
+AL8 and 51 and 13 at AL16, so the table gives LIMIT_ENABLE clear.
+
+.. list-table:: Floor part, frame errors of 2,000, fixed point with LIMIT_ENABLE clear / hard-rule float / CA-SCL, f9f4b17
+   :header-rows: 1
+
+   * - level
+     - crossing
+     - +0.5 dB
+     - +1.0 dB
+     - +1.5 dB
+     - +2.0 dB
+     - +2.5 dB
+     - +3.0 dB
+   * - AL1
+     - 15 / 35 / 18
+     - 5 / 10 / 7
+     - 1 / 6 / 1
+     - 0 / 3 / 0
+     - 0 / 0 / 0
+     - 0 / 0 / 0
+     - 0 / 0 / 0
+   * - AL2
+     - 38 / 62 / 59
+     - 11 / 35 / 14
+     - 2 / 13 / 6
+     - 2 / 4 / 0
+     - 0 / 0 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+   * - AL4
+     - 48 / 70 / 41
+     - 14 / 31 / 15
+     - 9 / 12 / 1
+     - 4 / 4 / 1
+     - 2 / 4 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+   * - AL8
+     - 43 / 68 / 31
+     - 19 / 30 / 7
+     - 7 / 9 / 1
+     - 2 / 7 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+     - 0 / 1 / 0
+   * - AL16
+     - 40 / 73 / 35
+     - 12 / 26 / 12
+     - 4 / 10 / 3
+     - 4 / 1 / 0
+     - 1 / 1 / 0
+     - 0 / 0 / 0
+     - 0 / 1 / 0
+
+Against the CA-SCL the recommended setting is above at 14 points (13 with
+LIMIT_ENABLE clear) at AL2 to AL16, which is the floor of the hard rule
+found before. Against the hard-rule float both settings are above at one
+point, AL16 +1.5 dB (-8.75 dB), with 4 errors against 1.
+
+Arithmetic of the fixed-point decoder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We decoded the gap part's frames at AL8 and AL16 again with the model's
+arithmetic changed one step at a time, all with LIMIT_ENABLE clear
+(``python3 dv/bler/run_bler.py --parts gap --arithmetic --levels 16`` and
+``--levels 8`` at f9f4b17, 549 s and 498 s, and the stream-scale row with
+``--levels 16,8`` at d02ff43, 200 s, the other rows taken from the cache).
+
+.. list-table:: Es/N0 at BLER 1e-2 with LIMIT_ENABLE clear, 2,000 frames a point
+   :header-rows: 1
+
+   * - decoder
+     - AL8
+     - AL16
+   * - fixed point, as the core
+     - -6.78 dB
+     - -9.92 dB
+   * - stage LLRs 9 bits
+     - -6.78 dB
+     - -9.92 dB
+   * - stage LLRs unsaturated
+     - -6.78 dB
+     - -9.92 dB
+   * - stage LLRs and repetition combining unsaturated
+     - -6.78 dB
+     - -9.92 dB
+   * - float leaf-by-leaf on the same integer LLRs, 6-bit entry
+     - -6.78 dB
+     - -9.92 dB
+   * - same with 8-bit entry (no entry saturation)
+     - -6.78 dB
+     - -9.92 dB
+   * - fixed point as the core, stream LLRs at 8 units per LLR
+     - -6.83 dB
+     - -9.93 dB
+   * - float hard CRC rule on exact LLRs
+     - -6.81 dB
+     - -10.03 dB
+
+The 8-bit stage LLRs, the saturating g after a saturated operand, the 7-bit
+repetition staging and the 6-bit entry saturation moved no crossing, and
+the frame errors of the first six rows differ by at most one frame of
+2,000 at any point. Doubling the stream scale gains 0.05 dB at AL8 and 0.01
+dB at AL16. The 0.11 dB that remains at AL16 is not explained by any of
+these steps. It comes from 10 to 38 % more lost frames at the four lowest
+points (40 against 29 at -10.25 dB), which 2,000 frames a point only just
+resolve. No change to the core's arithmetic is indicated.
+
+The floor part ran again at AL8 and AL16 with 4,000 frames a point at
+d02ff43 (``python3 dv/bler/run_bler.py --parts floor --levels 16,8
+--floor-frames 4000 --workers 3``, 976 s), whose first 2,000 frames are
+those above. The part's decoders are the same at both trees.
+
+.. list-table:: Floor part, frame errors of 4,000, fixed point with LIMIT_ENABLE clear / hard-rule float / CA-SCL, d02ff43
+   :header-rows: 1
+
+   * - level
+     - crossing
+     - +0.5 dB
+     - +1.0 dB
+     - +1.5 dB
+     - +2.0 dB
+     - +2.5 dB
+     - +3.0 dB
+   * - AL8
+     - 78 / 148 / 72
+     - 35 / 45 / 14
+     - 14 / 15 / 4
+     - 5 / 10 / 0
+     - 0 / 3 / 0
+     - 0 / 0 / 0
+     - 1 / 2 / 0
+   * - AL16
+     - 80 / 131 / 76
+     - 36 / 50 / 21
+     - 10 / 22 / 4
+     - 5 / 10 / 0
+     - 3 / 5 / 0
+     - 0 / 1 / 0
+     - 0 / 0 / 0
+
+With 4,000 frames neither setting is above the hard-rule float 0.3 dB lower
+at any point of AL8 or AL16, so the AL16 point above at 2,000 frames was
+not a floor, and the fixed-point decoder shows no floor of its own where
+the part ran. Against the CA-SCL both settings are above at every point
+that lost a frame, which is the floor of the hard rule. AL1, AL2 and AL4
+ran with 2,000 frames only.
