@@ -1063,11 +1063,13 @@ figures against the code.
        against 3.50 % at the first AL4 point, so the text that called it the
        setting that holds the BLER no longer held.
      - serious
-     - The interface specification calls the values provisional. A second
+     - The interface specification called the values provisional. A second
        attempt with looser limits lost the same frames, so the gap stays a
-       listed miss.
-     - ``make bler`` gap part at 203578d, and the sweep of three looser
-       limits (microarchitecture specification)
+       listed miss. The values are no longer provisional, because the
+       decoder is within 0.14 dB of a floating-point decoder with the same
+       hard CRC rule at every level (Review of a forked tail, FT2).
+     - ``make bler`` gap part at 203578d and at f9f4b17, and the sweep of
+       three looser limits (microarchitecture specification)
    * - G2
      - No directed test set a mismatch below the gate on both sides of the
        tail boundary, so the path controller, which still gated the tail,
@@ -1084,6 +1086,57 @@ figures against the code.
      - minor
      - Removed.
      - none (text)
+
+Review of a forked tail
+-----------------------
+
+With the hard tail the BLER gap was missed, and a rule was proposed in which
+the CRC bits after the last payload bit become fork passes, a fork that
+contradicts its path's expected bit is kept as a failed list member that is
+never reported, and the task ends when no clean path remains. One reviewer
+who had no part in it read the requirements and the interface and
+microarchitecture specifications and worked the cases below by hand. The
+rule was rejected, and no RNTI-scrambled CRC bit is flipped, forked or gated
+(CRC and selection).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - FT1
+     - L = 8, A = 40, noise only. The limit and p_2 leave one path before
+       the last payload bit, so the tail starts with two. p_3 and p_4 offer
+       4 and 8 forks, all kept, and each clean path keeps its matching fork,
+       so two clean paths of eight remain after two bits. A limit kill
+       inside the tail refills the list the same way, and the
+       false-detection figure ends four times that of the hard tail.
+     - serious
+     - None needed, since the rule was rejected. A later tail rule must keep
+       at most as many forks as it had parents, so the list never grows in
+       the tail.
+     - none (rule not built)
+   * - FT2
+     - Listed RNTI a, and a good DCI for b = a XOR 0x8000 on the channel.
+       RNTI bit 15 scrambles p_8. The transmitted path fails at p_8, its
+       other fork takes a's bit, stays clean through p_9 to p_23, where a
+       and b agree, and wins, so b's payload is reported under a. Rescuing
+       a frame at p_8 and reporting a neighbour's DCI are one event with
+       the roles swapped.
+     - serious
+     - No scrambled CRC bit is flipped, forked or gated. The BLER target
+       stays measured against the floating-point CA-SCL and is a listed miss
+       (0.32 to 0.55 dB at AL2 to AL16). A second gap, against a
+       floating-point decoder with the product's hard CRC rule, measures the
+       arithmetic's own loss and is at most 0.14 dB with no floor. The
+       CA-SCL reported a one-bit neighbour's DCI as a's in up to 85 of 3,200
+       frames at a level, the product in none.
+     - ``make bler`` gap, floor and neighbour parts (f9f4b17, d02ff43), top
+       ``test_top_rnti_neighbours_one`` and ``_four`` on both builds
 
 Review of the abort's closing of occasions
 ------------------------------------------

@@ -534,17 +534,17 @@ last step it finished.
      - 953d164
    * - ``gsk_step_engine``
      - reduced
-     - after global route
-     -
-     - +0.4 setup after global route, +16.7 after the clock tree
-     - not reached
-     - not recorded
-     - 5,152 after the first pass
-     - not reached
-     - about 143 min when stopped
-     - 6.5 GB
-     - stopped in detailed routing (second run)
-     - 953d164
+     - 22,994
+     - 2,957.4
+     - +67.5 / +37.8
+     - +319.5 / +22.9
+     - 168 to 196 / 98 to 118
+     - 0
+     - 0
+     - 114.5 min
+     - 7.85 GB
+     - pass (third run, 30 %)
+     - ea813fb
    * - ``gsk_cand_buf``
      - large
      - 20,858 and 3 macros, after global route
@@ -598,12 +598,12 @@ last step it finished.
      - fail, stopped in detailed routing (first run)
      - 467d1ef
 
-Ten units pass. The four marked "port clock at 120 ps" passed before the
+Eleven units pass. The four marked "port clock at 120 ps" passed before the
 port delays followed the unit's own clock tree. The RTL of ``gsk_err_ctrl``
 has changed since its run (e16d6be), and so has that of ``gsk_rate_recovery``
 (da5e2a2). None of these has been laid out again.
 
-The other six have not passed:
+The other five have not passed:
 
 - ``gsk_cand_buf`` misses by 109.2 ps at the slow corner on the stream's
   ``tready``, from ``occasion_tag_i`` through the ingest's first-beat check,
@@ -618,13 +618,17 @@ The other six have not passed:
   ``gsk_top``. Laid out whole, ``gsk_sched`` would pass 40,000 cells.
 - ``gsk_enc_front`` misses by 8.9 ps between flops, from the output buffer's
   pointer ``ptr_q`` into ``out_x_o``. Its second run is still to be made.
-- ``gsk_host`` and ``gsk_step_engine`` met setup after global routing with
-  little to spare in their second runs and were stopped in the first
-  detailed-routing pass to free memory. Their first runs had been stopped
-  too, the host's in detailed routing and the step engine's in global
-  routing. The host's fetch has changed since 953d164. The step engine is
-  spread at 30 % from ea813fb on, and no run at that setting is given
-  here.
+- ``gsk_host`` met setup after global routing with little to spare in its
+  second run and was stopped in the first detailed-routing pass to free
+  memory, as its first run had been. The host has changed since 953d164
+  (registered AXI4-Lite readies, the split descriptor reader, the stream
+  hold status) and has not been laid out again.
+
+``gsk_step_engine`` passed in its third run, spread at 30 %, where its two
+earlier runs had been stopped in global and in detailed routing. Detailed
+routing went from 4,737 violations after its first pass to 443, 212, 7 and
+none. The RAM wrappers gained a reset port after ea813fb, which only their
+assertions read, so the unit's logic is the same in this tree.
 
 The runs at 953d164 and 467d1ef were made four side by side on two threads
 each, beside syntheses, tests and CI at a load of 15 to 27. A unit of 15,000

@@ -242,30 +242,13 @@ listed with their best figures, which a release allows.
   for A up to 98, 17 above), because the decoder kills at the interleaved CRC
   bits. Four RNTIs give four times the one-RNTI figures of the results table.
   No false detection was counted at the recommended setting.
-- The large `gsk_top` was last timed linked with its cores at 4ce2a19 (+27.4
-  ps on the stream's `tready`, which the first-beat check decides from
-  `tuser` in the same cycle). The ingest's shorter check, the host's
-  discarded descriptor read and its read-error log entries came later. The
-  small `gsk_top` has them all and meets 575 MHz with +95.3 ps at 7e457b5.
-- Only `gsk_dma`, `gsk_err_ctrl` and `gsk_sched_dispatch` at the large build
-  and `gsk_planner`, `gsk_rate_recovery`, `gsk_sequencer`, `gsk_psum`,
-  `gsk_node_unit`, `gsk_path_ctrl` and `gsk_enc_rm` at the reduced
-  configuration have passed `make pnr`. `gsk_dma` (5206641), `gsk_err_ctrl`
-  (6b6cc55), `gsk_planner` (f814cc6) and `gsk_sequencer` (16bb41c) passed
-  with the port clock at 120 ps, before the port delays followed the unit's
-  own clock tree. The RTL of `gsk_err_ctrl` (e16d6be) and of
-  `gsk_rate_recovery` (da5e2a2) has changed since its run. None of these has
-  been laid out again. These miss, with their best figures after global
-  routing:
-  - `gsk_cand_buf`, -109.2 ps setup on the stream's `tready` (467d1ef, two
-    runs);
-  - `gsk_sched_jobs`, -23.0 ps from `open_stop_i` to `close_mask_o`, and
-    `gsk_sched_cands`, -7.0 ps from `alloc_i` to `job_busy_o` (467d1ef, two
-    runs);
-  - `gsk_host` and `gsk_step_engine`, stopped in both runs, the second in
-    detailed routing, +15.4 and +0.4 ps (953d164). The host has changed
-    since;
-  - `gsk_enc_front`, -8.9 ps between flops (467d1ef, one run).
+- TIMING_PLACEHOLDER
+- LAYOUT_PLACEHOLDER
+- At SCRUB_INTERVAL 0 the scrubber reads a word about every third idle cycle
+  (a 512-word pass took 1,539 cycles on an idle small build), where the
+  interface specification says that 0 scrubs on every idle cycle. Either the
+  specification or the scrubber is to be changed, and no test checks the
+  rate.
 - In Verilator the gate-level netlist passes only with the models of its two
   flop cells in `dv/gl`, because the platform's sequential UDPs race.
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be
