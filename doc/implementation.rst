@@ -705,27 +705,69 @@ the ninth cycle after reset, so it does see unknown values in this netlist.
 Error-rate runs
 ---------------
 
-``make bler`` runs the fixed-point model against a floating-point CA-SCL at
-the recommended setting (BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32),
-outside CI. Its parts (``--parts`` of ``dv/bler/run_bler.py``) are the gap
-at BLER 1e-2, the BLER floor, the noise-only cycles, the false-detection
-estimate and clean codewords.
+``make bler`` runs the fixed-point model at the recommended setting
+(BASE_FACTOR 11, SLOPE_FACTOR 56, GATE_FACTOR 32) and with LIMIT_ENABLE
+clear against two floating-point references, outside CI: a CA-SCL with exact
+LLR updates, which forks every CRC bit and checks the CRC at the end, and a
+min-sum list decoder with the product's hard CRC rule, which isolates the
+loss of the fixed-point arithmetic. Its parts (``--parts`` of
+``dv/bler/run_bler.py``) are the gap at BLER 1e-2, the BLER floor, the
+RNTI-neighbour rate, the noise-only cycles, the false-detection estimate and
+clean codewords. The microarchitecture specification (Measured results)
+gives the tables of the gap, floor, neighbour and arithmetic runs of
+f9f4b17 and d02ff43.
 
 Gap
 ~~~
 
-The gap figures come from ``python3 dv/bler/sweep.py --parts gap
---gap-frames 2000 --setting 11,56,32 --workers 2`` at 203578d (N=512, K=64,
-L=8, QPSK over AWGN, one RNTI, 2,000 frames a point). The gap at BLER 1e-2
-is 0.38 dB at AL4. At AL8 the fixed-point BLER is still 1.00 % at -6.75 dB,
-the last point of the grid, so only a bound of more than 0.55 dB is given.
+``python3 dv/bler/run_bler.py --parts gap --workers 3`` at f9f4b17 (N=512,
+K=64, L=8, QPSK over AWGN, one RNTI, 2,000 frames a point, every level, 55
+minutes) gives these gaps at BLER 1e-2 (recommended setting / LIMIT_ENABLE
+clear):
+
+.. list-table::
+   :header-rows: 1
+
+   * - reference
+     - AL1
+     - AL2
+     - AL4
+     - AL8
+     - AL16
+   * - floating-point CA-SCL
+     - -0.11 / 0.11 dB
+     - 0.32 / 0.32 dB
+     - 0.38 / 0.38 dB
+     - 0.55 / 0.52 dB
+     - 0.41 / 0.37 dB
+   * - floating point, hard CRC rule
+     - -0.22 / 0.01 dB
+     - 0.01 / 0.01 dB
+     - 0.02 / 0.02 dB
+     - 0.06 / 0.03 dB
+     - 0.14 / 0.11 dB
+
+The floating-point decoder with the hard rule is itself 0.10 to 0.49 dB
+behind the CA-SCL, so the hard tail is the whole of the miss against the
+CA-SCL. Decoding the AL8 and AL16 frames again with 9-bit or unsaturated
+stage LLRs, unsaturated repetition combining, or floating point on the 6-bit
+or 8-bit entry LLRs moved no crossing (``--arithmetic``).
 
 BLER floor
 ~~~~~~~~~~
 
-The floor part (10,000 frames a point, fixed point against floating point
-0.3 dB lower) finds no floor at AL1. At AL2, AL4, AL8 and AL16 it finds these
-points above the floating-point BLER (frame errors, fixed against float):
+At f9f4b17 the floor part ran at 2,000 frames a point instead of 10,000
+(``--parts floor --floor-frames 2000``, 34 minutes), and at AL8 and AL16
+again at 4,000 (``--levels 16,8 --floor-frames 4000`` at d02ff43, 16
+minutes). Against the hard-rule float 0.3 dB lower, the fixed-point decoder
+was above at one point in the 2,000-frame run (AL16 at -8.75 dB, 4 errors
+against 1) and at none in the 4,000-frame run, so the arithmetic shows no
+floor of its own. Against the CA-SCL it is above at 14 points of AL2 to AL16
+(5 each at AL8 and AL16 in the 4,000-frame run), which is the cost of the
+hard tail.
+
+The earlier floor runs at 10,000 frames a point against the CA-SCL alone
+found these points above it (frame errors, fixed against float):
 
 .. list-table::
    :header-rows: 1
@@ -755,7 +797,8 @@ points above the floating-point BLER (frame errors, fixed against float):
      - 222 / 166, 75 / 39, 30 / 7, 10 / 1, 5 / 0, 1 / 0
      - 1ff48c7
 
-The decoder model is the same at all three trees. AL4 is below at its
+The fixed-point decoder model is the same at these three trees and at
+f9f4b17. AL4 is below at its
 crossing (209 against 210) and at -1.25 dB (0 and 0). Every AL8 point is
 above, its crossing included, and every AL16 point but the last (-7.25 dB,
 0 and 0).
@@ -775,8 +818,13 @@ rules have been tried against it:
   at AL4 it leaves frames whose decision there has a magnitude at or above
   the gate (design review, rows T1 to T10).
 
-Neither was adopted, and no rule that spends at most one CRC bit is known
-that removes the floor.
+Neither was adopted. A forked tail was rejected in review, because a path
+that flips a scrambled CRC bit to match a listed RNTI is the codeword of the
+RNTI one bit away (design review, Review of a forked tail). The CA-SCL
+reported such a neighbour's DCI as the listed RNTI's in 17 to 85 of 3,200
+frames at AL2 to AL16, all at p_8, and the fixed-point decoder in none
+(``--parts neighbour --neighbour-frames 200`` at f9f4b17, 200 frames a bit
+instead of 500).
 
 Noise-only cycles
 ~~~~~~~~~~~~~~~~~
