@@ -573,30 +573,30 @@ last step it finished.
      - 467d1ef
    * - ``gsk_sched_cands``
      - large
-     - 16,501, after global route
+     - after global route
      -
-     - -7.0 setup, +25.5 hold after global route
+     - +4.7 setup, +26.0 hold after global route
      - not reached
      - not recorded
-     - 3,480 at 90 % of the first pass
      - not reached
-     - 111 min when stopped
-     - 6.8 GB
-     - fail, stopped in detailed routing (second run, 30 %)
-     - 467d1ef
+     - not reached
+     - 42 min when stopped
+     - 0.85 GB
+     - stopped after global routing (third run, 30 %)
+     - 1b3cf1a
    * - ``gsk_enc_front``
      - reduced
-     - 39,748, after global route
+     - after global route
      -
-     - -8.9 setup, +25.3 hold after global route
+     - -12.8 setup, +25.1 hold after global route
      - not reached
      - not recorded
-     - 0 at 10 % of the first pass
+     - 2,492 at 30 % of the first pass
      - not reached
-     - 127 min when stopped
-     - about 6.5 GB
-     - fail, stopped in detailed routing (first run)
-     - 467d1ef
+     - about 120 min when stopped
+     - 7.8 GB
+     - fail, stopped in detailed routing (second run)
+     - c6482f1
 
 Eleven units pass. The four marked "port clock at 120 ps" passed before the
 port delays followed the unit's own clock tree. The RTL of ``gsk_err_ctrl``
@@ -611,13 +611,25 @@ The other five have not passed:
   synthesis. The port delays follow the unit's own clock tree, so the miss is
   in the path's own logic and wires, which take 630 ps against the third of
   the period left between the two ports.
-- ``gsk_sched_jobs`` misses by 23.0 ps from ``open_stop_i`` to
+- ``gsk_sched_jobs`` missed by 23.0 ps from ``open_stop_i`` to
   ``close_mask_o``, and ``gsk_sched_cands`` by 7.0 ps from ``alloc_i`` to
-  ``job_busy_o``. Both are port-to-port paths inside ``gsk_sched``, which the
-  unit's constraint gives a third of the period, against the whole period in
-  ``gsk_top``. Laid out whole, ``gsk_sched`` would pass 40,000 cells.
-- ``gsk_enc_front`` misses by 8.9 ps between flops, from the output buffer's
-  pointer ``ptr_q`` into ``out_x_o``. Its second run is still to be made.
+  ``job_busy_o``, in their second runs (467d1ef). Both were port-to-port
+  paths inside ``gsk_sched``, which the unit's constraint gives a third of
+  the period, against the whole period in ``gsk_top``. Both outputs now
+  leave flops (b5cdf2f). The third run of ``gsk_sched_cands`` met setup
+  after global routing by 4.7 ps, on ``alloc_i`` into the candidate record
+  flops, and was stopped there to free memory for the timing of
+  ``gsk_top``, because its detailed routing would not have ended in the
+  time left. The third run of ``gsk_sched_jobs`` has not been made.
+- ``gsk_enc_front`` missed by 8.9 ps in its first run (467d1ef), from the
+  placement source pointer ``ptr_q`` into ``out_x_o``. That path now has its
+  register (+1,029.6 ps into ``out_x_o`` in synthesis at c6482f1), and the
+  second run misses by 12.8 ps after global routing on another path, from
+  the payload chunk ``chunk_q`` through the CRC's 16-bit update into
+  ``u_crc/crc_o``, which had +286.7 ps in synthesis. The update selects one
+  of 16 intermediate states by the chunk's bit count, so the chunk fans out
+  to every stage. It was stopped in its first detailed-routing pass, which
+  would not have ended in the time left.
 - ``gsk_host`` met setup after global routing with little to spare in its
   second run and was stopped in the first detailed-routing pass to free
   memory, as its first run had been. The host has changed since 953d164
