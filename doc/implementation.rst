@@ -347,7 +347,7 @@ Placement and routing settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every unit is placed at 40 % core utilization and a placement density of
-0.55. Five units are spread at 30 % and 0.45, because detailed routing left
+0.55. Six units are spread at 30 % and 0.45, because detailed routing left
 them with violations at the common setting:
 
 - ``gsk_rate_recovery``, whose reorder and gather multiplexers left 2,763
@@ -355,7 +355,10 @@ them with violations at the common setting:
 - ``gsk_sched_dispatch``, ``gsk_sched_cands`` and ``gsk_cand_buf``, whose
   first runs were left with 410, 826 and 1,676 violations;
 - ``gsk_step_engine``, whose read multiplexers left 5,152 violations after
-  the first detailed-routing pass (953d164).
+  the first detailed-routing pass (953d164);
+- ``gsk_host``, which had 1,983 violations at 30 % of its first
+  detailed-routing pass (953d164) and has not been laid out at the lower
+  density yet.
 
 Hold is repaired on estimated wires with a 25 ps margin
 (``HOLD_SLACK_MARGIN``). Without it, the first ``gsk_err_ctrl`` run

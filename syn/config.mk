@@ -41,9 +41,10 @@ export PLACE_DENSITY      = 0.55
 # left with hundreds to thousands of violations in their first detailed-routing
 # passes at the common density, so their second runs spread them the same way.
 # The step engine's read multiplexers left 5,152 violations after the first
-# detailed-routing pass at the common density, so it is spread the same way.
+# detailed-routing pass at the common density, and the host 1,983 at 30 % of
+# it, so both are spread the same way.
 PNR_SPREAD := gsk_rate_recovery gsk_sched_dispatch gsk_sched_cands gsk_cand_buf \
-              gsk_step_engine
+              gsk_step_engine gsk_host
 ifneq ($(filter $(GSK_SYN_TOP),$(PNR_SPREAD)),)
 export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.45
