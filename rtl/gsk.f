@@ -56,7 +56,6 @@ rtl/core/gsk_crc_check.sv
 rtl/core/gsk_sorter.sv
 rtl/core/gsk_path_assign.sv
 rtl/core/gsk_path_select.sv
-rtl/core/gsk_path_limit.sv
 rtl/core/gsk_path_ctrl.sv
 rtl/core/gsk_bank_table.sv
 rtl/core/gsk_stage_mem.sv
