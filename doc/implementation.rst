@@ -37,16 +37,16 @@ reduced configuration.
      - tree
    * - ``gsk_top`` with both cores linked
      - large
-     - 2,986,132
-     - 247,256
-     - +27.4 ps
-     - top 4ce2a19, core 953d164
+     - 2,995,823
+     - 247,459
+     - +128.7 ps
+     - top 2dca894, core ea813fb
    * - ``gsk_top`` with its core linked
      - small
-     - 528,250
-     - 59,803
-     - +95.3 ps
-     - 7e457b5
+     - 543,138
+     - 59,895
+     - +128.6 ps
+     - top 2dca894, core c27a172
    * - ``gsk_core``
      - large
      - 1,312,735
@@ -61,16 +61,22 @@ reduced configuration.
      - 953d164
    * - ``gsk_host``
      - large
-     - 39,499
-     - 6,595
-     - +229.4 ps
-     - 34f7f27
-   * - ``gsk_sched``
+     - 39,838
+     -
+     - +238.4 ps
+     - 9eb3764
+   * - ``gsk_sched_jobs``
      - large
      -
      -
-     - +164.7 ps, +234.6 ps between flops
-     - d6adf1f
+     - +263.9 ps
+     - b5cdf2f
+   * - ``gsk_sched_cands``
+     - large
+     -
+     -
+     - +335.8 ps
+     - b5cdf2f
    * - ``gsk_cand_buf``
      - large
      - 14,507
@@ -101,6 +107,12 @@ reduced configuration.
      - 5,747
      - +216.8 ps
      - 4fef2f5
+   * - ``gsk_enc_front``
+     - reduced
+     -
+     -
+     - +286.7 ps
+     - c6482f1
    * - ``gsk_planner``
      - large
      - 49,654
@@ -117,35 +129,37 @@ reduced configuration.
 Cell and flop counts are OpenSTA's leaf instances and registers, with the RAM
 macros among them. The small ``gsk_top`` counts include its core. A unit run
 gives each port a third of the period, and the timing run also reports the
-worst path between flops.
-
-The ``gsk_dma`` and ``gsk_planner`` rows were run on working copies. Their
-tree is the last commit of the unit's files before the figures were first
-given, at 70be510. The large ``gsk_enc`` row was run on the encoder files of
-ba3a433, which did not change until the figures were first given at
-db334fd.
+worst path between flops. The ``gsk_dma`` and ``gsk_planner`` rows were run
+on working copies, and their tree is the last commit of the unit's files
+before the figures were first given, at 70be510. The large ``gsk_enc`` row
+was run on the encoder files of ba3a433, which did not change until the
+figures were first given at db334fd. The rows of the encoder front and the
+scheduler's parts give no counts, because only their slack was taken.
 
 Notes on the rows:
 
-- Both ``gsk_top`` builds meet 575 MHz linked with their cores. The worst
-  path of each is the stream's ``tready``, which the ingest's first-beat
-  check decides from ``tuser`` in the same cycle (from
-  ``s_axis_llr_tuser[5]`` small, ``s_axis_llr_tuser[4]`` large), with a
-  third of the period on each side of the port. Between flops the worst path
-  of the large build runs from the core's sequencer to the node unit
-  (+133.4 ps), and the small build has +128.6 ps.
-- The large ``gsk_top`` was last timed at 4ce2a19, before the ingest's
-  shorter first-beat check (d2275f7), the host's discarded descriptor read
-  and its read-error log entries. Its linked timing takes 11.5 GB, which the
-  layouts left no room for. The small run at 7e457b5 has all three.
-- The core RTL did not change from 953d164 to 7e457b5.
-- The scheduler's parts alone give +76.6 ps (``gsk_sched_jobs``) and +47.7
-  ps (``gsk_sched_cands``) at d6adf1f, with a third of the period on each
-  port, which leaves them thin for layout.
-- The worst path of rate recovery is the scale sum formed during the
-  channel-slot copy (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``).
-- The encoder's parts at the reduced configuration give +311.4 ps for
-  ``gsk_enc_rm`` (06cd5f9) and +222.1 ps for ``gsk_enc_front`` (d21233b).
+- Both ``gsk_top`` rows were timed on the registered ports. The top of
+  2dca894 has the RTL of this tree. The large core of ea813fb differs from
+  this tree's only by the reset port of the RAM wrappers, which only their
+  assertions read. OpenSTA found no path from an input other than the clock
+  and ``rst_ni`` to an output in either build.
+- The worst path of the large ``gsk_top`` is rate recovery's scale sum
+  (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``, +128.7 ps), and the
+  core's sequencer to the node unit follows (+133.4 ps). The stream's
+  ``tready``, the worst path of both builds before the port was registered
+  (+27.4 ps large at 4ce2a19), now leaves a flop.
+- The worst path of the small ``gsk_top`` is the core's sequencer to the
+  node unit (+128.6 ps), as in the core's own run.
+- A split of the path controller that moved the early-termination limit
+  into a module of its own (06704e7) made the small core miss by 66.1 ps
+  (from the sequencer's node size into the limit's ``head_q``), because the
+  path crossed the new module boundary twice and hierarchical synthesis
+  kept the boundary. The split was taken back (c27a172).
+- The scheduler's parts, with their outputs now registered (b5cdf2f), give
+  +263.9 ps (``gsk_sched_jobs``, ``occasion_i`` to ``release_o``) and
+  +335.8 ps (``gsk_sched_cands``), with a third of the period on each port.
+- The encoder front's worst path at c6482f1 runs from the payload chunk
+  into the CRC (+286.7 ps), which lost about 300 ps in layout.
 
 Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
 8-core machine, so they vary with the load.
@@ -157,17 +171,17 @@ Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
      - large
      - small
    * - ``gsk_core`` synthesis
-     - 2 h 13 min, 4.3 GB (953d164, at a load of 15 to 25)
-     - 18 min, 0.9 GB (7e457b5)
+     - 2 h 22 min, 4.4 GB (ea813fb, at a load of 12 to 25)
+     - 20 min, 0.9 GB (c27a172)
    * - timing of ``gsk_core`` alone
      - 4 min, 5.1 GB (953d164)
      - 2 min, 1.2 GB (953d164)
    * - ``gsk_top`` synthesis without the cores
-     - 31 min, 2.9 GB (4ce2a19)
-     - 25 min, 2.5 GB (7e457b5)
+     - 52 min, 2.9 GB (2dca894)
+     - 46 min, 2.5 GB (2dca894)
    * - timing of the linked netlists
-     - 8 min, 11.5 GB (4ce2a19)
-     - 2 min, 2.2 GB (7e457b5)
+     - 14 min, 11.5 GB (top 2dca894)
+     - 2 min, 2.3 GB (top 2dca894, core c27a172)
 
 Core by submodule
 ~~~~~~~~~~~~~~~~~
@@ -550,30 +564,30 @@ last step it finished.
      - ea813fb
    * - ``gsk_cand_buf``
      - large
-     - 20,858 and 3 macros, after global route
+     - 3 macros and standard cells, after global route
      -
-     - -109.2 setup, +25.5 hold after global route
-     - not reached
-     - 475 to the worst port path's reference flop
-     - 0 at 20 % of the first pass
-     - not reached
-     - 75 min when stopped
-     - 8.8 GB
-     - fail, stopped in detailed routing (second run, 30 %)
-     - 467d1ef
-   * - ``gsk_sched_jobs``
-     - large
-     - 28,886, after global route
-     -
-     - -23.0 setup, +25.1 hold after global route
+     - +112.2 setup, +37.5 hold after global route
      - not reached
      - not recorded
-     - 1,118 at 40 % of the first pass
      - not reached
-     - 111 min when stopped
-     - 6.4 GB
-     - fail, stopped in detailed routing (second run)
-     - 467d1ef
+     - not reached
+     - about 20 min when stopped
+     - 1.1 GB
+     - stopped after global routing (third run, 30 %, four threads)
+     - 173e558
+   * - ``gsk_sched_jobs``
+     - large
+     - after global route
+     -
+     - +8.5 setup, +25.1 hold after global route
+     - not reached
+     - not recorded
+     - not reached
+     - not reached
+     - about 30 min when stopped
+     - 0.98 GB
+     - stopped after global routing (third run, four threads)
+     - 173e558
    * - ``gsk_sched_cands``
      - large
      - after global route
@@ -608,12 +622,13 @@ has changed since its run (e16d6be), and so has that of ``gsk_rate_recovery``
 
 The other five have not passed:
 
-- ``gsk_cand_buf`` misses by 109.2 ps at the slow corner on the stream's
-  ``tready``, from ``occasion_tag_i`` through the ingest's first-beat check,
-  the path on which both ``gsk_top`` builds have their thinnest margin in
-  synthesis. The port delays follow the unit's own clock tree, so the miss is
-  in the path's own logic and wires, which take 630 ps against the third of
-  the period left between the two ports.
+- ``gsk_cand_buf`` missed by 109.2 ps at the slow corner in its second run
+  (467d1ef), on the stream's ``tready``, from ``occasion_tag_i`` through the
+  ingest's first-beat check. The port now has a register slice and
+  ``tready`` leaves a flop. The third run met setup after global routing
+  with +112.2 ps and was stopped there to free memory for the timing of
+  ``gsk_top``, because its detailed routing would not have ended in the
+  time left.
 - ``gsk_sched_jobs`` missed by 23.0 ps from ``open_stop_i`` to
   ``close_mask_o``, and ``gsk_sched_cands`` by 7.0 ps from ``alloc_i`` to
   ``job_busy_o``, in their second runs (467d1ef). Both were port-to-port
@@ -623,7 +638,9 @@ The other five have not passed:
   after global routing by 4.7 ps, on ``alloc_i`` into the candidate record
   flops, and was stopped there to free memory for the timing of
   ``gsk_top``, because its detailed routing would not have ended in the
-  time left. The third run of ``gsk_sched_jobs`` has not been made.
+  time left. The third run of ``gsk_sched_jobs`` met setup after global
+  routing by 8.5 ps, on ``job_valid_i`` into the job records, and was
+  stopped there for the same reason.
 - ``gsk_enc_front`` missed by 8.9 ps in its first run (467d1ef), from the
   placement source pointer ``ptr_q`` into ``out_x_o``. That path now has its
   register (+1,029.6 ps into ``out_x_o`` in synthesis at c6482f1), and the

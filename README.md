@@ -105,6 +105,10 @@ interface specification.
   starts and of no later one. Closing jobs of later occasions that the abort
   withdrew are posted again, in posting order, or the region waits for
   FORCE (interface specification, Abort and re-enable).
+- The AXI4-Lite master is reset with the block, and the demapper is reset
+  with it or resumes at the first beat of a CCE. At `rst_ni` the beats in
+  the stream's input slice and a write with only one of its AW and W
+  handshakes done are lost (interface specification, Ports and Resets).
 
 ## Running
 
@@ -171,9 +175,10 @@ gives those runs, the gate-level runs and the error-rate runs in full.
 | RTL branch coverage after exclusions (both builds together 98.4 %) | 98.2 % | 98.2 % | at least 90 % | `make coverage` | 8f8604c |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | 8f8604c |
 | mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 | | 30, at most 2 waived | `make mutants` | 8f8604c |
-| worst slack of `gsk_top` linked with its cores, slow corner before placement | +27.4 ps | +95.3 ps | 575 MHz met | `make synth` | large top 4ce2a19 with core 953d164, small 7e457b5 |
-| cells / flops of `gsk_top` linked with its cores | 2,986,132 / 247,256 | 528,250 / 59,803 | | `make synth` | large top 4ce2a19 with core 953d164, small 7e457b5 |
-| units laid out that pass `make pnr` (large build or reduced configuration, per unit) | 10 of 16 | | every unit | `make pnr` | per unit, 5206641 to 467d1ef |
+| worst slack of `gsk_top` linked with its cores, slow corner before placement | +128.7 ps | +128.6 ps | 575 MHz met | `make synth` | top 2dca894, large core ea813fb, small core c27a172 |
+| paths from an input to an output of the linked `gsk_top` | 0 | 0 | none | `make synth` | same |
+| cells / flops of `gsk_top` linked with its cores | 2,995,823 / 247,459 | 543,138 / 59,895 | | `make synth` | same |
+| units laid out that pass `make pnr` (large build or reduced configuration, per unit) | 11 of 16 | | every unit | `make pnr` | per unit, 5206641 to ea813fb |
 | gate-level tests of the reduced `gsk_top` netlist, including the start from X in Icarus | 4 of 4 pass | | one top-level test, control outputs known from X | `make gl` | 7e457b5 |
 
 The noise-fraction tests decode 24 noise-only candidates a row near each
@@ -204,8 +209,7 @@ were killed, proved equivalent or waived. A two-core run was not made.
 This tree is not release 1.0. These stand between it and the release:
 
 - the units that have not passed `make pnr` (known issues);
-- `make synth` of both `gsk_top` builds linked with their cores on this tree
-  (known issues).
+- the gate-level checks of `make gl` on this tree (known issues).
 
 The noise-only cycle target and the BLER gap target are missed and stay
 listed with their best figures, which a release allows.
@@ -237,8 +241,41 @@ listed with their best figures, which a release allows.
   for A up to 98, 17 above), because the decoder kills at the interleaved CRC
   bits. Four RNTIs give four times the one-RNTI figures of the results table.
   No false detection was counted at the recommended setting.
-- TIMING_PLACEHOLDER
-- LAYOUT_PLACEHOLDER
+- `make synth` timed both `gsk_top` builds on the registered ports, the top
+  at 2dca894, which has this tree's top RTL. The large core was synthesized
+  at ea813fb, whose core differs from this tree's only by the RAM wrappers'
+  reset port, which only assertions read, and the small core at c27a172.
+  The gate-level checks (`make gl`) last ran at 7e457b5, before the
+  registered ports, and have not been run on this tree.
+- Eleven of the sixteen units of `make pnr` pass: `gsk_dma`,
+  `gsk_err_ctrl` and `gsk_sched_dispatch` at the large build, and
+  `gsk_planner`, `gsk_rate_recovery`, `gsk_sequencer`, `gsk_psum`,
+  `gsk_node_unit`, `gsk_path_ctrl`, `gsk_enc_rm` and `gsk_step_engine` at
+  the reduced configuration. `gsk_dma` (5206641), `gsk_err_ctrl` (6b6cc55),
+  `gsk_planner` (f814cc6) and `gsk_sequencer` (16bb41c) passed with the port
+  clock at 120 ps, before the port delays followed the unit's own clock
+  tree. The RTL of `gsk_err_ctrl` (e16d6be) and `gsk_rate_recovery`
+  (da5e2a2) has changed since its run. These have not passed, with their
+  best figures (synthesis and layout note, Results):
+  - `gsk_enc_front`, -8.9 ps (467d1ef) and -12.8 ps (c6482f1) setup after
+    global routing in its two runs, the second on the CRC's 16-bit chunk
+    update, which selects one of 16 intermediate states by the chunk's bit
+    count. This is a miss after two attempts;
+  - `gsk_cand_buf`, -109.2 ps on the stream's `tready` in two runs
+    (467d1ef). The port is now registered (+246.2 ps in synthesis at
+    42e56b8), and the third run met setup after global routing (+112.2 ps
+    at 173e558) and was stopped before detailed routing;
+  - `gsk_sched_jobs`, -23.0 ps from `open_stop_i` to `close_mask_o` in two
+    runs (467d1ef). The output is now a flop (+263.9 ps in synthesis at
+    b5cdf2f), and the third run met setup after global routing (+8.5 ps at
+    173e558) and was stopped before detailed routing;
+  - `gsk_sched_cands`, -7.0 ps from `alloc_i` to `job_busy_o` in two runs
+    (467d1ef). With the output a flop, its third run met setup after global
+    routing (+4.7 ps at 1b3cf1a) and was stopped before detailed routing;
+  - `gsk_host`, stopped in detailed routing in two runs with thousands of
+    violations (+15.4 ps after global routing at 953d164). It has changed
+    since, and its third run, spread at 30 % (`syn/config.mk`), has not
+    been made.
 - At SCRUB_INTERVAL 0 the scrubber reads a word about every third idle cycle
   (a 512-word pass took 1,539 cycles on an idle small build), where the
   interface specification says that 0 scrubs on every idle cycle. Either the
