@@ -153,17 +153,17 @@ gives those runs, the gate-level runs and the error-rate runs in full.
 
 | figure | large | small | target | make target | tree |
 |---|---|---|---|---|---|
-| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 829 cycles | 930 cycles | at most 900 / 1,500 cycles | `make test` (`test_top_latency`) | d00d8a2 |
-| same code, decoder core alone, task to result | 680 cycles | 781 cycles | reported | `make test` (`test_latency_target`) | d00d8a2 |
-| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.747 / 0.727 | 0.749 / 0.714 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) | d00d8a2 |
-| same, AL2 | 0.740 / 0.745 | 0.672 / 0.715 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) | d00d8a2 |
-| same, AL4 | 0.706 / 0.674 | 0.672 / 0.664 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) | d00d8a2 |
-| same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) | d00d8a2 |
-| same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) | d00d8a2 |
-| same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) | d00d8a2 |
-| AL4 noise-only with CRC kills only, one / four RNTIs | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) | d00d8a2 |
-| noise-only over full mean CYCLES, mixed 64-candidate blind set, one RNTI | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported | `make test` (`test_top_noise_mixed`) | d00d8a2 |
-| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) | d00d8a2 |
+| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 829 cycles | 930 cycles | at most 900 / 1,500 cycles | `make test` (`test_top_latency`) | c27a172 |
+| same code, decoder core alone, task to result | 680 cycles | 781 cycles | reported | `make test` (`test_latency_target`) | c27a172 |
+| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.747 / 0.727 | 0.749 / 0.714 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) | c27a172 |
+| same, AL2 | 0.740 / 0.745 | 0.672 / 0.715 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) | c27a172 |
+| same, AL4 | 0.706 / 0.674 | 0.672 / 0.664 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) | c27a172 |
+| same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) | c27a172 |
+| same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) | c27a172 |
+| same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) | c27a172 |
+| AL4 noise-only with CRC kills only, one / four RNTIs | 0.805 / 0.814 | 0.755 / 0.782 | reported | `make test` (`test_noise_fraction`) | c27a172 |
+| noise-only over full mean CYCLES, mixed 64-candidate blind set, one RNTI | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported | `make test` (`test_top_noise_mixed`) | c27a172 |
+| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) | c27a172 |
 | model noise-only mean cycles over a full decode, range over the noise part's conditions (69 at L=8, 57 at L=4) | 0.11 to 0.94 | 0.18 to 0.85 | at most 0.60 | noise part of `make bler` | 5817b23, 13 of the L=4 conditions at 1ff48c7 |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL1 / AL2 / AL4 / AL8 / AL16, L=8 | -0.11 / 0.32 / 0.38 / 0.55 / 0.41 dB | | at most 0.3 dB | `python3 dv/bler/run_bler.py --parts gap --workers 3` (the gap part of `make bler`, 2,000 frames a point) | f9f4b17 |
 | same, against a floating-point decoder with the product's hard CRC rule (the arithmetic's own loss) | -0.22 / 0.01 / 0.02 / 0.06 / 0.14 dB | | at most 0.3 dB | same run | f9f4b17 |
@@ -171,10 +171,10 @@ gives those runs, the gate-level runs and the error-rate runs in full.
 | one-bit RNTI neighbour's DCI reported as the listed RNTI's, every scrambled CRC bit, at each level's crossing / 3 dB above | 0 / 0 of 3,200 a level (CA-SCL 5 to 40 / 7 to 85) | | reported | `--parts neighbour --neighbour-frames 200` (200 frames a bit) | f9f4b17 |
 | noiseless one-bit RNTI neighbours at the top level, one and four listed RNTIs | none reported, records equal to the model's | none reported, records equal to the model's | never reported | `make test` (`test_top_rnti_neighbours_one`, `_four`) | f185b86 |
 | model false-detection estimate, one RNTI, AL4, A=40 / 84 / 140 | 4.2e-7 / 3.6e-6 / 3.9e-5 | | reported (floating-point CA-SCL 4.8e-7) | `python3 dv/bler/run_bler.py --parts false --false-frames 1000 --workers 2` (the false part of `make bler`) | 203578d |
-| RTL line coverage after exclusions (both builds together 99.9 %) | 99.8 % | 99.9 % | at least 90 % | `make coverage` | 8f8604c |
-| RTL branch coverage after exclusions (both builds together 98.4 %) | 98.2 % | 98.2 % | at least 90 % | `make coverage` | 8f8604c |
-| test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | 8f8604c |
-| mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 | | 30, at most 2 waived | `make mutants` | 8f8604c |
+| RTL line coverage after exclusions (both builds together 99.9 %) | 99.8 % | 99.9 % | at least 90 % | `make coverage` | c27a172 |
+| RTL branch coverage after exclusions (both builds together 98.5 %) | 98.3 % | 98.3 % | at least 90 % | `make coverage` | c27a172 |
+| test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | c27a172 |
+| mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 | | 30, at most 2 waived | `make mutants` | c27a172 |
 | worst slack of `gsk_top` linked with its cores, slow corner before placement | +128.7 ps | +128.6 ps | 575 MHz met | `make synth` | top 2dca894, large core ea813fb, small core c27a172 |
 | paths from an input to an output of the linked `gsk_top` | 0 | 0 | none | `make synth` | same |
 | cells / flops of `gsk_top` linked with its cores | 2,995,823 / 247,459 | 543,138 / 59,895 | | `make synth` | same |
@@ -201,10 +201,11 @@ mutated register left unmatched.
 ## Release status
 
 CI (`.ci/run` on a clean clone with an empty HOME) passed on 8 cores at
-8f8604c in 28.4 minutes, beside a gate-level run, using 11,366 s of CPU
-time. In that run 2,113 tests passed with 22 expected failures, lint, elab
-and the six proofs passed, coverage met its targets, and all 30 mutant rows
-were killed, proved equivalent or waived. A two-core run was not made.
+c27a172 in 24.6 minutes, beside a gate-level synthesis, using 8,917 s of CPU
+time. In that run 2,159 tests passed with 22 expected failures, lint, elab
+(with the port checks) and the six proofs passed, coverage met its targets,
+and all 30 mutant rows were killed, proved equivalent or waived. A two-core
+run was not made. The commits after c27a172 change documents only.
 
 This tree is not release 1.0. These stand between it and the release:
 
@@ -289,9 +290,10 @@ listed with their best figures, which a release allows.
 - The planner takes 131 cycles for the target code, because the plan-slot
   write port takes one entry a cycle. It is hidden behind rate recovery only
   in part.
-- CI takes 28.4 minutes on 8 cores and 11,366 s of CPU time (8f8604c). On two
-  cores it was not measured, and the CPU time puts it near 95 minutes, inside
-  the 120-minute limit with little to spare.
+- CI takes 24.6 minutes on 8 cores and 8,917 s of CPU time (c27a172). On two
+  cores it was not measured. Earlier two-core runs took about half the CPU
+  time in minutes, which puts it near 75 minutes, inside the 120-minute
+  limit.
 - Coverage leaves the encoder's abort in the cycle a job is handed over
   uncovered. In `gsk_top` the host withdraws an encode job's valid in the
   cycle its ring's abort starts, so only a unit bench of the encoder could
