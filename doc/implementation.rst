@@ -672,46 +672,50 @@ Gate-level checks
 ``make gl`` synthesizes ``gsk_top`` at the reduced configuration with the
 flow's synthesis (``build/gl``) and runs the cocotb tests of ``dv/gl`` on it.
 The test plan (Gate-level checks) describes the tests. The small ``gsk_top``
-(528,250 cells linked with its core) is too large to simulate at gate level
+(543,138 cells linked with its core) is too large to simulate at gate level
 here. The top keeps the core as a black box, so the core is synthesized in
 its own run and both netlists are simulated together.
 
-At 7e457b5 the two netlists linked have 264,913 cells and 34,842 flops. At
-the slow corner before placement they meet 575 MHz with +81.1 ps on the path
-from ``s_axis_llr_tuser[3]`` to ``s_axis_llr_tready``, with a third of the
-period on each side, and +176.4 ps between flops (a node size of the
-sequencer into a base penalty of the node unit). The top took 19 minutes
-(2.4 GB).
+At c27a172 the two netlists linked have 275,371 cells. At the slow corner
+before placement they meet 575 MHz with +176.4 ps (a node size of the
+sequencer into a base penalty of the node unit), and OpenSTA finds no path
+from an input to an output. The top took 12 minutes (2.4 GB).
 
-.. list-table:: Gate-level tests at 7e457b5
+.. list-table:: Gate-level tests
    :header-rows: 1
 
    * - test
      - simulator
      - what it checks
      - result
+     - tree
+   * - ``test_gl_decode``
+     - Icarus, netlist from X
+     - BUILD registers, one AL1 decode against the model
+     - pass (2 min)
+     - c27a172
+   * - ``test_gl_from_x``
+     - Icarus, netlist from X
+     - control outputs known through bring-up, the first fetches and the LLR
+       stream of the candidate
+     - pass (2 min)
+     - c27a172
    * - ``test_gl_decode``
      - Verilator, RTL at the reduced configuration
-     - BUILD registers, one AL1 decode against the model
+     - same as the Icarus run
      - pass
+     - 7e457b5
    * - ``test_gl_decode``
      - Verilator, netlist with the ASAP7 cell models and the flop models of
        ``dv/gl``
      - same
      - pass (``GSK_CXX_OPT=-O0``, 38 min with the RTL run)
-   * - ``test_gl_decode``
-     - Icarus, netlist from X
-     - same
-     - pass (3 min)
-   * - ``test_gl_from_x``
-     - Icarus, netlist from X
-     - control outputs known through bring-up, the first fetches and the LLR
-       stream of the candidate (553 cycles checked, 16 CCEs taken)
-     - pass (3 min)
+     - 7e457b5
 
-The four ran as ``make gl-x``, then ``dv/gl/gl_runs.py -k icarus`` and, once
-the layouts had ended, the two Verilator runs beside CI. ``make gl`` compiles
-at -O1 with two jobs unless ``GSK_CXX_OPT`` and ``GSK_BUILD_JOBS`` are set.
+At c27a172 the two Icarus runs ran as ``make gl-x`` and then
+``dv/gl/gl_runs.py -k decode_netlist_icarus``. The Verilator runs were not
+made on this tree. ``make gl`` compiles at -O1 with two jobs unless
+``GSK_CXX_OPT`` and ``GSK_BUILD_JOBS`` are set.
 
 Three measures keep the netlist runs meaningful:
 
