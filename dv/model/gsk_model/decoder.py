@@ -86,6 +86,25 @@ def crc_gate(scale, gate_factor, n_log2, list_size, limit_on=True):
     return min(INT_MAX, (scale * gate_factor) >> (n_log2 + GATE_SHIFT))
 
 
+def crc_agreement(j, hd, expected, mask, rnti):
+    """Paths whose hard decision meets CRC bit p_j, and their RNTI masks after it.
+
+    The first 8 bits compare with the expected bit. The last 16 are scrambled by the RNTI,
+    so each path keeps the listed RNTIs that its decision matches, and a path agrees while
+    one is left. The masks of paths that disagree are kept as they were.
+    """
+    if j < 8:
+        return hd == expected, mask
+    shift = 15 - (j - 8)
+    hd_mask = np.zeros_like(mask)
+    for r in range(4):
+        listed = (mask >> r) & 1
+        wants_one = expected ^ ((rnti[r] >> shift) & 1)
+        hd_mask |= (listed & (wants_one == hd)) << r
+    agree = hd_mask != 0
+    return agree, np.where(agree, hd_mask, mask)
+
+
 class _Terminated(Exception):
     def __init__(self, leaf):
         super().__init__(leaf)
@@ -259,17 +278,7 @@ class ListDecoder:
         hd = hard(llr)
         magnitude = np.abs(llr)
         expected = (self.crc >> (23 - j)) & 1
-        if j < 8:
-            agree = hd == expected
-        else:
-            shift = 15 - (j - 8)
-            hd_mask = np.zeros_like(self.mask)
-            for r in range(4):
-                listed = (self.mask >> r) & 1
-                wants_one = expected ^ ((self.rnti[r] >> shift) & 1)
-                hd_mask |= (listed & (wants_one == hd)) << r
-            agree = hd_mask != 0
-            self.mask = np.where(agree, hd_mask, self.mask)
+        agree, self.mask = crc_agreement(j, hd, expected, self.mask, self.rnti)
 
         # a mismatch below the gate takes the other bit, which every RNTI left expects
         flip = ~agree & (magnitude < self.gate_at(j))

@@ -3,6 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import planner as pl
+from .decoder import crc_agreement
 
 
 @dataclass
@@ -112,17 +113,7 @@ class FloatListDecoder:
         j = int(self.plan.leaf_index[leaf])
         hd = (llr < 0).astype(np.int64)
         expected = (self.crc >> (23 - j)) & 1
-        if j < 8:
-            agree = hd == expected
-        else:
-            shift = 15 - (j - 8)
-            hd_mask = np.zeros_like(self.mask)
-            for r in range(4):
-                listed = (self.mask >> r) & 1
-                wants_one = expected ^ ((self.rnti[r] >> shift) & 1)
-                hd_mask |= (listed & (wants_one == hd)) << r
-            agree = hd_mask != 0
-            self.mask = np.where(agree, hd_mask, self.mask)
+        agree, self.mask = crc_agreement(j, hd, expected, self.mask, self.rnti)
         self.active &= agree
         if not self.active.any():
             raise _Stopped(leaf)
