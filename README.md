@@ -205,7 +205,9 @@ c27a172 in 24.6 minutes, beside a gate-level synthesis, using 8,917 s of CPU
 time. In that run 2,159 tests passed with 22 expected failures, lint, elab
 (with the port checks) and the six proofs passed, coverage met its targets,
 and all 30 mutant rows were killed, proved equivalent or waived. A two-core
-run was not made. The commits after c27a172 change documents only.
+run was not made. The commits after c27a172 change documents, and one
+model function shared by two model decoders, after which the model tests
+passed.
 
 This tree is not release 1.0. This stands between it and the release:
 
