@@ -16,9 +16,10 @@ Synthesis
 at the slow corner, with an ideal clock and no wires, before placement. The
 decoder core is synthesized once in its own run. The ``gsk_top`` run keeps
 both core instances as black boxes, and OpenSTA links the two netlists, so
-the paths through the core ports are timed as in a flat netlist. A flat run
-of the large ``gsk_top``, which synthesizes the same core twice, had not
-finished after 3 h 45 min at a peak of 9.8 GB.
+the paths through the core ports are timed as in a flat netlist. The timing
+run fails on any path from an input other than the clock and ``rst_ni`` to
+an output. A flat run of the large ``gsk_top``, which synthesizes the same
+core twice, had not finished after 3 h 45 min at a peak of 9.8 GB.
 
 ``make synth`` covers the large build and ``make synth GSK_SYN_BUILD=small``
 the small one. The three steps can also be run one by one (``make -C syn

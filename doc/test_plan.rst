@@ -241,6 +241,12 @@ at it for every row. A row that misses it is an expected failure with its
 measured figure. The CRC-only figure is reported beside it and not asserted,
 since CRC bits alone cannot reach 60 %.
 
+The rows that miss the target are expected failures on both builds:
+``test_noise_fraction`` (AL4), ``_al1``, ``_al2`` and ``_a100`` at the core,
+and the model tests ``test_noise_cycles_al4``, ``_al4_in_mixed_job``,
+``_al4_at_al4_point``, ``_al4_at_al8_point``, ``_al4_large_payload`` and
+``_low_levels``.
+
 Results so far
 ~~~~~~~~~~~~~~
 
@@ -322,6 +328,12 @@ more. The gate takes a mismatching CRC bit with a small abs(lambda) where
 the CRC-only decode is killed, which we expect to be the cause, but the gate
 and the limit were not measured apart. Each row rests on 24 candidates, and a run with ``GSK_LONG=1`` (300
 candidates a row) has not been made.
+
+The CI run at c27a172 (``make test``) gave the same core cycles (680 large,
+781 small, ``test_latency_target``) and the same recommended figures in
+every row. Of the CRC-only figures it gave AL4 with A = 40, which were also
+the same (0.805 and 0.814 large, 0.755 and 0.782 small). The other CRC-only
+figures above are those of afe2733.
 
 Encoder unit testbench
 ----------------------
@@ -793,9 +805,10 @@ candidates), so the figure is not an average of the per-level rows.
 We ran it on both builds at commit b13e062 (``python3 -m pytest -n 2
 dv/top/test_top.py -k test_top_noise_mixed``, 2 runs in 2 min 24 s). Every
 record matched the model, every candidate was measured in both parts, and the
-model detected none of the noise-only candidates. The CI run at d00d8a2 gave
-0.638 (397.1 / 622.9) on the large build and 0.621 (424.7 / 683.5) on the
-small one for all 64, and its split by level is not given here.
+model detected none of the noise-only candidates. The CI runs at d00d8a2
+and c27a172 gave 0.638 (397.1 / 622.9) on the large build and 0.621 (424.7 /
+683.5) on the small one for all 64, and their split by level is not given
+here.
 
 .. list-table:: Mean CYCLES of the mixed blind set, recommended setting, one RNTI
    :header-rows: 1
@@ -1278,6 +1291,16 @@ shared machine (``test_top_aggregation_levels`` 7.2 s and 7.3 s,
 ``test_top_busy_fraction`` 13.3 s and 10.6 s), measured before the CI run.
 In the CI run ``make coverage`` took a few seconds.
 
+Formal proofs
+-------------
+
+``make formal`` runs three SymbiYosys proofs, each with a bounded check
+beside it. They prove the job tracker's exactly-once, in-order completion
+(k-induction, depth 12), the bank tables' reference counts (k-induction,
+depth 4, at L=4 and three stages) and the path manager's active-path count
+with the bank table (PDR, unbounded, with cancel held off). All six tasks
+passed in the CI run at c27a172.
+
 Mutants
 -------
 
@@ -1354,6 +1377,11 @@ For row 20, eqy keeps the unchanged submodules of ``gsk_path_ctrl`` as black
 boxes, so that it partitions only the mutated module. Equal inputs to an
 unchanged instance give equal outputs, so the proof covers at least as much
 as one of the flattened module.
+
+In the CI run at c27a172 (``make mutants``) 25 rows were killed and the
+other five proved. Rows 21, 31 and 34 are proved equivalent, the last two by
+the miters above. Rows 20 and 26 are waived with their reasons, and each is
+proved equal by eqy with the mutated register left unmatched.
 
 No test was removed to shorten the run. The rate-recovery, planner, scheduler
 and recovery-controller tests were split into smaller items on one shared
