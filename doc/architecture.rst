@@ -1114,8 +1114,7 @@ rate-0 nodes and 7 SPC first leaves).
      - 865
      - 954
 
-The core's measured cycle count replaces these estimates in the README once
-the latency test runs.
+The core's measured cycle count is given in the test plan (Results so far).
 
 Core pipeline
 -------------
@@ -1149,7 +1148,7 @@ a cycle to the budget above.
 
 ``make synth`` synthesizes the core once in its own run and ``gsk_top`` with
 both cores as black boxes, then links the two netlists and times them with
-OpenSTA before placement. The README lists the results.
+OpenSTA before placement. The synthesis and layout note lists the results.
 
 Early termination
 -----------------

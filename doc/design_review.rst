@@ -89,8 +89,7 @@ test names under ``dv/``.
      - serious
      - Valid only for a well-formed CCE ending in ``tlast``, the hold-off
        decided on the first beat, malformed CCEs drained and logged.
-     - ingest ``malformed_cces``; top ``test_top_malformed_cce`` (fails on a
-       counter, see the README)
+     - ingest ``malformed_cces``; top ``test_top_malformed_cce``
    * - DR8
      - A failed candidate-record write leaves an old record in its slot, and
        a failed job-record write advances the index over a stale entry.
@@ -123,7 +122,7 @@ test names under ``dv/``.
        register-array wrapper. Only channel slots, plan slots and the
        candidate buffer use RAM.
      - ``make synth`` of one core per build (macro and flop counts in the
-       README)
+       synthesis and layout note, Units and sizes)
    * - DR12
      - The small-build budget added 64 fork passes wrongly.
      - minor
