@@ -1796,3 +1796,120 @@ written.
        its two handshakes done when ``rst_ni`` falls is lost without a
        response.
      - host ``write_half_lost_in_reset``
+
+Review of the scrub pacing
+--------------------------
+
+The specification said that a SCRUB_INTERVAL of 0 scrubs on every idle
+cycle, but the scrubber keeps one word in flight and reads at most every
+third cycle. The pacing is now specified as built (Global registers,
+Scrubbing), and the RTL is unchanged. A reviewer who had no part in the
+change read it from the requirements and the specification and worked every
+rule of the new text through the RTL. The idle cycles, the count and its
+saturation, the three-cycle floor, the write-back gate, the cycles at which
+SCRUB_INTERVAL and SCRUB_ENABLE take effect, the spacing table and the
+CNT_SCRUB_PASSES example all held. The example also agrees with the delay
+that ``test_top_scrub_writeback_meets_stream`` measures (word 24 read 73
+cycles after SCRUB_ENABLE).
+
+We also asked whether the rate suits a buffer that holds a slot for at most
+an occasion. It does not at the reset value. On an idle port a pass then
+takes 8,390,656 cycles on the large build and 2,097,664 on the small build
+(14.6 ms and 3.6 ms at 575 MHz), which is longer than a slot of any
+numerology. A word that a decode reads is therefore scrubbed during its life
+with a chance of at most 0.07 (large) and 0.27 (small) for a 1 ms slot. At
+this value the scrubber finds faulty words between uses and does not guard
+the LLRs of a live slot. A second upset in one word within one occasion is
+rare at any rate, so the gap is stated rather than closed, and whether to
+lower the reset value is open.
+
+Mutant rows 39 and 40, which came with the change, were each applied to a
+copy of the tree and run against the test they name. No test covers SC1,
+SC2 and SC4 to SC7 yet, and they stand open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - SC1
+     - At the reset value 0x1000 a pass outlasts every occasion, so a word
+       that holds a slot is almost never scrubbed while it is read. The
+       text gave neither the pass time nor what the rate is for.
+     - serious
+     - The pass time at the reset value and the rule W max(n + 1, 3) <= T
+       for a pass within T cycles are stated. The reset value is kept,
+       because lowering it changes the RTL and the register header, and
+       that choice is open.
+     - none, open. The pacing test of SC2 is to include one pass at the
+       reset value on the small build
+   * - SC2
+     - No test checked the pacing. The scrub tests check only that the
+       stream never stalls and that newer stream data wins, so a scrubber
+       that read every fourth cycle or applied a new interval a cycle late
+       would pass them.
+     - serious
+     - A top-level test written from the specification finds the first
+       AR handshake that returns the new CNT_SCRUB_PASSES and compares it
+       with the formula: n = 0 to 3 and one larger n, injected single-bit
+       errors, busy cycles in a wait, SCRUB_INTERVAL raised and lowered in
+       a wait, SCRUB_ENABLE cleared in mid-pass, and a pass across each
+       reset.
+     - none, open
+   * - SC3
+     - Rows 39 (no write-back) and 40 (the walk wraps to word 1) survive
+       ``test_top_scrub_writeback_meets_stream`` on the small build. Every
+       attempt restarts the walk with the engine soft reset and needs word
+       24 of the first pass only, so the wrap is never reached, and a
+       missing write-back changes neither the records nor
+       CNT_ECC_CORRECTED. Both faults were chosen by hand, outside the
+       operator list.
+     - minor
+     - Both rows are kept and marked open, each with the top-level case
+       that would kill it (two passes at n = 0 count one error once, and
+       successive passes lie 3W cycles apart).
+     - both runs pass the named test (small, 67 s and 74 s), with the wrap
+       of the scrubber taken 0 times in 8,477 scrub reads. Row 39 fails
+       ingest ``scrub_enable_and_interval`` and
+       ``scrub_under_full_traffic`` (small), which pass without it. Row 40
+       is killed by no test, open
+   * - SC4
+     - A word with a double-bit error is never written back, so every pass
+       reports it again. At n = 0 on the large build that is one
+       ECC_UNCORRECTABLE entry every 6,144 cycles, which fills the
+       8-entry log within about 49,000 cycles and drops every later event
+       of every source.
+     - minor
+     - The text states that the word is reported on every pass until a
+       stream write or the zero fill rewrites it.
+     - none, open (DOUBLE into a released CCE's word, two passes at n = 0,
+       two entries and CNT_ECC_UNCORRECTABLE up by 2)
+   * - SC5
+     - The pass pulse and the scrub's ECC events are gated by the isolation
+       of the engine soft reset, which is set at edge 1 while the scrubber
+       runs to edge 3, but the text counted every pass.
+     - minor
+     - The text states that such events are neither counted nor logged.
+       A pass is lost when the read of word W - 1 is issued after edge 0,
+       and a report when its read is issued after edge -2.
+     - none, open (ENGINE_RESET.START timed one cycle before the read of
+       word W - 1)
+   * - SC6
+     - The pass time was given for an idle port only, and busy cycles
+       could not be counted from the ports.
+     - minor
+     - The text states that every busy cycle serves one stream write or
+       rate-recovery read, and that for n of 3 or more each busy cycle
+       between two reads delays the second by one cycle.
+     - none, open (busy-cycle case of the SC2 test)
+   * - SC7
+     - The new sentence on busy cycles does not hold in the zero fill,
+       whose cycles are not idle and serve neither the stream nor rate
+       recovery.
+     - minor (text)
+     - The sentence should apply from the end of the zero fill. Open.
+     - none
