@@ -1913,3 +1913,88 @@ SC2 and SC4 to SC7 yet, and they stand open.
      - minor (text)
      - The sentence should apply from the end of the zero fill. Open.
      - none
+
+Review of the path controller split
+-----------------------------------
+
+The path controller had grown past 600 lines of logic. Its registered limit
+terms now sit in ``gsk_limit_terms``, a module inside it, with no change at
+its ports (microarchitecture, Limit in the path manager). The first split of
+the limit was taken back after the small core missed its clock by 66.1 ps
+on a path from the sequencer's node size into the limit's ``head_q``, which
+left the new module and entered it again (c27a172). A reviewer who had no
+part in the change read the text against the requirements, the
+specifications, the RTL of the path controller and of the split that was
+taken back, and the first cut of the new RTL, before that was committed.
+
+We checked the boundary with a Yosys selection on the RTL (``read_slang
+--keep-hierarchy`` and ``proc``, no synthesis). Within ``gsk_path_ctrl`` it
+takes the combinational fan-in of every input of ``gsk_limit_terms``,
+stopped at flops and at the module itself, and looks for the module's
+outputs in it, and within the module it looks for inputs in the fan-in of
+its outputs. On the first cut only the fan-in of ``pass_accept`` held
+outputs (the step ends and open flags, the pipeline's leaf and valid, and
+``setup_done``), which is SP1. On 3f6b4bc both directions are empty on both
+builds. We also reran the equivalence proof of SP2 with its own configuration
+against 3f6b4bc and got the same result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - SP1
+     - ``step_end_q`` leaves ``gsk_limit_terms``, is matched against
+       ``pass_leaf`` in ``gsk_path_ctrl``, and through ``pass_ready`` and
+       ``pass_accept`` enters the module again at ``step_open_q``. The path
+       shares its last gates with the core's latest path, from the
+       sequencer's node size, which is the shape that failed in the split
+       that was taken back.
+     - serious
+     - The step ends, their open flags and their adders stay in
+       ``gsk_path_ctrl``, so ``pass_accept`` no longer enters the module.
+       The text states the rule in both directions (3f6b4bc, 9fc5899).
+     - boundary selection on both builds, empty both ways on 3f6b4bc and
+       not on the first cut (rerun here); small ``gsk_core`` timing (SP3)
+   * - SP2
+     - No proof of equality was named, and no test compares the accept
+       cycle with a reference. A split that held each pass a cycle longer,
+       made the setup four cycles or loaded ``n_log2_q`` on a start beside
+       a cancel would pass every listed test.
+     - serious
+     - The text names an eqy proof of the old and new ``gsk_path_ctrl`` on
+       both builds, with every input free, every partition proved and
+       every old signal matched.
+     - eqy against 825c9cf, large 661 and small 508 partitions proved,
+       129 of 129 signals matched, the same when rerun here. A run with
+       ``n_log2_q`` and ``limit_on_q`` loaded on ``start_i`` alone fails.
+       Core ``test_latency_target`` gives 680 and 781 cycles, as before.
+       The proof ran once, outside the make targets
+   * - SP3
+     - The split that was taken back passed every simulation and failed
+       only in the core's timing run, and the text gave no run or
+       criterion.
+     - serious
+     - The small core is synthesized and timed, and neither its worst
+       slack nor that of the paths ending at path-controller flops may
+       fall. The large core was not synthesized for this change.
+     - small ``gsk_core`` at 3f6b4bc against the netlist of c27a172 timed
+       the same way: worst slack +245.2 ps (was +128.6), ``head_q``
+       +247.0 ps (was +232.4). Part of the gain is a faster mapping of the
+       sequencer, and the ``head_q`` path inside the path controller took
+       56 ps more. Open for the large core
+   * - SP4
+     - ``setup_formula_a`` and ``gate_formula_a`` read registers that are
+       not outputs of the new module, and the text neither placed them nor
+       named the file lists that take the new file.
+     - minor
+     - Every assertion is kept, those on the setup at the end of
+       ``gsk_limit_terms``, and the text names the file lists.
+     - the 26 assertion labels of the old module present in the two files
+       (checked here); path manager tests on both builds, ``make formal``
+       (path manager, bmc depth 20 and pdr), ``make lint``, ``make elab``
+       and mutant row 20's proof, all passing at 3f6b4bc
