@@ -24,6 +24,8 @@ TESTS = [
     "engine_reset_mid_packet",
 ]
 
+ABORT_TESTS = ["abort_at_handover_idle", "abort_at_handover_busy", "abort_at_handover_streaming"]
+
 
 def sources():
     return runner.unit_sources("dma", "enc") + [HERE / "tb_gsk_enc.sv"]
@@ -33,3 +35,9 @@ def sources():
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_enc(build, testcase):
     runner.run("enc", build, "tb_gsk_enc", sources(), HERE / "enc_tests.py", testcase)
+
+
+@pytest.mark.parametrize("testcase", ABORT_TESTS)
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_enc_abort(build, testcase):
+    runner.run("enc", build, "tb_gsk_enc", sources(), HERE / "enc_abort_tests.py", testcase)
