@@ -1260,29 +1260,81 @@ The lines left uncovered, with the reason:
 
 - ``gsk_dma_rd``, the split-burst abort, at the top level. Only the DMA
   unit test ``orphaned_reads`` reaches it.
-- ``gsk_enc_front``, an abort in the cycle an encode job is handed over and
-  an abort during input interleaving, which only loopback jobs with CRC24C
-  use. ``test_top_cover_encode_abort_sweep`` aborts uplink jobs only.
+- ``gsk_enc_front``, an abort during input interleaving, which only loopback
+  jobs with CRC24C use. ``test_top_cover_encode_abort_sweep`` aborts uplink
+  jobs only.
 - ``gsk_enc_stream``, an abort while the last beats are in flight (StWait).
 - ``gsk_host_regs``, the default read arm of a region block. The block has
   four registers at its four offsets, so the arm cannot be entered.
+
+The CI run also left the abort in the cycle an encode job is handed over
+(``gsk_enc_front``, the arm of the job handshake in StIdle) uncovered. The
+encoder unit tests below now reach it. The rest of the list stays as the CI
+run left it until CI runs again.
 
 The first four ``test_top_abort_*`` tests were then run alone on both
 builds at 2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k
 test_top_abort``, 8 runs, all passing in 9 minutes), and ``make coverage``
 read their data only. On both builds they reach the split-burst abort of
 ``gsk_dma_rd``, the abort during input interleaving and the abort in StWait.
-The abort in the cycle a job is handed over is still not reached, although
-the hand-over test lands an abort on every cycle from three before the end
-of the descriptor read to three after the payload read address with the
-encoder idle. ``test_top_abort_encode_handover_busy``, added after that run
-and passing on both builds, does not reach it either with the encoder busy
-(its own data file on the small build, read with ``verilator_coverage``).
-That arm cannot be reached from the ports. Reading the RTL of the host
-showed that it withdraws an encode job's valid (``enc_job_valid_o``) in
-every cycle in which the job's ring aborts, from the cycle the abort
-starts, and the encoder sees that same flag as its ring abort. The list
-above stays as the CI run left it until CI runs again.
+They do not reach the abort at the hand-over, although the hand-over test
+lands an abort on every cycle from three before the end of the descriptor
+read to three after the payload read address with the encoder idle, and
+``test_top_abort_encode_handover_busy`` does not reach it with the encoder
+busy either. That arm cannot be reached from the ports of ``gsk_top``,
+because the host withdraws an encode job's valid (``enc_job_valid_o``) in
+every cycle in which the job's ring aborts, from the cycle the abort starts,
+and the encoder sees that same flag as its ring abort.
+
+The encoder's own ports can reach it. Three encoder unit tests start a ring
+abort of one or six cycles at every cycle from six before to four after a
+job handshake, on both rings, for a CRC6, a CRC11 and a CRC24C job, 132
+cases a test:
+
+- ``abort_at_handover_idle``, with the encoder idle;
+- ``abort_at_handover_busy``, with the job waiting at the port while a job
+  of the other ring holds the front end, whose packet must be sent whole;
+- ``abort_at_handover_streaming``, with a job of the same ring held open on
+  the stream with tready low, whose packet must end with its valid beat and
+  the abort beat.
+
+A job whose ring's abort is high in or after its handshake cycle must
+complete JOB_ABORTED without a beat, one handed over after the abort ends
+must run normally, and the ring's next job must match the model. Each case
+also checks that its abort started at the planned offset. The busy test
+runs without stalls and measures the wait at the port once, without an
+abort, so that the offsets can be planned. All six runs pass.
+
+We ran the encoder unit tests on both builds at b72e051 on a clean
+``build/coverage`` and read the annotated ``gsk_enc_front`` and the uncovered
+lines that ``make coverage`` wrote, first for the earlier tests and then for
+the new ones alone::
+
+   python3 -m pytest -n 2 dv/unit/enc/test_enc.py -k "not test_enc_abort"
+   make coverage
+   python3 -m pytest -n 2 dv/unit/enc/test_enc.py -k test_enc_abort
+   make coverage
+
+``make coverage`` fails its targets in these runs, as it reads the data of
+one bench only. The arm at the hand-over was hit as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - runs
+     - large
+     - small
+   * - the 13 earlier encoder unit tests (26 runs)
+     - 0
+     - 0
+   * - the three hand-over tests (6 runs)
+     - 126
+     - 126
+
+The count is 42 a test, one for every case whose abort is high in the
+handshake cycle. ``make test`` and ``make coverage`` over the whole suite
+were not run again, so the figures under Results are still those of the CI
+run.
 
 The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
