@@ -421,13 +421,21 @@ from a random initial state.
        specification while a beat waits on tready low, the packet is closed by
        the abort beat, no completion, then two good jobs
      - DR9
+   * - ``abort_at_handover_idle``, ``_busy``, ``_streaming``
+     - ring abort held 1 or 6 cycles from 6 cycles before to 4 after a job's
+       hand-over, both rings, CRC6, CRC11 and CRC24C jobs, with the encoder
+       idle, with the other ring's job in the front end, and with a job of the
+       same ring open on the stream. An aborted job reads JOB_ABORTED and sends
+       no beat, an open packet ends with the abort beat, and the next job
+       equals the model
+     -
 
 Encoder results
 ~~~~~~~~~~~~~~~
 
 Every encoder unit test passes on both builds, with every codeword bit-exact
 to the model and the model equal to the py3gpp chain for every job
-(``python3 -m pytest -n 2 dv/unit/enc``, 26 runs). The encoder's two mutants
+(``python3 -m pytest -n 2 dv/unit/enc``, 32 runs). The encoder's two mutants
 run against ``dv/unit/enc/test_enc.py`` (``python3 dv/mutants/mutants.py run
 enc``, part of ``make mutants``). The one on the sub-block index of the
 reliability walk is killed. The one that moves the puncturing bound from
