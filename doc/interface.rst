@@ -478,7 +478,7 @@ Global registers
      - CYCLES
      - RW
      - 0x00_1000
-     - idle cycles between scrub reads (0 scrubs on every idle cycle)
+     - idle cycles that a scrub read waits for, see Scrubbing
    * - 0x028
      - ECC_INJECT
      - [0]
@@ -626,13 +626,10 @@ Global registers
      -
      - RO
      - 0
-     - scrub passes over the whole candidate buffer
+     - scrub passes over the whole candidate buffer, see Scrubbing
 
 Counters saturate at 0xFFFF_FFFF. Events that arrive in the cycle of a
-COUNTER_CLEAR write are lost. CNT_SCRUB_PASSES counts a pass when the scrub
-read of the last buffer word is issued. The scrub walk starts at word 0 after
-``rst_ni`` and after an engine soft reset, and a pass in progress when
-SCRUB_ENABLE is cleared resumes where it stopped.
+COUNTER_CLEAR write are lost.
 
 A buffer word holds 96 data bits and 8 check bits. The extended Hamming code
 places data bit j at the j-th Hamming position that is not a power of two,
@@ -661,6 +658,69 @@ bits clear in the cycle after the word is written, also when BIT is 104 or
 more and nothing is flipped. Zero-fill writes and scrub write-backs never
 take the injection. A request made while the engine soft reset is in
 progress waits for the first stream word after it.
+
+Scrubbing
+^^^^^^^^^
+
+While SCRUB_ENABLE is set, the scrubber walks the candidate buffer from word
+0 to word BUFFER_WORDS - 1 and then starts again at word 0. It keeps one word
+in flight. The word is read, its check bits are evaluated, and a word with a
+single-bit error is written back corrected before the next word is read.
+
+A cycle is idle when the zero fill is over and neither a stream write nor a
+rate-recovery read waits for the buffer port. The scrubber's own reads and
+write-backs do not make a cycle busy. With SCRUB_INTERVAL at n, a scrub read
+is issued in the first cycle that meets all of these conditions:
+
+- the cycle is idle;
+- at least n idle cycles lie between the previous scrub read and this cycle;
+- the previous scrub read was issued at least 3 cycles earlier;
+- the write-back of the previous word, if it needs one, was made or dropped
+  in an earlier cycle.
+
+For the first read after ``rst_ni``, after an engine soft reset or after a
+write that sets SCRUB_ENABLE from 0 to 1, the idle cycles are counted from
+that event instead of from a previous read. Busy cycles pause the count and
+do not restart it. The count stops when it reaches the interval in force, so
+a larger SCRUB_INTERVAL written later lengthens the wait from that count, and
+a smaller one can end it at once. A new SCRUB_INTERVAL is used from the
+second cycle after the write, and a new SCRUB_ENABLE from the first.
+
+A word read in cycle t with a single-bit error is written back in the first
+idle cycle from t + 3 on. A stream write to the word from cycle t + 1 up to
+the write-back drops the write-back, as Where requests meet describes. A
+rate-recovery read of the word before its write-back returns corrected data
+and counts the error in CNT_ECC_CORRECTED a second time. An uncorrectable
+word is never written back. Clearing SCRUB_ENABLE stops further reads, but a
+word already read is still checked and written back. The walk starts at word
+0 after ``rst_ni`` and after an engine soft reset. A walk stopped by
+clearing SCRUB_ENABLE continues with the next word when the bit is set
+again.
+
+On an idle port a pass over the W words of the buffer (BUFFER_WORDS)
+therefore takes W max(n + 1, 3) cycles, plus one cycle for every word written
+back when n is 2 or less.
+
+.. list-table:: Scrub reads on an idle port
+   :header-rows: 1
+
+   * - previous word
+     - cycles from its read to the next read
+   * - not written back
+     - max(n + 1, 3)
+   * - written back
+     - max(n + 1, 4)
+
+CNT_SCRUB_PASSES counts a pass when the read of word W - 1 is issued, before
+that word is checked. A CNT_SCRUB_PASSES read whose AR handshake comes 2
+cycles or more after the cycle of that scrub read returns the new count, and
+an earlier one returns the old count. For example, when SCRUB_ENABLE is set
+with the walk at word 0, the port idle and no word to write back, word 0 is
+read in the (n + 1)-th cycle after the write. A CNT_SCRUB_PASSES read then
+returns the new count when its AR handshake comes
+n + 3 + (W - 1) max(n + 1, 3) cycles or more after the write. This is 3W
+cycles at SCRUB_INTERVAL 0 (6,144 on the large build and 1,536 on the small
+build).
 
 Ring registers
 ~~~~~~~~~~~~~~
