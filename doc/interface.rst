@@ -668,9 +668,12 @@ in flight. The word is read, its check bits are evaluated, and a word with a
 single-bit error is written back corrected before the next word is read.
 
 A cycle is idle when the zero fill is over and neither a stream write nor a
-rate-recovery read waits for the buffer port. The scrubber's own reads and
-write-backs do not make a cycle busy. With SCRUB_INTERVAL at n, a scrub read
-is issued in the first cycle that meets all of these conditions:
+rate-recovery read waits for the buffer port. Every busy cycle serves
+exactly one stream write or rate-recovery read, so the busy cycles of a span
+are the buffer words that the stream writes and rate recovery reads in it.
+The scrubber's own reads and write-backs do not make a cycle busy. With
+SCRUB_INTERVAL at n, a scrub read is issued in the first cycle that meets
+all of these conditions:
 
 - the cycle is idle;
 - at least n idle cycles lie between the previous scrub read and this cycle;
@@ -681,25 +684,37 @@ is issued in the first cycle that meets all of these conditions:
 For the first read after ``rst_ni``, after an engine soft reset or after a
 write that sets SCRUB_ENABLE from 0 to 1, the idle cycles are counted from
 that event instead of from a previous read. Busy cycles pause the count and
-do not restart it. The count stops when it reaches the interval in force, so
-a larger SCRUB_INTERVAL written later lengthens the wait from that count, and
-a smaller one can end it at once. A new SCRUB_INTERVAL is used from the
-second cycle after the write, and a new SCRUB_ENABLE from the first.
+do not restart it, so for n of 3 or more every busy cycle between two scrub
+reads delays the second by exactly one cycle. The count stops when it
+reaches the interval in force, so a larger SCRUB_INTERVAL written later
+lengthens the wait from that count, and a smaller one can end it at once. A
+new SCRUB_INTERVAL is used from the second cycle after the write, and a new
+SCRUB_ENABLE from the first.
 
 A word read in cycle t with a single-bit error is written back in the first
 idle cycle from t + 3 on. A stream write to the word from cycle t + 1 up to
 the write-back drops the write-back, as Where requests meet describes. A
 rate-recovery read of the word before its write-back returns corrected data
 and counts the error in CNT_ECC_CORRECTED a second time. An uncorrectable
-word is never written back. Clearing SCRUB_ENABLE stops further reads, but a
-word already read is still checked and written back. The walk starts at word
-0 after ``rst_ni`` and after an engine soft reset. A walk stopped by
-clearing SCRUB_ENABLE continues with the next word when the bit is set
-again.
+word is never written back, so every pass reports it again in
+CNT_ECC_UNCORRECTABLE and the error log until a stream write or the zero
+fill rewrites it. Clearing SCRUB_ENABLE stops further reads, but a word
+already read is still checked and written back. A walk stopped in this way
+continues with the next word when the bit is set again.
 
-On an idle port a pass over the W words of the buffer (BUFFER_WORDS)
-therefore takes W max(n + 1, 3) cycles, plus one cycle for every word written
-back when n is 2 or less.
+The walk starts at word 0 after ``rst_ni`` and after an engine soft reset.
+Scrub events that reach the host while the isolation of the engine soft
+reset is up are neither counted nor logged. A pass is therefore lost when
+the read of word W - 1 is issued in the cycle after edge 0 or later, and the
+report of a corrected or uncorrectable word is lost when its read is issued
+in the cycle after edge -2 or later.
+
+On an idle port a pass over the W words of the buffer (BUFFER_WORDS) takes
+W max(n + 1, 3) cycles, plus one cycle for every word written back when n is
+2 or less. At the reset value, 0x1000, this is 8,390,656 cycles on the large
+build and 2,097,664 on the small build (about 14.6 ms and 3.6 ms at
+575 MHz), which is longer than a slot of any numerology. A pass fits in T
+cycles when W max(n + 1, 3) <= T.
 
 .. list-table:: Scrub reads on an idle port
    :header-rows: 1
