@@ -61,6 +61,7 @@ MUTANT_UNITS := host ingest sched rate_rec planner datapath path_mgr crc_sel dma
 
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+	python3 dv/mutants/mutants.py run --directed --jobs $(JOBS) $(MUTANT_UNITS)
 
 # The same rows in two parts, so that CI can prove the equivalent rows beside the tests
 mutant-proofs:
@@ -68,6 +69,7 @@ mutant-proofs:
 
 mutant-runs:
 	python3 dv/mutants/mutants.py run --only runs --jobs $(JOBS) $(MUTANT_UNITS)
+	python3 dv/mutants/mutants.py run --only runs --directed --jobs $(JOBS) $(MUTANT_UNITS)
 
 # OUTSIDE CI
 bler:

@@ -18,6 +18,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
+# Faults placed by hand on a line that a test is meant to guard, kept apart from the drawn rows
+DIRECTED = Path(__file__).with_name("directed.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "resolution"]
 NOTE = "# Deliberate test bugs. Each row is applied to a copy of the tree, never to the product sources.\n"
 
@@ -94,10 +96,10 @@ def mutate(code, seed):
     return None
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(table=TABLE):
+    if not table.exists():
         return []
-    with TABLE.open() as handle:
+    with table.open() as handle:
         return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
@@ -208,7 +210,8 @@ def prove_one(row):
 
 def run(args):
     units = set(args.units)
-    rows = [row for row in read_table() if row["unit"] in units
+    table = DIRECTED if args.directed else TABLE
+    rows = [row for row in read_table(table) if row["unit"] in units
             and (not args.ids or int(row["id"]) in args.ids)]
     if not rows:
         print("no mutants selected")
@@ -271,6 +274,8 @@ def main():
     p_run.add_argument("--ids", type=int, nargs="*", help="only these rows")
     p_run.add_argument("--only", choices=("proofs", "runs"),
                        help="only the eqy proofs, or only the test runs")
+    p_run.add_argument("--directed", action="store_true",
+                       help="the rows placed by hand (directed.tsv) instead of the drawn ones")
     p_run.add_argument("units", nargs="+")
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))
