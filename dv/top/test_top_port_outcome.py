@@ -1,0 +1,39 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[0] / "tb"))
+
+from gsk_tb import runner  # noqa: E402
+
+PORT_OUTCOME_TESTS = [
+    "test_top_port_cce_meets_force",
+    "test_top_port_cce_meets_closing_job",
+    "test_top_port_stream_rate_recovery",
+    "test_top_port_stream_hold_buffer",
+    "test_top_port_stream_hold_reset_edges",
+]
+FORCE_ONE_CYCLE_LATE = (
+    "a CCE whose last beat enters the ingest in the cycle after the edge that takes the "
+    "FORCE write is neither counted stale nor left valid, as if c were that cycle, while "
+    "a FORCE releases at once (Where requests meet, Outcomes outside normal posting)")
+PORT_OUTCOME_KNOWN_FAILING = {  # (build, testcase) -> reason
+    ("large", "test_top_port_cce_meets_force"): FORCE_ONE_CYCLE_LATE,
+    ("small", "test_top_port_cce_meets_force"): FORCE_ONE_CYCLE_LATE,
+}
+
+
+def port_outcome_cases():
+    for testcase in PORT_OUTCOME_TESTS:
+        for build in ("large", "small"):
+            reason = PORT_OUTCOME_KNOWN_FAILING.get((build, testcase))
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(port_outcome_cases()))
+def test_top_port_outcome(build, testcase):
+    sources = runner.top_sources() + [HERE / "gsk_top_probes.vlt"]
+    runner.run("top", build, "gsk_top", sources, HERE / "top_port_outcome_tests.py", testcase)
