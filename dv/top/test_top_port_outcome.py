@@ -14,6 +14,7 @@ PORT_OUTCOME_TESTS = [
     "test_top_port_stream_rate_recovery",
     "test_top_port_stream_hold_buffer",
     "test_top_port_stream_hold_reset_edges",
+    "test_top_port_scrub_pacing",
 ]
 FORCE_ONE_CYCLE_LATE = (
     "a CCE whose last beat enters the ingest in the cycle after the edge that takes the "

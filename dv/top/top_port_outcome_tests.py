@@ -28,6 +28,10 @@ class PortOutcomeTest(IngestTest):
 
     backpressure = False
 
+    def check_phase(self):
+        self.figures["cycles"] = self.bench.cycle
+        super().check_phase()
+
     async def timed_start(self):
         """Waits for a rising edge and returns the cycle, the reference of every latency."""
         await RisingEdge(clock())
@@ -542,3 +546,83 @@ class test_top_port_stream_hold_reset_edges(PortOutcomeTest):
         while not stop:
             reads.append(await self.status())
 
+
+
+# SCRUB PACING
+@pyuvm.test()
+class test_top_port_scrub_pacing(PortOutcomeTest):
+    """Three scrub passes on an idle block at SCRUB_INTERVAL 0, 1 and 4. Each setting starts
+    with scrubbing off and an engine soft reset, which puts the walk at word 0 with no word
+    to write back, and SCRUB_ENABLE is then set on edge e. Word 0 is read in cycle
+    e + n + 1 and every later word max(n + 1, 3) cycles after the one before, across the
+    wrap as well. Pass k thus ends with the read of word k W - 1 (W from BUILD1), and a
+    CNT_SCRUB_PASSES read sees it from AR cycle e + n + 3 + (k W - 1) max(n + 1, 3) on.
+    Reads fall in the cycle before the first and third boundaries and on the second, each
+    with a read a few cycles to its other side, and every read must return the count
+    that its AR cycle gives. A pass that ends a cycle early or late, or a walk that skips
+    or repeats a word, moves a boundary across one of the exact reads."""
+
+    intervals = (0, 1, 4)
+    aims = ((0, -1), (0, 5), (1, -5), (1, 0), (2, -1), (2, 5))  # (boundary, offset)
+
+    async def body(self):
+        self.words = await self.bench.regs.read_field("BUILD1", "BUFFER_WORDS")
+        self.read_latency = await self.calibrate_read()
+        self.results = []
+        for interval in self.intervals:
+            await self.passes(interval)
+        self.figures.update(words=self.words, read_latency=self.read_latency,
+                            results=self.results)
+
+    async def calibrate_read(self):
+        called = await self.timed_start()
+        cycle, _ = await self.trace.read("CNT_SCRUB_PASSES")
+        return cycle - called
+
+    async def read_at(self, target):
+        """A CNT_SCRUB_PASSES read aimed to have its AR handshake in cycle target."""
+        now = await self.timed_start()
+        wait = target - self.read_latency - now
+        if wait < 0:
+            raise ValueError(f"read for cycle {target} placed too late ({now})")
+        if wait:
+            await ClockCycles(clock(), wait)
+        return await self.trace.read("CNT_SCRUB_PASSES")
+
+    async def passes(self, interval):
+        regs = self.bench.regs
+        regmap = self.bench.map
+        label = f"scrub passes at SCRUB_INTERVAL {interval}"
+        await regs.write_fields("CTRL", SCRUB_ENABLE=0)
+        await self.engine_reset()
+        await self.wait_idle()
+        await regs.write("SCRUB_INTERVAL", interval)
+        start = await regs.read("CNT_SCRUB_PASSES")
+        await ClockCycles(clock(), 200)
+        if await regs.read("CNT_SCRUB_PASSES") != start:
+            self.failures.append((f"{label}: scrubbing off", "no pass counted", "counted"))
+            return
+
+        enabled, _ = await self.trace.write("CTRL", regmap.encode("CTRL", SCRUB_ENABLE=1))
+        step = max(interval + 1, 3)
+        bounds = [enabled + interval + 3 + (k * self.words - 1) * step for k in (1, 2, 3)]
+        reads = []
+        for boundary, offset in self.aims:
+            reads.append(await self.read_at(bounds[boundary] + offset))
+        await regs.write_fields("CTRL", SCRUB_ENABLE=0)
+
+        placed = [cycle - bounds[boundary] for (cycle, _), (boundary, _) in zip(reads, self.aims)]
+        if placed != [offset for _, offset in self.aims]:
+            self.failures.append((f"{label}: stimulus", "reads at offsets "
+                                  f"{[offset for _, offset in self.aims]} from their boundaries",
+                                  placed))
+        for cycle, value in reads:
+            want = start + sum(cycle >= bound for bound in bounds)
+            if value != want:
+                self.failures.append((f"{label}: CNT_SCRUB_PASSES with AR in cycle {cycle}, "
+                                      f"SCRUB_ENABLE set on edge {enabled}, passes end "
+                                      f"from AR {bounds}", want, value))
+        self.results.append(dict(interval=interval, enabled=enabled,
+                                 bounds=[bound - enabled for bound in bounds],
+                                 reads=[(cycle - enabled, value - start)
+                                        for cycle, value in reads]))
