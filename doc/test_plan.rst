@@ -2140,6 +2140,132 @@ last beat was transferred at edge 0 was counted in CNT_STALE_CCE but left
 no STALE_CCE entry in the error log, because the ingest's log event was
 cleared by the engine reset. The other 22 runs passed there too.
 
-These outcomes are not checked at the ports: the cycle rule of a CCE whose
-last beat meets a release (Where requests meet), the stream's rate under
-steady rate-recovery reads, and STREAM_HOLD BUFFER at a known cycle.
+Port outcome tests
+------------------
+
+``test_top_port_outcome.py`` checks at the ports the outcomes that the
+interface specification fixes to the cycle, or bounds by a figure, and that
+the tests above leave open: a CCE whose last beat meets a release (Where
+requests meet), the stream's rate under rate-recovery reads, STREAM_HOLD
+BUFFER and the edges of RESET, and the scrubber's pass time (Scrubbing).
+The tests use the beat driver and the port trace of the registered stream
+port tests and number cycles in the same way. They run without random
+backpressure, so a latency calibrated at the start (a register write from
+its call to the edge that takes it, a read to its AR handshake, the driver
+to its first transfer) holds in every round. The cycles that a check uses
+are measured from the trace in each round and are never taken from the aim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_port_cce_meets_force``
+     - region 0 on the urgent ring, with a job of the current occasion
+       waiting for a CCE that is never sent. CCE 3 is sent up to its sixth
+       beat, and its last beat enters the ingest 3 cycles before to 3
+       cycles after the edge w that takes a FORCE of the occasion, one
+       offset a round. The FORCE releases on w, so the CCE must be counted
+       in CNT_STALE_CCE with one STALE_CCE entry exactly when its last beat
+       enters after w. The waiting job reads OK with its candidate
+       WITHDRAWN, a fresh CCE 3 of the next occasion passes at one beat a
+       cycle because its slot is not valid, and the next occasion's job
+       decodes it as the model says. Offsets -1, 0 and +1 must be hit
+     -
+   * - ``test_top_port_cce_meets_closing_job``
+     - as above, released by an empty closing job whose doorbell is
+       written while REGION_OCCASION is read back to back. The read timing
+       of REGION_OCCASION is not specified, so the release cycle c is
+       taken to lie from one cycle before the last read of the old value to
+       one cycle before the first read of the new one. The last beat enters
+       7 cycles before to 7 cycles after the middle of that range,
+       calibrated in a first round. Outside the range the CCE must be stale
+       exactly when it enters after it, inside it may be either, and both
+       forced outcomes must occur
+     -
+   * - ``test_top_port_stream_rate_recovery``
+     - region 0 (16 CCEs, urgent ring) is written with no job running.
+       Its job of seven candidates (AL16, two AL8 and four AL4) is then
+       posted while regions 1 and 2 (16 CCEs each, normal ring) are offered
+       at one beat a cycle, at SCRUB_INTERVAL 0x1000 and 0. A stream write
+       waits at most one cycle for a rate-recovery read, so any k
+       consecutive beats must be transferred within 2k - 1 cycles. The
+       stream must be slowed at least once, every job decodes as the model
+       says, and no CCE is counted malformed or stale and no ECC error
+       counted
+     - DR14
+   * - ``test_top_port_stream_hold_buffer``
+     - the stimulus above with STATUS read back to back. ``tready`` low in
+       cycle a means that the slice is full in a, which it can only be when
+       its head did not enter the ingest in a - 1. Every read with its AR
+       handshake in a cycle with ``tready`` low must therefore return
+       BUFFER, and at least one read must fall in such a cycle. Every read
+       returns NONE or BUFFER with the held ``tuser`` fields at 0, and NONE
+       up to the first transfer and from eight cycles after the last
+     - IP6
+   * - ``test_top_port_stream_hold_reset_edges``
+     - a held first beat of region 1 (occasion n + 1's CCE 0, or a copy of
+       occasion n's CCE 5) waits in the slice while ENGINE_RESET.START is
+       taken on edge w and STATUS is read back to back. With z + 1 the
+       first cycle with ``tready`` high after the zero fill, reads with AR
+       up to w + 2 return NEWER (or VALID_SLOT) with the beat's region, CCE
+       and tag, reads from w + 3 to z return RESET and reads from z + 1
+       return NONE, and ``tready`` is low from w + 2 to z. The write moves
+       by a cycle a round until reads have fallen on w + 2, w + 3, z and
+       z + 1 for both kinds. The newer CCE is then written, and the copy
+       is stale with its log entry
+     - IP6, IP8
+   * - ``test_top_port_scrub_pacing``
+     - on an idle block, three passes at SCRUB_INTERVAL 0, 1 and 4, each
+       from word 0 after an engine soft reset with scrubbing off and
+       SCRUB_ENABLE set on edge e. Pass k ends when CNT_SCRUB_PASSES reads
+       it from AR cycle e + n + 3 + (kW - 1) max(n + 1, 3) on, with W from
+       BUILD1. Reads fall in the cycle before the first and third pass ends
+       and on the second, each with a read a few cycles to its other side,
+       and every read must return the count that its cycle gives
+     -
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 05f20bc (simulated cycles, wall time)
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_port_cce_meets_force``
+     - expected failure, 11,798, 16 s
+     - expected failure, 10,262, 8 s
+   * - ``test_top_port_cce_meets_closing_job``
+     - pass, 20,137, 25 s
+     - pass, 18,601, 14 s
+   * - ``test_top_port_stream_rate_recovery``
+     - pass, 11,339, 16 s
+     - pass, 17,875, 13 s
+   * - ``test_top_port_stream_hold_buffer``
+     - pass, 11,379, 18 s
+     - pass, 17,409, 14 s
+   * - ``test_top_port_stream_hold_reset_edges``
+     - pass, 14,984, 37 s
+     - pass, 4,232, 8 s
+   * - ``test_top_port_scrub_pacing``
+     - pass, 76,596, 69 s
+     - pass, 19,764, 13 s
+
+The run took 2 min 34 s, and again from the random start state of
+``GSK_STATE_SEED=2`` with the same results. Under rate-recovery reads the
+224 beats of regions 1 and 2 took 366 cycles on the large build and 354 on
+the small build, and the worst window was exactly two cycles a beat. Of the
+128 (large) and 124 (small) STATUS reads during the stream, 47 and 43 fell
+in a cycle with ``tready`` low and all read BUFFER. The closing job
+released its occasion 15 to 18 cycles after the doorbell's write edge on
+both builds. Every pass end fell on the cycle that the formula gives.
+
+``test_top_port_cce_meets_force`` is a strict expected failure on both
+builds. A last beat that enters the ingest in the cycle after w is neither
+counted stale nor left valid, as if the release were one cycle later than
+w. Offsets -3 to 0 and +2 to +3 give the specified outcome. A
+REGION_OCCASION read with its AR handshake on edge w + 1 returns the old
+counter, but the specification gives no read timing for that register, so
+the ports do not show whether the counter advances on w or one edge later.
+The scrub test takes its figures from the Scrubbing section of the
+interface specification.
