@@ -139,8 +139,10 @@ to the first rising edge after it rises, and from that edge on:
   and no write data waits for its address. AW and W can therefore complete
   their handshakes on different edges, in either order.
 - A write is taken on the edge that completes the later of its AW and W
-  handshakes. The register changes on that edge, and BVALID is high from the
-  next cycle until the B handshake.
+  handshakes. The register written changes on that edge, and BVALID is high
+  from the next cycle until the B handshake. Other state that a write acts
+  on, such as REGION_OCCASION after a FORCE, follows the timing given with
+  it.
 - ARREADY is high in every cycle in which RVALID is low. A read samples the
   registers on the edge of its AR handshake, and RVALID is high from the next
   cycle until the R handshake. RDATA reads 0 while RVALID is low.
@@ -944,14 +946,16 @@ Region k has its block at 0x200 + 0x10 k.
      - OCCASION
      - RO
      - 0
-     - current occasion counter
+     - current occasion counter, advanced on the edge of each release
+       (Release)
    * - +0xC
      - REGION_RELEASE
      - [0]
      - FORCE
      - WO
      - 0
-     - forces a release of the occasion named by OCCASION
+     - forces a release of the occasion named by OCCASION (Outcomes
+       outside normal posting)
    * -
      -
      - [15:8]
@@ -2116,8 +2120,8 @@ TABLE_READ_ERROR.
 
 A ring posts its closing job of an occasion after every other job of that
 ring that names the occasion. A job that a ring posts after its closing job
-of the same occasion counts only if it is accepted before the release, and
-otherwise ends STALE_OCCASION.
+of the same occasion counts only if it is accepted before the cycle of the
+release, and otherwise ends STALE_OCCASION.
 
 The region is released when both of the following hold for its current
 occasion:
@@ -2132,6 +2136,22 @@ set, wherever the region's slots lie now, and advances the counter by one.
 A refused region has set none, so its release clears nothing. A region is
 released at most once per occasion, and a region with an empty mask only by
 FORCE or the engine soft reset.
+
+A release takes effect on one edge, the edge of the release. The valid bits
+are cleared and the counter advances on that edge, so REGION_OCCASION holds
+the advanced value from it. A read whose AR handshake is on the edge of the
+release still returns the old occasion, and a read on a later edge returns
+the new one. We call the cycle that ends with this edge the cycle of the
+release. It is the last cycle in which the stream and the scheduler see the
+old occasion. Each kind of release reaches its edge as follows:
+
+- A release by the closing jobs is decided in the cycle before the cycle of
+  the release, on every job accepted up to the end of that cycle. A job
+  accepted in the cycle of the release or later does not hold it. The ports
+  show the edge of such a release only through REGION_OCCASION.
+- For a FORCE it is the edge after the one that takes the write (Outcomes
+  outside normal posting).
+- For the engine soft reset it is edge 1 (Resets).
 
 A job counts towards the release of its region and occasion from its
 acceptance, the cycle in which the last beat of its descriptor arrives (see
@@ -2173,25 +2193,32 @@ occasion's last CCE comes after that CCE.
 Outcomes outside normal posting
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Writing REGION_RELEASE with FORCE = 1 releases the region at once, whatever
-its closing state, when OCCASION equals REGION_OCCASION as the write is
-taken. Otherwise the write is ignored, so a FORCE that meets a normal release
-never releases the next occasion. Candidates of jobs still waiting for the
-released occasion are not decoded and get WITHDRAWN, and jobs taken later
-for it end STALE_OCCASION.
+Writing REGION_RELEASE with FORCE = 1 releases the region whatever its
+closing state. Take w as the edge that takes the write. The FORCE acts when
+OCCASION equals REGION_OCCASION both before and after edge w, that is, when
+reads with their AR handshakes on edge w and on edge w + 1 would both return
+OCCASION. The edge of the release is then w + 1, so REGION_OCCASION holds the
+advanced value from edge w + 1. A release by the closing jobs on edge w + 1
+is merged with it, and the counter advances once. Otherwise the write is
+ignored. A FORCE taken on the edge of a release by the closing jobs
+therefore names an occasion that has just ended, so it never releases the
+next occasion. Candidates of jobs still waiting for the released occasion
+are not decoded and get WITHDRAWN, and jobs taken later for it end
+STALE_OCCASION.
 
-A ring abort or a fatal stop closes that ring's part of every region's
-current occasion when it starts, at the write of ABORT or at the failed
-job-record write, and of no later occasion. An abort that starts in the
-cycle of a release or a FORCE closes the part of the occasion current after
-that step. An abort that starts while the engine soft reset runs (from the
-advance in the cycle before edge 1 to edge 25) closes nothing. A later occasion
-waits for the ring's own closing job, which software posts again after
-re-enable, or for FORCE. So an abort advances a region's counter at most
-once, and the counter never runs ahead of the stream. The withdrawn jobs of
-the ring resolve, so the other ring's jobs of the closed occasions and the
-LLR stream go on. A closing state set this way lasts until the region's
-release.
+A ring abort or a fatal stop starts on the edge that sets RING_CTRL.ABORT,
+which is the edge that takes the write of ABORT or the edge that sets
+RING_STATUS.FATAL. It closes that ring's part of the occasion that each
+region's REGION_OCCASION holds after that edge, and of no later occasion.
+An abort that starts on the edge of a release therefore closes the new
+occasion, and one that starts on the edge before closes only the occasion
+that the release ends. An abort that starts on edge 1 to 24 of the engine
+soft reset closes nothing. A later occasion waits for the ring's own closing
+job, which software posts again after re-enable, or for FORCE. So an abort
+advances a region's counter at most once, and the counter never runs ahead
+of the stream. The withdrawn jobs of the ring resolve, so the other ring's
+jobs of the closed occasions and the LLR stream go on. A closing state set
+this way lasts until the region's release.
 
 A closing job that never reaches the scheduler leaves its ring's part open.
 Software knows this from the job record: a validation error, TABLE_READ_ERROR
@@ -2212,8 +2239,9 @@ accepted or resolved), holds every occasion of the region that it has not
 closed, and with it the region's newer CCEs on the stream and the jobs of the
 other ring behind them. Software recovers with FORCE, or by clearing the
 ring's bit of RING_MASK while that ring is disabled and holds no accepted
-job. Clearing a bit takes effect for the release from the cycle after the
-write.
+job. A cleared bit counts from the cycle after the write, so the release
+that it allows is decided in that cycle at the earliest and takes effect on
+the second edge after the write.
 
 Codeword stream
 ---------------
@@ -2343,9 +2371,12 @@ as usual. Fetch continues, so jobs accepted after edge 1 wait at the
 scheduler port until the isolation is removed and then run normally.
 
 The occasion counters and REGION_RINGS stay out of the engine reset, but the
-valid bits and the closing state of every region are lost. Every region's
-counter therefore advances by one at edge 1, and a release or FORCE of the
-region that takes effect at the same edge is merged with the advance. CCEs of the lost occasion that arrive after the reset are older than
+valid bits and the closing state of every region are lost. Every region is
+therefore released with edge 1 as the edge of the release, and
+REGION_OCCASION holds the advanced value from edge 1. A release by the
+closing jobs on edge 1 is merged with it. A FORCE never falls on edge 1,
+because its write and the write of START are taken at least two edges
+apart. CCEs of the lost occasion that arrive after the reset are older than
 the counter, so they are discarded as stale. A job naming the lost occasion
 that is accepted after edge 1 ends STALE_OCCASION, and one accepted before
 ends ENGINE_RESET. Every job accepted before or after the reset ends with
@@ -2387,15 +2418,17 @@ Where requests meet
        order, and the release also waits for the closing job of every ring
        of RING_MASK
    * - a CCE in the stream and a release of its region
-     - take c as the last cycle before REGION_OCCASION holds the advanced
-       value. A well-formed CCE that was current at its first beat and whose
-       last beat enters the ingest after cycle c is discarded as stale, and
-       one whose last beat enters before it has its valid bit cleared by the
+     - take c as the cycle of the release (Release), the last cycle before
+       REGION_OCCASION holds the advanced value. For a FORCE whose write is
+       taken on edge w, c is the cycle that ends with edge w + 1. A
+       well-formed CCE that was current at its first beat and whose last
+       beat enters the ingest after cycle c is discarded as stale, and one
+       whose last beat enters before it has its valid bit cleared by the
        release like any other. One whose last beat enters in cycle c sets no
        valid bit and is not counted as stale. A malformed CCE is counted as
-       malformed in every case. The last
-       beat enters the ingest in the cycle after its transfer when the slice
-       ahead of it is empty and the buffer port is free
+       malformed in every case. A last beat transferred on edge t enters the
+       ingest in the cycle that ends with edge t + 1 when the slice ahead of
+       it is empty and the buffer port is free
    * - a held-off CCE and a release, FORCE or the engine-reset advance of
        its region
      - the held first beat enters the ingest at the earliest in the first
@@ -2407,16 +2440,19 @@ Where requests meet
    * - the engine soft reset and beats in the port's slice
      - the slice keeps them, and they enter the ingest after the zero fill
        (see Resets). ``rst_ni`` loses them
-   * - forced release, a normal release and the engine soft reset at edge 1,
-       any two or all three in one cycle
-     - one release, the counter advances by one
+   * - a FORCE, a release by the closing jobs and the engine-reset advance
+       of one occasion, any two or all three
+     - one release on the earliest of their edges, and the counter advances
+       by one (Outcomes outside normal posting, Resets)
    * - a ring abort or fatal stop and a closing job of that ring in flight
        (descriptor read, stage, or scheduler slot)
      - the ring's part is closed by the abort whether or not the closing job
        resolves, and the other ring's jobs still count
    * - acceptance of a decode job and a release of its region and occasion
-       in one cycle
-     - the release waits for the new job to resolve
+       by the closing jobs
+     - a job accepted up to the cycle before the cycle of the release
+       counts towards it (Release). A job accepted in the cycle of the
+       release or later ends STALE_OCCASION
    * - a write that sets ECC_INJECT.SINGLE or DOUBLE and the stream word that
        takes the earlier request, in one cycle
      - the earlier request flips that word, and the new request stays set for
@@ -2459,8 +2495,8 @@ Where requests meet
      - the job may see the old or the new value (OVERLAP and RING_MASK
        included), so software changes a region only while no job names it.
        RING_MASK is the exception: a bit may be cleared while jobs name the
-       region, and takes effect for the release from the cycle after the
-       write. A bit is set only while no job names the region
+       region, and takes effect for the release as Outcomes outside normal
+       posting gives. A bit is set only while no job names the region
    * - a region register write and a CCE of that region on the LLR stream
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is
