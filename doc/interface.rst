@@ -1189,14 +1189,14 @@ After an abort, software brings the ring back as follows:
    this step.
 
 A reposted closing job of an occasion that the abort closed counts only if
-it is accepted before that occasion's release, and otherwise ends
-STALE_OCCASION (Release). An occasion whose closing job is not posted again
-waits for FORCE. Software writes REGION_RELEASE with FORCE = 1 and OCCASION
-equal to REGION_OCCASION once REGION_OCCASION reads that occasion and the
-occasion's other jobs have their records. A FORCE written earlier withdraws
-the candidates not yet decoded. A ring that stays disabled can instead have
-its bit of RING_MASK cleared once it holds no accepted job (Outcomes outside
-normal posting).
+it is accepted before the cycle of that occasion's release, and otherwise
+ends STALE_OCCASION (Release). An occasion whose closing job is not posted
+again waits for FORCE. Software writes REGION_RELEASE with FORCE = 1 and
+OCCASION equal to REGION_OCCASION once REGION_OCCASION reads that occasion
+and the occasion's other jobs have their records. A FORCE written earlier
+withdraws the candidates not yet decoded. A ring that stays disabled can
+instead have its bit of RING_MASK cleared once it holds no accepted job
+(Outcomes outside normal posting).
 
 Fatal stop
 ~~~~~~~~~~
@@ -2121,7 +2121,7 @@ TABLE_READ_ERROR.
 A ring posts its closing job of an occasion after every other job of that
 ring that names the occasion. A job that a ring posts after its closing job
 of the same occasion counts only if it is accepted before the cycle of the
-release, and otherwise ends STALE_OCCASION.
+release, and otherwise ends STALE_OCCASION when it reaches the scheduler.
 
 The region is released when both of the following hold for its current
 occasion:
@@ -2143,15 +2143,14 @@ the advanced value from it. A read whose AR handshake is on the edge of the
 release still returns the old occasion, and a read on a later edge returns
 the new one. We call the cycle that ends with this edge the cycle of the
 release. It is the last cycle in which the stream and the scheduler see the
-old occasion. Each kind of release reaches its edge as follows:
+old occasion.
 
-- A release by the closing jobs is decided in the cycle before the cycle of
-  the release, on every job accepted up to the end of that cycle. A job
-  accepted in the cycle of the release or later does not hold it. The ports
-  show the edge of such a release only through REGION_OCCASION.
-- For a FORCE it is the edge after the one that takes the write (Outcomes
-  outside normal posting).
-- For the engine soft reset it is edge 1 (Resets).
+A release by the closing jobs is decided in the cycle before the cycle of
+the release, on every job accepted up to the end of that cycle. A job
+accepted in the cycle of the release or later does not hold it. The ports
+show the edge of such a release only through REGION_OCCASION. The edges of a
+FORCE and of the engine soft reset are given in Outcomes outside normal
+posting and in Resets.
 
 A job counts towards the release of its region and occasion from its
 acceptance, the cycle in which the last beat of its descriptor arrives (see
@@ -2197,14 +2196,13 @@ Writing REGION_RELEASE with FORCE = 1 releases the region whatever its
 closing state. Take w as the edge that takes the write. The FORCE acts when
 OCCASION equals REGION_OCCASION both before and after edge w, that is, when
 reads with their AR handshakes on edge w and on edge w + 1 would both return
-OCCASION. The edge of the release is then w + 1, so REGION_OCCASION holds the
-advanced value from edge w + 1. A release by the closing jobs on edge w + 1
-is merged with it, and the counter advances once. Otherwise the write is
-ignored. A FORCE taken on the edge of a release by the closing jobs
-therefore names an occasion that has just ended, so it never releases the
-next occasion. Candidates of jobs still waiting for the released occasion
-are not decoded and get WITHDRAWN, and jobs taken later for it end
-STALE_OCCASION.
+OCCASION. Otherwise the write is ignored. A FORCE taken on the edge of a
+release by the closing jobs therefore names an occasion that has just ended,
+so it never releases the next occasion. The edge of a FORCE that acts is
+w + 1, and a release by the closing jobs on the same edge is merged with it,
+so the counter advances once. A job of the released occasion that the
+scheduler has taken by the edge of the release gets WITHDRAWN for every
+candidate not yet decoded, and one that it takes later ends STALE_OCCASION.
 
 A ring abort or a fatal stop starts on the edge that sets RING_CTRL.ABORT,
 which is the edge that takes the write of ABORT or the edge that sets
@@ -2241,7 +2239,7 @@ other ring behind them. Software recovers with FORCE, or by clearing the
 ring's bit of RING_MASK while that ring is disabled and holds no accepted
 job. A cleared bit counts from the cycle after the write, so the release
 that it allows is decided in that cycle at the earliest and takes effect on
-the second edge after the write.
+the second edge after the write at the earliest.
 
 Codeword stream
 ---------------
@@ -2372,9 +2370,8 @@ scheduler port until the isolation is removed and then run normally.
 
 The occasion counters and REGION_RINGS stay out of the engine reset, but the
 valid bits and the closing state of every region are lost. Every region is
-therefore released with edge 1 as the edge of the release, and
-REGION_OCCASION holds the advanced value from edge 1. A release by the
-closing jobs on edge 1 is merged with it. A FORCE never falls on edge 1,
+therefore released with edge 1 as the edge of the release, and a release by
+the closing jobs on edge 1 is merged with it. A FORCE never falls on edge 1,
 because its write and the write of START are taken at least two edges
 apart. CCEs of the lost occasion that arrive after the reset are older than
 the counter, so they are discarded as stale. A job naming the lost occasion
@@ -2419,16 +2416,15 @@ Where requests meet
        of RING_MASK
    * - a CCE in the stream and a release of its region
      - take c as the cycle of the release (Release), the last cycle before
-       REGION_OCCASION holds the advanced value. For a FORCE whose write is
-       taken on edge w, c is the cycle that ends with edge w + 1. A
-       well-formed CCE that was current at its first beat and whose last
-       beat enters the ingest after cycle c is discarded as stale, and one
-       whose last beat enters before it has its valid bit cleared by the
-       release like any other. One whose last beat enters in cycle c sets no
-       valid bit and is not counted as stale. A malformed CCE is counted as
-       malformed in every case. A last beat transferred on edge t enters the
-       ingest in the cycle that ends with edge t + 1 when the slice ahead of
-       it is empty and the buffer port is free
+       REGION_OCCASION holds the advanced value. A well-formed CCE that was
+       current at its first beat and whose last beat enters the ingest after
+       cycle c is discarded as stale, and one whose last beat enters before
+       it has its valid bit cleared by the release like any other. One whose
+       last beat enters in cycle c sets no valid bit and is not counted as
+       stale. A malformed CCE is counted as malformed in every case. A last
+       beat transferred on edge t enters the ingest in the cycle that ends
+       with edge t + 1 when the slice ahead of it is empty and the buffer
+       port is free
    * - a held-off CCE and a release, FORCE or the engine-reset advance of
        its region
      - the held first beat enters the ingest at the earliest in the first
@@ -2452,7 +2448,7 @@ Where requests meet
        by the closing jobs
      - a job accepted up to the cycle before the cycle of the release
        counts towards it (Release). A job accepted in the cycle of the
-       release or later ends STALE_OCCASION
+       release or later ends STALE_OCCASION when it reaches the scheduler
    * - a write that sets ECC_INJECT.SINGLE or DOUBLE and the stream word that
        takes the earlier request, in one cycle
      - the earlier request flips that word, and the new request stays set for
