@@ -1036,6 +1036,11 @@ must not lose an occasion count.
 - The host's region registers (``gsk_host_regions``) hold RING_MASK and
   compute the overlap and legality flags on ``rst_ni``. The descriptor check
   takes the job's ring with its region and raises BAD_RING.
+- A FORCE write's occasion compare is registered in ``gsk_host_regions`` on
+  the edge that takes the write, and the FORCE reaches ``gsk_occasions`` in
+  the next cycle only if the counter has not moved. The counter therefore
+  steps on the edge after the write, as the interface specification
+  (Outcomes outside normal posting) states.
 - ``gsk_sched_release``, inside ``gsk_sched_jobs``, keeps one closing bit per
   region and ring in the engine domain. A bit is set when a resolved
   LAST_OF_OCCASION job of that ring names the region's current occasion, and

@@ -1022,7 +1022,8 @@ interface specification.
        WITHDRAWN.
      - minor
      - REGION_RELEASE carries OCCASION [15:8], and FORCE acts only when it
-       equals the counter as the write is taken.
+       equals the counter both before and after the edge that takes the
+       write. Its release edge is the one after that edge.
      - top ``test_top_force_race``, and the first-beat hold-off in
        ``test_top_stream_holdoff_*``
    * - RV7
