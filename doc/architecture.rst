@@ -275,6 +275,10 @@ leave in dispatch order.
   and the parity-check bits are added when the group is written in the next
   cycle. This keeps the shift of the source pointer and the parity-check
   chain in separate cycles, and it delays the butterflies by one cycle.
+  The CRC update starts at flops. Each 16-bit chunk and a one-hot select of
+  its bit count are loaded in the cycle before the chunk is used, and chunk
+  0 is taken from the first payload beat as it arrives, so the CRC still
+  takes ceil(A/16) cycles.
 - The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
   cycle and writes the E output bits into one half of the output buffer.
   Without coded-bit interleaving it writes one 64-bit word a cycle. With it,

@@ -3,15 +3,15 @@ module gsk_enc_crc #(
     localparam int unsigned ChunkW = 16,
     localparam int unsigned RegW   = gsk_pkg::DciCrcLen
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    start_i,
-    input  logic [             1:0] length_sel_i,    // 0 CRC6, 1 CRC11, 2 CRC24C
-    input  logic                    leading_ones_i,
-    input  logic                    chunk_valid_i,
-    input  logic [      ChunkW-1:0] chunk_i,         // first bit in bit 0
-    input  logic [$clog2(ChunkW):0] chunk_bits_i,    // 1 to 16
-    output logic [        RegW-1:0] crc_o            // p_0 in bit 23, left aligned
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              start_i,
+    input  logic [       1:0] length_sel_i,    // 0 CRC6, 1 CRC11, 2 CRC24C
+    input  logic              leading_ones_i,
+    input  logic              chunk_valid_i,
+    input  logic [ChunkW-1:0] chunk_i,         // first bit in bit 0
+    input  logic [ChunkW-1:0] chunk_select_i,  // one-hot, bit i takes bits 0 to i
+    output logic [  RegW-1:0] crc_o            // p_0 in bit 23, left aligned
 );
 
   // Generator polynomials without the top term, left aligned in 24 bits.
@@ -36,16 +36,16 @@ module gsk_enc_crc #(
 
   localparam logic [RegW-1:0] OnesState = ones_state();
 
-  // State after the first bits of a chunk
+  // State after the selected number of chunk bits
   function automatic logic [RegW-1:0] advance(logic [RegW-1:0] start, logic [ChunkW-1:0] chunk,
-                                              logic [$clog2(ChunkW):0] bits, logic [RegW-1:0] poly);
+                                              logic [ChunkW-1:0] select, logic [RegW-1:0] poly);
     logic [RegW-1:0] state;
     logic [RegW-1:0] result;
     state  = start;
-    result = start;
+    result = '0;
     for (int unsigned i = 0; i < ChunkW; i++) begin
-      state = shift_in(state, chunk[i], poly);
-      if (bits == ($clog2(ChunkW) + 1)'(i + 1)) result = state;
+      state  = shift_in(state, chunk[i], poly);
+      result = result | (select[i] ? state : '0);
     end
     return result;
   endfunction
@@ -59,9 +59,9 @@ module gsk_enc_crc #(
   // One update per generator, so each is a fixed XOR network and only the results are
   // selected. A shared update with the generator as a signal chains its feedback through all
   // 16 bits and misses the clock.
-  assign state_crc6   = advance(state_q, chunk_i, chunk_bits_i, PolyCrc6);
-  assign state_crc11  = advance(state_q, chunk_i, chunk_bits_i, PolyCrc11);
-  assign state_crc24c = advance(state_q, chunk_i, chunk_bits_i, PolyCrc24c);
+  assign state_crc6   = advance(state_q, chunk_i, chunk_select_i, PolyCrc6);
+  assign state_crc11  = advance(state_q, chunk_i, chunk_select_i, PolyCrc11);
+  assign state_crc24c = advance(state_q, chunk_i, chunk_select_i, PolyCrc24c);
 
   always_comb begin
     unique case (length_sel_i)
@@ -84,11 +84,10 @@ module gsk_enc_crc #(
   assign crc_o = state_q;
 
 `ifndef SYNTHESIS
-  chunk_bits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chunk_valid_i |-> chunk_bits_i != '0 && chunk_bits_i <= ($clog2(
-      ChunkW
-  ) + 1)'(ChunkW));
+  chunk_select_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chunk_valid_i |-> $onehot(
+      chunk_select_i
+  ));
 `endif
 
 endmodule

@@ -55,6 +55,7 @@ module gsk_enc_front #(
   localparam int unsigned BeatIdxW = $clog2(PayloadBeats);
   localparam int unsigned ChunkW = 16;
   localparam int unsigned ChunkIdxW = $clog2(PayloadW / ChunkW);
+  localparam logic [ChunkW-1:0] FullChunk = ChunkW'(1) << (ChunkW - 1);  // select of 16 bits
   localparam int unsigned CrcW = DciCrcLen;
   localparam int unsigned IlvLen = gsk_tables_pkg::NumInterleaver;  // 164
   localparam int unsigned IlvPayload = IlvLen - DciCrcLen;  // 140
@@ -130,23 +131,27 @@ module gsk_enc_front #(
   end
 
   // CRC
-  logic [ChunkIdxW-1:0] chunk_q;
-  logic [ChunkW-1:0] chunk;
-  logic [$clog2(ChunkW):0] chunk_bits;
-  logic [EncAW:0] chunk_end;
+  // The next chunk and its one-hot bit select are loaded a cycle ahead, so the CRC update starts
+  // at flops. Chunk 0 is taken from the first beat, which may also be the last.
+  logic [ChunkIdxW-1:0] chunk_q;  // next chunk to load
+  logic [ChunkIdxW-1:0] chunks_left_q;  // chunks after the loaded one
+  logic [ChunkW-1:0] chunk_data_q;
+  logic [ChunkW-1:0] chunk_select_q;
+  logic [ChunkIdxW-1:0] chunks_after_first;
+  logic [ChunkW-1:0] last_select;
   logic crc_last;
   logic [1:0] crc_sel;
   logic [CrcW-1:0] crc_state;
   logic [CrcW-1:0] crc_bits;  // p_j in bit j
 
-  assign chunk = payload_q[chunk_q*ChunkW+:ChunkW];
-  assign chunk_end = (EncAW + 1)'(chunk_q) * (EncAW + 1)'(ChunkW) + (EncAW + 1)'(ChunkW);
-  assign crc_last = chunk_end >= (EncAW + 1)'(job_q.a);
-  assign chunk_bits = crc_last ? ($clog2(
-      ChunkW
-  ) + 1)'(job_q.a - EncAW'(chunk_end - ChunkW)) : ($clog2(
-      ChunkW
-  ) + 1)'(ChunkW);
+  assign chunks_after_first = ChunkIdxW'((job_q.a - 1'b1) >> $clog2(ChunkW));
+  assign last_select = ChunkW'(1) << ($clog2(ChunkW)'(job_q.a) - 1'b1);
+  assign crc_last = chunks_left_q == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (data_fire && beat_q == '0) chunk_data_q <= rd_data_i.data[ChunkW-1:0];
+    else if (state_q == StCrc) chunk_data_q <= payload_q[chunk_q*ChunkW+:ChunkW];
+  end
 
   always_comb begin
     if (job_q.loopback) crc_sel = 2'd2;
@@ -161,8 +166,8 @@ module gsk_enc_front #(
       .length_sel_i  (crc_sel),
       .leading_ones_i(job_i.loopback),
       .chunk_valid_i (state_q == StCrc),
-      .chunk_i       (chunk),
-      .chunk_bits_i  (chunk_bits),
+      .chunk_i       (chunk_data_q),
+      .chunk_select_i(chunk_select_q),
       .crc_o         (crc_state)
   );
 
@@ -407,21 +412,23 @@ module gsk_enc_front #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      alive_q       <= 1'b0;
-      job_q         <= '0;
-      status_q      <= '0;
-      start_q       <= '0;
-      cmd_sent_q    <= 1'b0;
-      beat_q        <= '0;
-      read_error_q  <= 1'b0;
-      chunk_q       <= '0;
-      ilv_group_q   <= '0;
-      ilv_fill_q    <= '0;
-      place_group_q <= '0;
-      ptr_q         <= '0;
-      pc_acc_q      <= '0;
-      stage_q       <= '0;
+      state_q        <= StIdle;
+      alive_q        <= 1'b0;
+      job_q          <= '0;
+      status_q       <= '0;
+      start_q        <= '0;
+      cmd_sent_q     <= 1'b0;
+      beat_q         <= '0;
+      read_error_q   <= 1'b0;
+      chunk_q        <= '0;
+      chunks_left_q  <= '0;
+      chunk_select_q <= '0;
+      ilv_group_q    <= '0;
+      ilv_fill_q     <= '0;
+      place_group_q  <= '0;
+      ptr_q          <= '0;
+      pc_acc_q       <= '0;
+      stage_q        <= '0;
     end else begin
       alive_q <= 1'b1;
       unique case (state_q)
@@ -451,7 +458,9 @@ module gsk_enc_front #(
             status_q <= gsk_host_pkg::ErrJobAborted;
             state_q  <= StHand;
           end else if (fetch_done) begin
-            chunk_q <= '0;
+            chunk_q <= ChunkIdxW'(1);
+            chunks_left_q <= chunks_after_first;
+            chunk_select_q <= (chunks_after_first == '0) ? last_select : FullChunk;
             if (read_error_q || rd_data_i.error) begin
               status_q <= gsk_host_pkg::ErrPayloadRead;
               state_q  <= StHand;
@@ -462,6 +471,8 @@ module gsk_enc_front #(
         end
         StCrc: begin
           chunk_q <= chunk_q + 1'b1;
+          chunks_left_q <= chunks_left_q - 1'b1;
+          chunk_select_q <= (chunks_left_q == ChunkIdxW'(1)) ? last_select : FullChunk;
           ilv_group_q <= '0;
           ilv_fill_q <= '0;
           place_group_q <= '0;
