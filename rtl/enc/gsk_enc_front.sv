@@ -90,6 +90,7 @@ module gsk_enc_front #(
   logic   [ StampW-1:0] start_q;
   logic                 alive_q;
   logic                 take_job;
+  logic                 job_aborted;
   logic                 aborting;
   logic                 walk_start;  // first cycle of the fetch, once the job is held
   logic                 walk_done;
@@ -99,7 +100,8 @@ module gsk_enc_front #(
   // The walk of an aborted job may still run, so a new job waits for it.
   assign job_ready_o = alive_q && (state_q == StIdle) && walk_done && !walk_start;
   assign take_job = job_valid_i && job_ready_o;
-  assign aborting = ring_abort_i[job_q.ring] && (state_q != StIdle) && (state_q != StHand);
+  assign job_aborted = ring_abort_i[job_q.ring];
+  assign aborting = job_aborted && (state_q != StIdle) && (state_q != StHand);
   assign k_count = KCountW'(job_q.k);
 
   // n_PC_wm = 1 when E - K + 3 > 192 (TS 38.212 section 6.3.1.3.1)
@@ -108,23 +110,45 @@ module gsk_enc_front #(
 
   // PAYLOAD FETCH
   logic [PayloadW-1:0] payload_q;
-  logic                cmd_sent_q;
+  logic [NumRings-1:0] cmd_wait_q;  // fetch on this ring, command not yet taken
+  logic [NumRings-1:0] data_wait_q;  // fetch on this ring, command taken
   logic [BeatIdxW-1:0] beat_q;
   logic                read_error_q;
+  logic                cmd_fire;
   logic                data_fire;
   logic                fetch_done;
 
-  assign rd_cmd_valid_o = (state_q == StFetch) && !cmd_sent_q && !aborting;
+  // The fetch phase is held per ring beside state_q, so each handshake output is one gate from
+  // ring_abort_i. The front end's own enables use the job's abort instead, to keep the wide
+  // payload write enable off the output nets.
+  assign rd_cmd_valid_o = |(cmd_wait_q & ~ring_abort_i);
   assign rd_cmd_o.addr = job_q.payload_addr;
   assign rd_cmd_o.beats = DmaBeatsW'((32'(job_q.a) + BeatW - 1) / BeatW);
   assign rd_cmd_o.tag = '0;
-  assign rd_data_ready_o = (state_q == StFetch) && cmd_sent_q && !aborting;
-  assign data_fire = rd_data_valid_i && rd_data_ready_o;
+  assign rd_data_ready_o = |(data_wait_q & ~ring_abort_i);
+  assign cmd_fire = (|cmd_wait_q) && !job_aborted && rd_cmd_ready_i;
+  assign data_fire = (|data_wait_q) && !job_aborted && rd_data_valid_i;
   assign fetch_done = data_fire && rd_data_i.last;
 
   // A read still in flight when its job is aborted is orphaned, so the DMA engine drains it
   // and the next job never sees its beats.
-  assign orphan_o = (state_q == StFetch) && aborting;
+  assign orphan_o = |((cmd_wait_q | data_wait_q) & ring_abort_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_wait_q  <= '0;
+      data_wait_q <= '0;
+    end else if (take_job) begin
+      cmd_wait_q  <= ring_abort_i[job_i.ring] ? '0 : NumRings'(1) << job_i.ring;
+      data_wait_q <= '0;
+    end else if (aborting || fetch_done) begin
+      cmd_wait_q  <= '0;
+      data_wait_q <= '0;
+    end else if (cmd_fire) begin
+      cmd_wait_q  <= '0;
+      data_wait_q <= cmd_wait_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (data_fire) payload_q[beat_q*BeatW+:BeatW] <= rd_data_i.data;
@@ -417,7 +441,6 @@ module gsk_enc_front #(
       job_q          <= '0;
       status_q       <= '0;
       start_q        <= '0;
-      cmd_sent_q     <= 1'b0;
       beat_q         <= '0;
       read_error_q   <= 1'b0;
       chunk_q        <= '0;
@@ -436,7 +459,6 @@ module gsk_enc_front #(
           if (take_job) begin
             job_q        <= job_i;
             start_q      <= now_i;
-            cmd_sent_q   <= 1'b0;
             beat_q       <= '0;
             read_error_q <= 1'b0;
             if (ring_abort_i[job_i.ring]) begin
@@ -449,7 +471,6 @@ module gsk_enc_front #(
           end
         end
         StFetch: begin
-          if (rd_cmd_valid_o && rd_cmd_ready_i) cmd_sent_q <= 1'b1;
           if (data_fire) begin
             beat_q <= beat_q + 1'b1;
             if (rd_data_i.error) read_error_q <= 1'b1;
@@ -573,8 +594,20 @@ module gsk_enc_front #(
 
   // A beat of an orphaned read must never reach a later job.
   no_stray_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> data_wait_q != '0);
+
+  fetch_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_data_valid_i |-> state_q == StFetch && cmd_sent_q);
+      (state_q == StFetch) == (cmd_wait_q != '0 || data_wait_q != '0)
+      && ((cmd_wait_q | data_wait_q) & ~(NumRings'(1) << job_q.ring)) == '0
+      && (cmd_wait_q == '0 || data_wait_q == '0));
+
+  // The handshake outputs must match the front end's own view of them.
+  handshake_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_cmd_valid_o == (cmd_wait_q != '0 && !job_aborted)
+      && rd_data_ready_o == (data_wait_q != '0 && !job_aborted)
+      && orphan_o == (state_q == StFetch && aborting));
 
   payload_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
