@@ -2235,13 +2235,24 @@ Port outcome tests
 interface specification fixes to the cycle, or bounds by a figure, and that
 the tests above leave open: a CCE whose last beat meets a release (Where
 requests meet), the stream's rate under rate-recovery reads, STREAM_HOLD
-BUFFER and the edges of RESET, and the scrubber's pass time (Scrubbing).
+BUFFER and the edges of RESET, and the scrubber's pass time, write-backs,
+error reports and register changes (Scrubbing).
 The tests use the beat driver and the port trace of the registered stream
 port tests and number cycles in the same way. They run without random
 backpressure, so a latency calibrated at the start (a register write from
 its call to the edge that takes it, a read to its AR handshake, the driver
 to its first transfer) holds in every round. The cycles that a check uses
 are measured from the trace in each round and are never taken from the aim.
+
+The scrub tests after the pacing test work out every scrub read and
+write-back with a cycle model of the conditions in Scrubbing, fed with the
+edges that the trace records for each register write. At SCRUB_INTERVAL 3 or
+more only the number of busy cycles moves a read, so the model takes each
+stream word as written two cycles after its beat's transfer. The
+specification places a CCE in the eight words of its slot without saying
+which beat writes which word. A test that needs the exact word takes it from
+the ECC_UNCORRECTABLE entry of a DOUBLE flip at the same beat in a pass of
+its own, and the others need only the slot.
 
 .. list-table::
    :header-rows: 1
@@ -2312,6 +2323,68 @@ are measured from the trace in each round and are never taken from the aim.
        BUILD1. Reads fall in the cycle before the first and third pass ends
        and on the second, each with a read a few cycles to its other side,
        and every read must return the count that its cycle gives
+     -
+   * - ``test_top_port_scrub_corrected_word``
+     - each round starts from word 0 after an engine soft reset with
+       scrubbing off, and writes a CCE of region 1 (8 CCEs from the middle
+       slot of the buffer) with ECC_INJECT.SINGLE before a chosen beat. No
+       stream write follows. One word at SCRUB_INTERVAL 0 (data bit 37), 2
+       (BIT 100) and 3 (BIT 103), three passes each. CNT_ECC_CORRECTED must
+       not move before the walk reaches the slot, must be up by 1 after the
+       first pass and stay there. Every pass end is checked as in the pacing
+       test against a cycle model of the Scrubbing conditions, so the first
+       pass must be one cycle longer at 0 and 2 and not at 3, and the later
+       passes must have the idle pass time
+     -
+   * - ``test_top_port_scrub_corrected_words``
+     - as above with four single-bit words in four slots and a request at
+       BIT 110, which flips nothing, at SCRUB_INTERVAL 0, and all seven
+       beats of one CCE at 1. The first pass is longer by one cycle a
+       corrected word and counts each once, and the second has the idle
+       pass time
+     -
+   * - ``test_top_port_scrub_uncorrectable_word``
+     - two double-bit words (BIT 50, and BIT 103 with data bit 0) and one
+       single-bit word at SCRUB_INTERVAL 0, three passes. After each pass
+       CNT_ECC_UNCORRECTABLE is up by two more, and the log holds two new
+       ECC_UNCORRECTABLE entries (SOURCE 1, SEQ_VALID 0) in address order,
+       each in its CCE's slot and at the same words in every pass. Only the
+       single-bit word lengthens a pass, the first
+     -
+   * - ``test_top_port_scrub_busy_wait``
+     - at SCRUB_INTERVAL 3 and 4, three CCEs of region 0 (21 words), a CCE
+       with an older tag and one with its index at CCE_COUNT are sent a
+       quarter into the first pass, and one more CCE in the second. The
+       first pass must be 21 cycles longer and the second 7, the third must
+       have the idle pass time, and the stale and malformed CCEs are counted
+       and logged once each
+     -
+   * - ``test_top_port_scrub_interval_change``
+     - SCRUB_INTERVAL written in the wait before the read of word 40, so
+       that the new value is used from cycle r + d after the read r of word
+       39: 2 to 4 at d = 3 and 4, and 8 to 2 at d = 2 and 5. The read of
+       word 40 falls at r + 5, r + 3, r + 3 and r + 5, and both pass ends
+       are exact with the new value for the rest of the walk
+     -
+   * - ``test_top_port_scrub_enable_pause``
+     - SCRUB_ENABLE cleared on edge r + d after the read r of word 40 and
+       set again 300 cycles later, at SCRUB_INTERVAL 0 with d = 2 and 3
+       and at 4 with d = 4 and 5, so that word 41 is read before the pause
+       in one round of each pair and after it in the other. Both pass ends
+       must show that the walk continues with the next word, counted from
+       the write that sets the bit. A last round clears the bit in the
+       cycle that reads a single-bit word, whose place is found from the
+       log entry of a double-bit flip at the same beat. The correction must
+       be counted during the pause and not again in the second pass
+     -
+   * - ``test_top_port_scrub_word0_wrap``
+     - CCE 0 of region 0 is written with a single-bit error at the beat
+       that writes word 0 (found as above) after the first pass has read
+       word 0, with the walk stopped at SCRUB_INTERVAL 0 and while it runs
+       at 3. CNT_ECC_CORRECTED must be unchanged shortly before the first
+       pass ends and up by 1 after the second and third. The CNT_SCRUB_PASSES
+       steps must be the pass times apart, the idle time plus one at 0 and
+       the idle time at 3, after a first pass that is 7 cycles longer at 3
      -
 
 .. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 05f20bc (simulated cycles, wall time)

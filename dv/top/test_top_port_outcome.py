@@ -15,6 +15,13 @@ PORT_OUTCOME_TESTS = [
     "test_top_port_stream_hold_buffer",
     "test_top_port_stream_hold_reset_edges",
     "test_top_port_scrub_pacing",
+    "test_top_port_scrub_corrected_word",
+    "test_top_port_scrub_corrected_words",
+    "test_top_port_scrub_uncorrectable_word",
+    "test_top_port_scrub_busy_wait",
+    "test_top_port_scrub_interval_change",
+    "test_top_port_scrub_enable_pause",
+    "test_top_port_scrub_word0_wrap",
 ]
 FORCE_ONE_CYCLE_LATE = (
     "a CCE whose last beat enters the ingest in the cycle after the edge that takes the "
