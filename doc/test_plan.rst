@@ -2262,26 +2262,30 @@ its own, and the others need only the slot.
      - design review
    * - ``test_top_port_cce_meets_force``
      - region 0 on the urgent ring, with a job of the current occasion
-       waiting for a CCE that is never sent. CCE 3 is sent up to its sixth
-       beat, and its last beat enters the ingest 3 cycles before to 3
-       cycles after the edge w that takes a FORCE of the occasion, one
-       offset a round. The FORCE releases on w, so the CCE must be counted
-       in CNT_STALE_CCE with one STALE_CCE entry exactly when its last beat
-       enters after w. The waiting job reads OK with its candidate
-       WITHDRAWN, a fresh CCE 3 of the next occasion passes at one beat a
-       cycle because its slot is not valid, and the next occasion's job
-       decodes it as the model says. Offsets -1, 0 and +1 must be hit
+       waiting for a CCE that is never sent. A FORCE of the occasion is
+       taken on edge w and releases on edge w + 1, so the cycle of the
+       release c ends with edge w + 1. CCE 3 is sent up to its sixth beat,
+       and its last beat enters the ingest 3 cycles before to 3 cycles after
+       c, one offset a round. The CCE must be counted in CNT_STALE_CCE with
+       one STALE_CCE entry exactly when its last beat enters after c. The
+       waiting job reads OK with its candidate WITHDRAWN, a fresh CCE 3 of
+       the next occasion passes at one beat a cycle because its slot is not
+       valid (so a last beat entering in c set no valid bit), and the next
+       occasion's job decodes it as the model says. Offsets -1, 0 and +1
+       must be hit. REGION_OCCASION is read once a round beside the write,
+       with its AR handshake on w, w + 1 or w + 2 in turn, and must return
+       the old occasion on w and w + 1 and the new one on w + 2
      -
    * - ``test_top_port_cce_meets_closing_job``
      - as above, released by an empty closing job whose doorbell is
-       written while REGION_OCCASION is read back to back. The read timing
-       of REGION_OCCASION is not specified, so the release cycle c is
-       taken to lie from one cycle before the last read of the old value to
-       one cycle before the first read of the new one. The last beat enters
-       7 cycles before to 7 cycles after the middle of that range,
-       calibrated in a first round. Outside the range the CCE must be stale
-       exactly when it enters after it, inside it may be either, and both
-       forced outcomes must occur
+       written while REGION_OCCASION is read back to back. A read on the
+       edge of the release returns the old occasion and a later one the
+       new, so c lies from the last read of the old value to one cycle
+       before the first read of the new one. The last beat enters 7 cycles
+       before to 7 cycles after the middle of that range, calibrated in a
+       first round. Outside the range the CCE must be stale exactly when it
+       enters after it, inside it may be either, and both forced outcomes
+       must occur
      -
    * - ``test_top_port_stream_rate_recovery``
      - region 0 (16 CCEs, urgent ring) is written with no job running.

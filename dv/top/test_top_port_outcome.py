@@ -23,14 +23,7 @@ PORT_OUTCOME_TESTS = [
     "test_top_port_scrub_enable_pause",
     "test_top_port_scrub_word0_wrap",
 ]
-FORCE_ONE_CYCLE_LATE = (
-    "a CCE whose last beat enters the ingest in the cycle after the edge that takes the "
-    "FORCE write is neither counted stale nor left valid, as if c were that cycle, while "
-    "a FORCE releases at once (Where requests meet, Outcomes outside normal posting)")
-PORT_OUTCOME_KNOWN_FAILING = {  # (build, testcase) -> reason
-    ("large", "test_top_port_cce_meets_force"): FORCE_ONE_CYCLE_LATE,
-    ("small", "test_top_port_cce_meets_force"): FORCE_ONE_CYCLE_LATE,
-}
+PORT_OUTCOME_KNOWN_FAILING = {}  # (build, testcase) -> reason
 
 
 def port_outcome_cases():

@@ -160,9 +160,25 @@ class ReleaseRaceTest(PortOutcomeTest):
 
 class ForceRaceTest(ReleaseRaceTest):
     """The release is a FORCE of occasion n, written while a job of n waits for CCE 6,
-    which is never sent. The write is taken on edge w, so c is w and the CCE is stale
-    exactly when its last beat enters after cycle w. The waiting job's candidate reads
-    WITHDRAWN."""
+    which is never sent. The write is taken on edge w and the FORCE releases on edge w + 1,
+    so c, the cycle of the release, is the cycle that ends with edge w + 1. The CCE is
+    stale exactly when its last beat enters after c, and one that enters in c sets no valid
+    bit. The last beat enters 3 cycles before c to 3 cycles after it, and c - 1, c and
+    c + 1 must be hit. The waiting job's candidate reads WITHDRAWN.
+
+    REGION_OCCASION is read once a round, concurrently with the FORCE write, with its AR
+    handshake on an edge from w to w + 2 in turn. A read on w or on w + 1, the edge of the
+    release, must return n, and a read on w + 2 must return n + 1. Each of the three edges
+    must be hit."""
+
+    targets = range(-2, 5)  # last beat entering this many cycles after edge w
+    read_offsets = (0, 1, 2)  # AR edges of REGION_OCCASION reads from edge w
+
+    async def calibrate(self):
+        called = await self.timed_start()
+        cycle, _ = await self.trace.read("OCCASION", region=0)
+        self.read_latency = cycle - called
+        self.occasion_reads = []
 
     async def prepare(self, occasion):
         await self.post_all([(URGENT, self.spec(self.setup, occasion,
@@ -175,8 +191,11 @@ class ForceRaceTest(ReleaseRaceTest):
         idle = target - 1 - driver_latency + self.latency
         delay = max(0, -idle)
         beat = dict(beat, idle=max(0, idle))
+        offset = self.read_offsets[len(self.occasion_reads) % len(self.read_offsets)]
         self.block.settle()
-        await self.timed_start()
+        start = await self.timed_start()
+        aim = start + delay + self.latency + offset
+        reading = cocotb.start_soon(self.read_occasion(aim - self.read_latency - start))
         driven = self.drive([beat])
         if delay:
             await ClockCycles(clock(), delay)
@@ -184,7 +203,23 @@ class ForceRaceTest(ReleaseRaceTest):
             "REGION_RELEASE", FORCE=1, OCCASION=occasion & 0xFF), region=0)
         self.block.force(0, occasion)
         await driven
-        return taken
+        cycle, value = await reading
+        self.check_occasion_read(occasion, taken, cycle, value)
+        return taken + 1
+
+    async def read_occasion(self, wait):
+        if wait > 0:
+            await ClockCycles(clock(), wait)
+        return await self.trace.read("OCCASION", region=0)
+
+    def check_occasion_read(self, occasion, taken, cycle, value):
+        """Edge w + 1 is the edge of the release, so a read on it or earlier returns n and
+        a read on a later edge n + 1."""
+        want = (occasion + int(cycle > taken + 1)) & 0xFF
+        self.occasion_reads.append(dict(offset=cycle - taken, value=value, want=want))
+        if value != want:
+            self.failures.append((f"REGION_OCCASION with AR on edge {cycle}, FORCE of "
+                                  f"occasion {occasion} taken on edge {taken}", want, value))
 
     def stale_rule(self, entered, release):
         return entered > release
@@ -194,15 +229,23 @@ class ForceRaceTest(ReleaseRaceTest):
         missing = [offset for offset in self.required if offset not in seen]
         if missing:
             self.failures.append(("FORCE sweep", f"last beats entering at offsets "
-                                  f"{list(self.required)} from the write edge",
+                                  f"{list(self.required)} from the cycle of the release",
                                   sorted(seen)))
+        reads = {entry["offset"] for entry in self.occasion_reads}
+        missing = [offset for offset in self.read_offsets if offset not in reads]
+        if missing:
+            self.failures.append(("FORCE sweep", "REGION_OCCASION reads with AR on edges "
+                                  f"{list(self.read_offsets)} from the write edge",
+                                  sorted(reads)))
+        self.figures.update(occasion_reads=self.occasion_reads)
 
 
 class ClosingRaceTest(ReleaseRaceTest):
-    """The release follows the doorbell of an empty closing job of n. Its cycle is not
-    given at the ports, so REGION_OCCASION is read back to back across it. A read returns
-    the counter of the cycle before its AR handshake or of that cycle, so c lies from one
-    cycle before the last read of n to one cycle before the first read of n + 1. The CCE
+    """The release follows the doorbell of an empty closing job of n. The ports show its
+    edge only through REGION_OCCASION, which is read back to back across it. A read on the
+    edge of the release still returns n and a read on a later edge n + 1, so c, the cycle
+    that ends with that edge, lies from the last read of n to one cycle before the first
+    read of n + 1. The CCE
     must be counted stale when its last beat enters after that range, must not be when it
     enters before it, and may be either way inside it. A first round with the last beat
     well after the release finds the doorbell's latency, and the sweep then runs around
@@ -258,7 +301,7 @@ class ClosingRaceTest(ReleaseRaceTest):
         if not old or not new:
             raise ValueError(f"REGION_OCCASION not read on both sides of the release: "
                              f"{self.counter_reads[-4:]}")
-        return old[-1] - 1, new[0] - 1
+        return old[-1], new[0] - 1
 
     def stale_rule(self, entered, release):
         low, high = release
