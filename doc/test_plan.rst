@@ -2391,46 +2391,75 @@ its own, and the others need only the slot.
        the idle time at 3, after a first pass that is 7 cycles longer at 3
      -
 
-.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 05f20bc (simulated cycles, wall time)
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 92182e0 (simulated cycles, wall time)
    :header-rows: 1
 
    * - test
      - large
      - small
    * - ``test_top_port_cce_meets_force``
-     - expected failure, 11,798, 16 s
-     - expected failure, 10,262, 8 s
+     - pass, 11,814, 17 s
+     - pass, 10,278, 12 s
    * - ``test_top_port_cce_meets_closing_job``
-     - pass, 20,137, 25 s
-     - pass, 18,601, 14 s
+     - pass, 20,149, 27 s
+     - pass, 18,613, 14 s
    * - ``test_top_port_stream_rate_recovery``
-     - pass, 11,339, 16 s
-     - pass, 17,875, 13 s
+     - pass, 11,339, 21 s
+     - pass, 17,875, 17 s
    * - ``test_top_port_stream_hold_buffer``
-     - pass, 11,379, 18 s
-     - pass, 17,409, 14 s
+     - pass, 11,379, 26 s
+     - pass, 17,409, 17 s
    * - ``test_top_port_stream_hold_reset_edges``
      - pass, 14,984, 37 s
-     - pass, 4,232, 8 s
+     - pass, 4,232, 10 s
    * - ``test_top_port_scrub_pacing``
-     - pass, 76,596, 69 s
-     - pass, 19,764, 13 s
+     - pass, 76,596, 64 s
+     - pass, 19,764, 11 s
+   * - ``test_top_port_scrub_corrected_word``
+     - pass, 70,105, 65 s
+     - pass, 17,881, 14 s
+   * - ``test_top_port_scrub_corrected_words``
+     - pass, 31,471, 30 s
+     - pass, 8,431, 12 s
+   * - ``test_top_port_scrub_uncorrectable_word``
+     - pass, 22,891, 33 s
+     - pass, 5,995, 7 s
+   * - ``test_top_port_scrub_busy_wait``
+     - pass, 61,802, 68 s
+     - pass, 15,722, 15 s
+   * - ``test_top_port_scrub_interval_change``
+     - pass, 76,422, 81 s
+     - pass, 19,590, 19 s
+   * - ``test_top_port_scrub_enable_pause``
+     - pass, 100,399, 110 s
+     - pass, 26,671, 16 s
+   * - ``test_top_port_scrub_word0_wrap``
+     - pass, 57,690, 68 s
+     - pass, 14,682, 15 s
 
-The run took 2 min 34 s, and again from the random start state of
+The run took 7 min 11 s, and again from the random start state of
 ``GSK_STATE_SEED=2`` with the same results. Under rate-recovery reads the
 224 beats of regions 1 and 2 took 366 cycles on the large build and 354 on
 the small build, and the worst window was exactly two cycles a beat. Of the
 128 (large) and 124 (small) STATUS reads during the stream, 47 and 43 fell
-in a cycle with ``tready`` low and all read BUFFER. The closing job
-released its occasion 15 to 18 cycles after the doorbell's write edge on
-both builds. Every pass end fell on the cycle that the formula gives.
+in a cycle with ``tready`` low and all read BUFFER. In the FORCE sweep the
+last beats that entered the ingest from c - 3 to c were not counted stale,
+those from c + 1 to c + 3 were, and the fresh CCE 3 of the next occasion
+passed every time. REGION_OCCASION read the old occasion with its AR
+handshake on w and w + 1 and the new one on w + 2. The window of the
+closing job's release ran from 16 to 18 cycles after the doorbell's write
+edge on both builds.
 
-``test_top_port_cce_meets_force`` is a strict expected failure on both
-builds. A last beat that enters the ingest in the cycle after w is neither
-counted stale nor left valid, as if the release were one cycle later than
-w. Offsets -3 to 0 and +2 to +3 give the specified outcome. A
-REGION_OCCASION read with its AR handshake on edge w + 1 returns the old
-counter, but the specification gives no read timing for that register, so
-the ports do not show whether the counter advances on w or one edge later.
-The scrub test takes its figures from the Scrubbing section of the
-interface specification.
+Every pass end fell on the cycle that the formula or the scrub model gives,
+so a corrected word cost its pass one cycle at SCRUB_INTERVAL 0 to 2 and
+none at 3, a double-bit word cost nothing in any pass, and the 21 and 7
+stream words cost one cycle each at 3 and 4. Each locate pass found beat b
+of a CCE in word 8 s + b of its slot s, and the double-bit words were
+logged at the same words (1,049 and 1,076 on the large build, 281 and 308
+on the small build) in all three passes. We also ran the scrub tests on
+the small build with one rule of the model changed at a time: a write-back
+that costs no cycle or leaves the error in place, SCRUB_INTERVAL or
+SCRUB_ENABLE used a cycle late, busy cycles that cost nothing or restart
+the count, and a walk that starts again at word 0 when the bit is set.
+Every change failed the tests that use the rule. The scrub tests take their
+figures from the Scrubbing subsection of the interface specification.
