@@ -2235,13 +2235,24 @@ Port outcome tests
 interface specification fixes to the cycle, or bounds by a figure, and that
 the tests above leave open: a CCE whose last beat meets a release (Where
 requests meet), the stream's rate under rate-recovery reads, STREAM_HOLD
-BUFFER and the edges of RESET, and the scrubber's pass time (Scrubbing).
+BUFFER and the edges of RESET, and the scrubber's pass time, write-backs,
+error reports and register changes (Scrubbing).
 The tests use the beat driver and the port trace of the registered stream
 port tests and number cycles in the same way. They run without random
 backpressure, so a latency calibrated at the start (a register write from
 its call to the edge that takes it, a read to its AR handshake, the driver
 to its first transfer) holds in every round. The cycles that a check uses
 are measured from the trace in each round and are never taken from the aim.
+
+The scrub tests after the pacing test work out every scrub read and
+write-back with a cycle model of the conditions in Scrubbing, fed with the
+edges that the trace records for each register write. At SCRUB_INTERVAL 3 or
+more only the number of busy cycles moves a read, so the model takes each
+stream word as written two cycles after its beat's transfer. The
+specification places a CCE in the eight words of its slot without saying
+which beat writes which word. A test that needs the exact word takes it from
+the ECC_UNCORRECTABLE entry of a DOUBLE flip at the same beat in a pass of
+its own, and the others need only the slot.
 
 .. list-table::
    :header-rows: 1
@@ -2251,26 +2262,30 @@ are measured from the trace in each round and are never taken from the aim.
      - design review
    * - ``test_top_port_cce_meets_force``
      - region 0 on the urgent ring, with a job of the current occasion
-       waiting for a CCE that is never sent. CCE 3 is sent up to its sixth
-       beat, and its last beat enters the ingest 3 cycles before to 3
-       cycles after the edge w that takes a FORCE of the occasion, one
-       offset a round. The FORCE releases on w, so the CCE must be counted
-       in CNT_STALE_CCE with one STALE_CCE entry exactly when its last beat
-       enters after w. The waiting job reads OK with its candidate
-       WITHDRAWN, a fresh CCE 3 of the next occasion passes at one beat a
-       cycle because its slot is not valid, and the next occasion's job
-       decodes it as the model says. Offsets -1, 0 and +1 must be hit
+       waiting for a CCE that is never sent. A FORCE of the occasion is
+       taken on edge w and releases on edge w + 1, so the cycle of the
+       release c ends with edge w + 1. CCE 3 is sent up to its sixth beat,
+       and its last beat enters the ingest 3 cycles before to 3 cycles after
+       c, one offset a round. The CCE must be counted in CNT_STALE_CCE with
+       one STALE_CCE entry exactly when its last beat enters after c. The
+       waiting job reads OK with its candidate WITHDRAWN, a fresh CCE 3 of
+       the next occasion passes at one beat a cycle because its slot is not
+       valid (so a last beat entering in c set no valid bit), and the next
+       occasion's job decodes it as the model says. Offsets -1, 0 and +1
+       must be hit. REGION_OCCASION is read once a round beside the write,
+       with its AR handshake on w, w + 1 or w + 2 in turn, and must return
+       the old occasion on w and w + 1 and the new one on w + 2
      -
    * - ``test_top_port_cce_meets_closing_job``
      - as above, released by an empty closing job whose doorbell is
-       written while REGION_OCCASION is read back to back. The read timing
-       of REGION_OCCASION is not specified, so the release cycle c is
-       taken to lie from one cycle before the last read of the old value to
-       one cycle before the first read of the new one. The last beat enters
-       7 cycles before to 7 cycles after the middle of that range,
-       calibrated in a first round. Outside the range the CCE must be stale
-       exactly when it enters after it, inside it may be either, and both
-       forced outcomes must occur
+       written while REGION_OCCASION is read back to back. A read on the
+       edge of the release returns the old occasion and a later one the
+       new, so c lies from the last read of the old value to one cycle
+       before the first read of the new one. The last beat enters 7 cycles
+       before to 7 cycles after the middle of that range, calibrated in a
+       first round. Outside the range the CCE must be stale exactly when it
+       enters after it, inside it may be either, and both forced outcomes
+       must occur
      -
    * - ``test_top_port_stream_rate_recovery``
      - region 0 (16 CCEs, urgent ring) is written with no job running.
@@ -2313,47 +2328,138 @@ are measured from the trace in each round and are never taken from the aim.
        and on the second, each with a read a few cycles to its other side,
        and every read must return the count that its cycle gives
      -
+   * - ``test_top_port_scrub_corrected_word``
+     - each round starts from word 0 after an engine soft reset with
+       scrubbing off, and writes a CCE of region 1 (8 CCEs from the middle
+       slot of the buffer) with ECC_INJECT.SINGLE before a chosen beat. No
+       stream write follows. One word at SCRUB_INTERVAL 0 (data bit 37), 2
+       (BIT 100) and 3 (BIT 103), three passes each. CNT_ECC_CORRECTED must
+       not move before the walk reaches the slot, must be up by 1 after the
+       first pass and stay there. Every pass end is checked as in the pacing
+       test against a cycle model of the Scrubbing conditions, so the first
+       pass must be one cycle longer at 0 and 2 and not at 3, and the later
+       passes must have the idle pass time
+     -
+   * - ``test_top_port_scrub_corrected_words``
+     - as above with four single-bit words in four slots and a request at
+       BIT 110, which flips nothing, at SCRUB_INTERVAL 0, and all seven
+       beats of one CCE at 1. The first pass is longer by one cycle a
+       corrected word and counts each once, and the second has the idle
+       pass time
+     -
+   * - ``test_top_port_scrub_uncorrectable_word``
+     - two double-bit words (BIT 50, and BIT 103 with data bit 0) and one
+       single-bit word at SCRUB_INTERVAL 0, three passes. After each pass
+       CNT_ECC_UNCORRECTABLE is up by two more, and the log holds two new
+       ECC_UNCORRECTABLE entries (SOURCE 1, SEQ_VALID 0) in address order,
+       each in its CCE's slot and at the same words in every pass. Only the
+       single-bit word lengthens a pass, the first
+     -
+   * - ``test_top_port_scrub_busy_wait``
+     - at SCRUB_INTERVAL 3 and 4, three CCEs of region 0 (21 words), a CCE
+       with an older tag and one with its index at CCE_COUNT are sent a
+       quarter into the first pass, and one more CCE in the second. The
+       first pass must be 21 cycles longer and the second 7, the third must
+       have the idle pass time, and the stale and malformed CCEs are counted
+       and logged once each
+     -
+   * - ``test_top_port_scrub_interval_change``
+     - SCRUB_INTERVAL written in the wait before the read of word 40, so
+       that the new value is used from cycle r + d after the read r of word
+       39: 2 to 4 at d = 3 and 4, and 8 to 2 at d = 2 and 5. The read of
+       word 40 falls at r + 5, r + 3, r + 3 and r + 5, and both pass ends
+       are exact with the new value for the rest of the walk
+     -
+   * - ``test_top_port_scrub_enable_pause``
+     - SCRUB_ENABLE cleared on edge r + d after the read r of word 40 and
+       set again 300 cycles later, at SCRUB_INTERVAL 0 with d = 2 and 3
+       and at 4 with d = 4 and 5, so that word 41 is read before the pause
+       in one round of each pair and after it in the other. Both pass ends
+       must show that the walk continues with the next word, counted from
+       the write that sets the bit. A last round clears the bit in the
+       cycle that reads a single-bit word, whose place is found from the
+       log entry of a double-bit flip at the same beat. The correction must
+       be counted during the pause and not again in the second pass
+     -
+   * - ``test_top_port_scrub_word0_wrap``
+     - CCE 0 of region 0 is written with a single-bit error at the beat
+       that writes word 0 (found as above) after the first pass has read
+       word 0, with the walk stopped at SCRUB_INTERVAL 0 and while it runs
+       at 3. CNT_ECC_CORRECTED must be unchanged shortly before the first
+       pass ends and up by 1 after the second and third. The CNT_SCRUB_PASSES
+       steps must be the pass times apart, the idle time plus one at 0 and
+       the idle time at 3, after a first pass that is 7 cycles longer at 3
+     -
 
-.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 05f20bc (simulated cycles, wall time)
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 92182e0 (simulated cycles, wall time)
    :header-rows: 1
 
    * - test
      - large
      - small
    * - ``test_top_port_cce_meets_force``
-     - expected failure, 11,798, 16 s
-     - expected failure, 10,262, 8 s
+     - pass, 11,814, 17 s
+     - pass, 10,278, 12 s
    * - ``test_top_port_cce_meets_closing_job``
-     - pass, 20,137, 25 s
-     - pass, 18,601, 14 s
+     - pass, 20,149, 27 s
+     - pass, 18,613, 14 s
    * - ``test_top_port_stream_rate_recovery``
-     - pass, 11,339, 16 s
-     - pass, 17,875, 13 s
+     - pass, 11,339, 21 s
+     - pass, 17,875, 17 s
    * - ``test_top_port_stream_hold_buffer``
-     - pass, 11,379, 18 s
-     - pass, 17,409, 14 s
+     - pass, 11,379, 26 s
+     - pass, 17,409, 17 s
    * - ``test_top_port_stream_hold_reset_edges``
      - pass, 14,984, 37 s
-     - pass, 4,232, 8 s
+     - pass, 4,232, 10 s
    * - ``test_top_port_scrub_pacing``
-     - pass, 76,596, 69 s
-     - pass, 19,764, 13 s
+     - pass, 76,596, 64 s
+     - pass, 19,764, 11 s
+   * - ``test_top_port_scrub_corrected_word``
+     - pass, 70,105, 65 s
+     - pass, 17,881, 14 s
+   * - ``test_top_port_scrub_corrected_words``
+     - pass, 31,471, 30 s
+     - pass, 8,431, 12 s
+   * - ``test_top_port_scrub_uncorrectable_word``
+     - pass, 22,891, 33 s
+     - pass, 5,995, 7 s
+   * - ``test_top_port_scrub_busy_wait``
+     - pass, 61,802, 68 s
+     - pass, 15,722, 15 s
+   * - ``test_top_port_scrub_interval_change``
+     - pass, 76,422, 81 s
+     - pass, 19,590, 19 s
+   * - ``test_top_port_scrub_enable_pause``
+     - pass, 100,399, 110 s
+     - pass, 26,671, 16 s
+   * - ``test_top_port_scrub_word0_wrap``
+     - pass, 57,690, 68 s
+     - pass, 14,682, 15 s
 
-The run took 2 min 34 s, and again from the random start state of
+The run took 7 min 11 s, and again from the random start state of
 ``GSK_STATE_SEED=2`` with the same results. Under rate-recovery reads the
 224 beats of regions 1 and 2 took 366 cycles on the large build and 354 on
 the small build, and the worst window was exactly two cycles a beat. Of the
 128 (large) and 124 (small) STATUS reads during the stream, 47 and 43 fell
-in a cycle with ``tready`` low and all read BUFFER. The closing job
-released its occasion 15 to 18 cycles after the doorbell's write edge on
-both builds. Every pass end fell on the cycle that the formula gives.
+in a cycle with ``tready`` low and all read BUFFER. In the FORCE sweep the
+last beats that entered the ingest from c - 3 to c were not counted stale,
+those from c + 1 to c + 3 were, and the fresh CCE 3 of the next occasion
+passed every time. REGION_OCCASION read the old occasion with its AR
+handshake on w and w + 1 and the new one on w + 2. The window of the
+closing job's release ran from 16 to 18 cycles after the doorbell's write
+edge on both builds.
 
-``test_top_port_cce_meets_force`` is a strict expected failure on both
-builds. A last beat that enters the ingest in the cycle after w is neither
-counted stale nor left valid, as if the release were one cycle later than
-w. Offsets -3 to 0 and +2 to +3 give the specified outcome. A
-REGION_OCCASION read with its AR handshake on edge w + 1 returns the old
-counter, but the specification gives no read timing for that register, so
-the ports do not show whether the counter advances on w or one edge later.
-The scrub test takes its figures from the Scrubbing section of the
-interface specification.
+Every pass end fell on the cycle that the formula or the scrub model gives,
+so a corrected word cost its pass one cycle at SCRUB_INTERVAL 0 to 2 and
+none at 3, a double-bit word cost nothing in any pass, and the 21 and 7
+stream words cost one cycle each at 3 and 4. Each locate pass found beat b
+of a CCE in word 8 s + b of its slot s, and the double-bit words were
+logged at the same words (1,049 and 1,076 on the large build, 281 and 308
+on the small build) in all three passes. We also ran the scrub tests on
+the small build with one rule of the model changed at a time: a write-back
+that costs no cycle or leaves the error in place, SCRUB_INTERVAL or
+SCRUB_ENABLE used a cycle late, busy cycles that cost nothing or restart
+the count, and a walk that starts again at word 0 when the bit is set.
+Every change failed the tests that use the rule. The scrub tests take their
+figures from the Scrubbing subsection of the interface specification.
