@@ -2357,3 +2357,114 @@ counter, but the specification gives no read timing for that register, so
 the ports do not show whether the counter advances on w or one edge later.
 The scrub test takes its figures from the Scrubbing section of the
 interface specification.
+
+Release edge tests
+------------------
+
+``test_top_release_edge.py`` checks at the ports the edge on which a release
+takes effect when a FORCE, a cleared RING_MASK bit or a ring abort meets it
+(Release, Outcomes outside normal posting, Where requests meet). The tests use
+the beat driver and the port trace of the port outcome tests and run without
+random backpressure. Register accesses are aimed at edges with latencies
+measured at the start of each test: a write from its call to the edge that
+takes it, a read to its AR handshake, and the spacing of queued reads (two
+edges on both builds). Every edge that a check uses is taken from the trace,
+and an access that misses its edge fails the test.
+
+The edge of a release by the closing jobs is not given at the ports. Two
+tests therefore take the doorbell of an empty closing job on edge d and read
+REGION_OCCASION on every second edge, once at each read phase, which fixes the
+edge of the release at d + K. Later rounds are aimed from K, and each one
+checks its own reads against it, so a round in which that release moved
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_release_force_meets_closing_job``
+     - region 0 on both rings. The normal ring closes each occasion n with a
+       job of one candidate and keeps its job of n + 1 waiting in a scheduler
+       slot, and the urgent ring's empty closing job releases n on d + K. A
+       FORCE is taken on edge w from d + K - 3 to d + K + 3 naming n, from
+       d + K - 2 to d + K + 2 naming n + 1, and on d - 2 naming n, with
+       REGION_OCCASION read on every second edge around it. A FORCE acts only
+       when reads on w and w + 1 would both return the occasion it names, and
+       it then releases on w + 1. Every read must return the value that this
+       rule gives, and a read 100 cycles later must show one step, or two
+       when a FORCE of n + 1 acted. Reads must fall on w, w + 1 and w + 2 in
+       rounds in which a FORCE of n acts. The closing job reads OK when its
+       release is due by w + 2 and STALE_OCCASION when its doorbell comes after
+       w. The waiting job of n + 1 decodes as the model says, or reads
+       WITHDRAWN when a FORCE of n + 1 acted
+     - RV6, FR8
+   * - ``test_top_release_held_beat_force``
+     - region 0 on the urgent ring, with a job of n waiting for a CCE that is
+       never sent. CCE 3 of n + 1 (NEWER) or a second copy of n's CCE 3
+       (VALID_SLOT) is held with its first two beats in the slice. FORCE
+       writes naming n - 1 and n + 1 must leave the hold, the beats taken and
+       the counter as they are. A FORCE of n is then taken on edge w.
+       REGION_OCCASION holds n + 1 from cycle w + 2, so with the buffer idle
+       the held beat enters the ingest in that cycle. ``tready`` must be low
+       from the cycle after the second beat's transfer to cycle w + 2 and high
+       in w + 3, when the third beat is transferred, and a read on w + 1 or
+       w + 2 returns n or n + 1. Two rounds of each kind. The waiting job
+       reads WITHDRAWN, the NEWER CCE decodes in a job of n + 1, and the copy
+       is stale with its log entry
+     - RV6, FR5
+   * - ``test_top_release_ring_mask_edge``
+     - region 0 on both rings, with the urgent ring disabled and holding no
+       job. The normal ring closes n, and RING_MASK bit 0 is cleared on edge
+       w. Nothing else holds the release, so reads up to w + 2 must return n
+       and later ones n + 1, and reads fall on w + 1, w + 2 and w + 3 over four
+       rounds. In a fifth round the normal ring's job of n waits for its CCEs,
+       and n must stay until they are sent and the job decodes. The bit is set
+       again between rounds while no job names the region
+     - RV7, FR6
+   * - ``test_top_release_abort_edge``
+     - region 0 on both rings. The urgent ring closes n first, and the normal
+       ring's empty closing job releases n on d + K. ABORT of the urgent ring
+       is taken on edge a from d + K - 2 to d + K + 1, and in two more rounds
+       two edges before and two edges after a FORCE of n. The abort closes the
+       urgent part of the occasion that a read on a + 1 returns, which is
+       n + 1 when a is the edge of the release or later and n otherwise. The
+       normal ring then closes n + 1, which must be released exactly when the
+       abort closed it, and in that case its closing job of n + 2 must leave
+       n + 2 waiting. The urgent ring is re-enabled and closes the waiting
+       occasion after each round, and every record matches the model
+     - AB3, FR4
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_release_edge.py`` at 57954cb (simulated cycles, wall time)
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_release_force_meets_closing_job``
+     - pass, 25,525, 33 s
+     - pass, 25,049, 24 s
+   * - ``test_top_release_held_beat_force``
+     - pass, 7,866, 13 s
+     - pass, 6,330, 11 s
+   * - ``test_top_release_ring_mask_edge``
+     - pass, 5,105, 13 s
+     - pass, 3,569, 8 s
+   * - ``test_top_release_abort_edge``
+     - pass, 11,165, 20 s
+     - pass, 9,629, 11 s
+
+The run took 1 min 18 s, and again from the random start state of
+``GSK_STATE_SEED=2`` with the same results. The closing job released its
+occasion on d + 16 on both builds. The FORCE of n taken two edges before the
+doorbell left the closing job STALE_OCCASION, and in every other round it read
+OK. A FORCE of n + 1 acted only on d + K + 1 and d + K + 2, and the waiting
+job of n + 1 then read WITHDRAWN. In the hold test the third beat was taken on
+w + 3 in every round on both builds.
+
+We also ran ``test_top_release_force_meets_closing_job`` on the small build
+with the region registers changed in one place, so that a FORCE acts on the
+compare before its write edge alone (the case of row RV6). It failed in its
+first round with w on d + K: the counter read n + 2 from w + 2 on, and the
+waiting job of n + 1 read WITHDRAWN.
