@@ -1797,3 +1797,118 @@ written.
        its two handshakes done when ``rst_ni`` falls is lost without a
        response.
      - host ``write_half_lost_in_reset``
+
+Review of the FORCE release timing
+----------------------------------
+
+A FORCE released its region one edge later than the interface specification
+said, because the region registers register the occasion compare on the edge
+that takes the write and the counter steps on the next edge
+(``test_top_port_cce_meets_force``). The RTL was kept, and the specification
+now defines the edge and the cycle of a release once and gives a FORCE's edge
+as the one after its write. The change was read against the requirements, the
+specification and the RTL of the region, occasion, release, ingest and
+AXI4-Lite logic by a reviewer who had no part in it. We found no case in which
+a FORCE releases the next occasion, and no CCE that is lost other than as the
+specification states. Software that follows Posting order and Abort and
+re-enable is not affected, because its next write is taken on the edge after
+the FORCE's release at the earliest. Each row names the test in the suite that now
+checks it, and one row stays open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - FR1
+     - ``test_top_port_cce_meets_force``, the only test of the FORCE edge,
+       still counts the CCE stale when its last beat enters after the write
+       edge w, and it is a strict expected failure on both builds. It stays
+       green while nothing checks the stated edge, and its test plan row and
+       results say the same.
+     - serious
+     - The CCE is stale exactly when its last beat enters after the cycle
+       that ends with edge w + 1, offsets -1 to +2 are required, each round
+       reads REGION_OCCASION on w, w + 1 or w + 2, and the expected-failure
+       marks go. The test plan row and results follow.
+     - top ``test_top_port_cce_meets_force``, which passes on both builds
+       with the new edge
+   * - FR2
+     - The FORCE edge was given in Release, in Outcomes outside normal
+       posting and in the CCE row of Where requests meet, and the advanced
+       value of REGION_OCCASION was restated for the FORCE and the engine
+       soft reset. "Otherwise the write is ignored" read as the alternative
+       to the merge.
+     - minor
+     - The edge is given once, in Outcomes outside normal posting, and
+       Release points to it and to Resets. The restatements are gone, and
+       the sentence follows the condition.
+     - Text only. The edge is checked by ``test_top_port_cce_meets_force``.
+   * - FR3
+     - Three sentences had no anchor on the new edge. Abort and re-enable
+       said "accepted before that occasion's release" against "before the
+       cycle of the release" in Release. The withdrawal of waiting jobs and
+       STALE_OCCASION for later ones had no reference point. A job accepted
+       in the cycle of the release was said to end STALE_OCCASION even when
+       validation rejects it.
+     - minor
+     - Abort and re-enable says "before the cycle of that occasion's
+       release", and a job accepted later ends STALE_OCCASION "when it
+       reaches the scheduler". A job that the scheduler has taken by
+       the edge of the release gets WITHDRAWN for its candidates not yet
+       decoded, and one taken later ends STALE_OCCASION.
+     - Open. Acceptance and the scheduler's take cannot be seen at the ports
+       to the cycle, and no scheduler unit test offers a job in the cycle of
+       a counter step and in the cycle after.
+   * - FR4
+     - An abort that starts on the edge of a release closes the new
+       occasion, and one that starts on the edge before closes only the old
+       one. The rule is now exact, but no test places an abort on either edge
+       (AB3), so a slip of one cycle in the closing bits passes every test.
+     - minor
+     - None to the text. An ABORT write is taken two edges from a FORCE
+       write at the closest, so its case follows from the abort rule.
+     - top ``test_top_release_abort_edge`` (abort taken two and one edges
+       before a closing-job release, on it and one after, and two edges
+       before and after a FORCE). No scheduler unit test places the abort
+       start in the cycle of a release.
+   * - FR5
+     - Under a FORCE the held first beat enters in the cycle that ends with
+       edge w + 2 at the earliest, and the third beat is transferred on
+       w + 3. The hold-off tests only bound the entry against REGION_OCCASION
+       reads around a closing-job release, so a beat decided on the step
+       itself passes them.
+     - minor
+     - None to the text.
+     - top ``test_top_release_held_beat_force``
+   * - FR6
+     - A cleared RING_MASK bit "takes effect on the second edge after the
+       write" read as exact after "decided in that cycle at the earliest",
+       and no test checks the edge.
+     - minor
+     - "At the earliest" is added.
+     - top ``test_top_release_ring_mask_edge``
+   * - FR7
+     - The microarchitecture note did not say why a FORCE steps the counter
+       on the edge after its write, and RV6 still gave the old condition.
+     - minor
+     - The note describes the registered compare in ``gsk_host_regions`` and
+       the drop when the counter has moved, and RV6 gives the condition on
+       both sides of the write edge and the release edge.
+     - Text only.
+   * - FR8
+     - The condition on both sides of the write edge has no port test.
+       ``test_top_force_race`` writes FORCE only after a read has returned
+       the next occasion, and ``force_meets_release`` drives the FORCE past
+       the host's registered compare. Without the compare of the registered
+       occasion, a FORCE taken on the edge of a closing-job release releases
+       the next occasion (RV6), and no test in the suite fails.
+     - minor
+     - None to the text.
+     - top ``test_top_release_force_meets_closing_job``, which also failed
+       in its first round on a copy of the small build with the registered
+       compare removed
