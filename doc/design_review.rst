@@ -1034,7 +1034,7 @@ interface specification.
      - A RING_MASK bit may be cleared while jobs name the region and takes
        effect for the release from the next cycle. A bit is set only while
        no job names the region.
-     - top ``test_top_ring_mask_recovery``
+     - top ``test_top_ring_mask_recovery``, ``test_top_release_ring_mask_edge``
 
 Review of the CRC gate kept out of the tail
 -------------------------------------------
@@ -1185,7 +1185,7 @@ its RTL by a reviewer with no part in it.
        occasion's part it closes.
      - minor
      - It closes the part of the occasion current after that step.
-     - none: no test places the abort in the cycle of a release
+     - top ``test_top_release_abort_edge``
    * - AB4
      - A release in the cycle in which ABORT clears left the carry open.
      - minor
