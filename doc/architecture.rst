@@ -889,6 +889,69 @@ low until a three-stage pipeline has multiplied out start + step (j + 1).
 Only the path-manager testbench issues such passes. With LIMIT_ENABLE clear
 or L = 1 no pass waits for this pipeline and no path is killed by the limit.
 
+The terms of the limit are registered in ``gsk_limit_terms``, a module inside
+the path controller. The flow synthesizes every module on its own, and a
+path that leaves a module and enters it again cannot be restructured. We
+therefore keep the whole accept cycle in ``gsk_path_ctrl`` and move only
+what is registered ahead of it.
+
+.. list-table:: Limit logic by module
+   :header-rows: 1
+
+   * - module
+     - holds
+   * - ``gsk_limit_terms``
+     - S and the factors, the three products, start, step, ``n_log2_q``,
+       the payload count and the CRC gate, the NMaxLog2 + 1 step sums with
+       their end leaves and open flags, and the three-stage pipeline
+   * - ``gsk_path_ctrl``
+     - ``limit_on_q``, the running limit (``limit_q``, ``next_leaf_q``), the
+       match of ``pass_leaf`` against the step ends, ``pass_ready``, the pick
+       of the headroom and its register ``head_q``
+
+Every output of ``gsk_limit_terms`` is a flop of that module, except the
+tail flag, which compares two of its flops and is read only by assertions.
+
+.. list-table:: Outputs of ``gsk_limit_terms``
+   :header-rows: 1
+
+   * - output
+     - flop
+     - read by
+   * - ``setup_last_o``
+     - ``setup_q[1]``
+     - loads of ``limit_q``, ``next_leaf_q`` and ``head_q``
+   * - ``setup_done_o``
+     - ``setup_done_q``
+     - ``pass_ready``
+   * - ``base_product_o``
+     - ``base_product_q``
+     - ``limit_q`` at the end of the setup
+   * - ``gate_o``
+     - ``gate_q``
+     - the CRC checks of the plain stage
+   * - ``step_limit_o``, ``step_end_o``, ``step_open_o``
+     - ``step_limit_q``, ``step_end_q``, ``step_open_q``
+     - the step match and the headroom pick
+   * - ``pre_valid_o``, ``pre_leaf_o``, ``pre_limit_o``
+     - ``pre_valid_q[2]``, ``pre_leaf_q[2]``, ``pre_limit_q``
+     - the pipeline match and the headroom pick
+   * - ``start_o``, ``step_o``
+     - ``start_q``, ``step_q``
+     - assertions
+   * - ``tail_o``
+     - none (``payload_count_q`` equal to ``payload_end_q``)
+     - assertions
+
+Its inputs are the task start and cancel, flops of the path controller
+(``running_q``, ``limit_on_q``, ``fork_start_q``, ``limit_q`` and
+``next_leaf_q``) and two signals of the accept cycle. ``pass_accept`` ends at
+``step_open_q`` and ``pass_leaf`` at ``pre_leaf_q`` and ``pre_span_q``, so
+every path that enters the module ends at one of its flops and no
+register-to-register path crosses the boundary twice. Each register keeps
+its width, enable and reset, so the setup still holds passes for three
+cycles and a pass still picks its limit in the cycle that accepts it.
+
 Path storage
 ------------
 
