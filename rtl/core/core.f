@@ -3,6 +3,7 @@ rtl/core/gsk_crc_check.sv
 rtl/core/gsk_sorter.sv
 rtl/core/gsk_path_assign.sv
 rtl/core/gsk_path_select.sv
+rtl/core/gsk_limit_terms.sv
 rtl/core/gsk_path_ctrl.sv
 rtl/core/gsk_bank_table.sv
 rtl/core/gsk_stage_mem.sv

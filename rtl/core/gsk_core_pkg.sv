@@ -48,4 +48,10 @@ package gsk_core_pkg;
     return llr_t'(sum);
   endfunction
 
+  // EARLY-TERMINATION LIMIT (gsk_path_ctrl, gsk_limit_terms)
+  localparam int unsigned LimitProductW = gsk_pkg::ScaleW + gsk_pkg::FactorW;  // S times a factor
+  localparam int unsigned LimitStepW = 14;  // S is at most 63 N, so the step is at most 63 x 255
+  localparam int unsigned LimitW = LimitProductW + 2;  // step sums past the last leaf stay unwrapped
+  localparam int unsigned LimitLeafW = gsk_pkg::NIndexW + 2;  // a leaf plus one step
+
 endpackage

@@ -5,8 +5,7 @@ module gsk_path_ctrl #(
     localparam int unsigned PathW = gsk_pkg::cfg_path_w(Cfg),
     localparam int unsigned NIndexW = gsk_pkg::NIndexW,
     localparam int unsigned PenaltyW = gsk_pkg::PenaltyW,
-    localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen,
-    localparam int unsigned NLog2W = gsk_pkg::NLog2W
+    localparam int unsigned DciCrcLen = gsk_pkg::DciCrcLen
 ) (
     input  logic                                                       clk_i,
     // Assertions sample the reset in disable iff, which Verilator counts as a synchronous use.
@@ -50,16 +49,15 @@ module gsk_path_ctrl #(
   typedef logic [MetricW-1:0] metric_t;
 
   // TASK STATE
-  logic                           running_q;
-  logic                           in_flight_q;
-  logic [     PathW:0]            list_size_q;
-  logic [CrcGateW-1:0]            gate_q;
-  logic [  NLog2W-1:0]            n_log2_q;
-  logic [ NumRnti-1:0][RntiW-1:0] rnti_q;
-  logic [ OffsetW-1:0]            offset_q;
-  logic [ NIndexW-1:0]            et_index_q;
-  logic                           limit_ready;
-  logic                           pass_accept;
+  logic                          running_q;
+  logic                          in_flight_q;
+  logic [    PathW:0]            list_size_q;
+  logic [NumRnti-1:0][RntiW-1:0] rnti_q;
+  logic [OffsetW-1:0]            offset_q;
+  logic [NIndexW-1:0]            et_index_q;
+  logic                          limit_on_q;
+  logic                          limit_ready;
+  logic                          pass_accept;
 
   assign pass_ready_o = running_q && !in_flight_q && limit_ready;
   assign pass_accept  = pass_valid_i && pass_ready_o;
@@ -90,183 +88,80 @@ module gsk_path_ctrl #(
     end
   end
 
-  // LIMIT SETUP
-  // Start, step and gate are products of S and a descriptor factor. The multiplies take a
-  // stage of their own and the shifts another, and passes wait until both have finished.
-  localparam int unsigned ProductW = ScaleW + FactorW;
-  localparam int unsigned StepW = 14;  // S is at most 63 N, so the step is at most 63 x 255
-  localparam int unsigned GateShift = 4;
-
-  logic [  ScaleW-1:0] scale_q;
-  logic [ FactorW-1:0] base_factor_q;
-  logic [ FactorW-1:0] slope_factor_q;
-  logic [ FactorW-1:0] gate_factor_q;
-  logic                limit_on_q;
-  logic [         2:0] setup_q;
-  logic                setup_done_q;
-  logic [ProductW-1:0] base_product_q;
-  logic [ProductW-1:0] slope_product_q;
-  logic [ProductW-1:0] gate_product_q;
-  logic [ProductW-1:0] start_q;  // 1/256 metric units
-  logic [   StepW-1:0] step_q;
-  logic [ProductW-1:0] gate_wide;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_q      <= '0;
-      setup_done_q <= 1'b0;
-    end else if (cancel_i) begin
-      setup_q      <= '0;
-      setup_done_q <= 1'b0;
-    end else if (start_i) begin
-      setup_q      <= 3'b001;
-      setup_done_q <= 1'b0;
-    end else begin
-      setup_q <= {setup_q[1:0], 1'b0};
-      if (setup_q[1]) setup_done_q <= 1'b1;
-    end
-  end
-
-  assign gate_wide = gate_product_q >> (n_log2_q + NLog2W'(GateShift));
-
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      scale_q        <= start_task_i.scale;
-      base_factor_q  <= start_task_i.base_factor;
-      slope_factor_q <= start_task_i.slope_factor;
-      gate_factor_q  <= start_task_i.gate_factor;
-    end
-    if (setup_q[0]) begin
-      base_product_q  <= ProductW'(scale_q) * ProductW'(base_factor_q);
-      slope_product_q <= ProductW'(scale_q) * ProductW'(slope_factor_q);
-      gate_product_q  <= ProductW'(scale_q) * ProductW'(gate_factor_q);
-    end
-    if (setup_q[1]) begin
-      start_q <= base_product_q;
-      step_q  <= StepW'(slope_product_q >> n_log2_q);
-    end
-  end
-
-  // CRC GATE AND TAIL
-  // No path forks after the A-th payload bit, so the CRC bits from there on keep the hard
-  // rule. The gate register itself is cleared after that bit's pass, which keeps the gate
-  // compare of the CRC stage at the flops.
-  logic [AW-1:0] payload_end_q;  // A
-  logic [AW-1:0] payload_count_q;  // payload bits decided
-  logic          payload_last;
-  logic          tail;
-
-  assign payload_last = fork_start_q && payload_count_q + AW'(1) == payload_end_q;
-  assign tail         = payload_count_q == payload_end_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      payload_end_q   <= '0;
-      payload_count_q <= '0;
-    end else if (start_i) begin
-      payload_end_q   <= start_task_i.a;
-      payload_count_q <= '0;
-    end else if (fork_start_q) begin
-      payload_count_q <= payload_count_q + AW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gate_q <= '0;
-    end else if (setup_q[1]) begin
-      gate_q <= (!limit_on_q || tail) ? '0 :
-                (gate_wide > ProductW'(CrcGateMax)) ? CrcGateW'(CrcGateMax) : CrcGateW'(gate_wide);
-    end else if (payload_last) begin
-      gate_q <= '0;
-    end
-  end
-
-  // RUNNING LIMIT
-  // The limit of a pass ending at leaf j is start + step (j + 1) in 1/256 metric units. Passes
-  // of the node list advance by a power of two, so the limit is kept as a running value and
-  // the next pass picks one of the precomputed steps. Any other leaf waits for the multiplier
-  // pipeline below, which holds the pass for up to three cycles.
-  localparam int unsigned LimitW = ProductW + 2;  // step sums past the last leaf stay unwrapped
-  localparam int unsigned HeadW = OffsetW + 1;  // limit >> 8 less the offset, signed
+  // LIMIT TERMS
+  // Keep the accept cycle in this module. The terms module drives its outputs from flops and
+  // takes the accept signals only into flops, because each module is synthesized on its own
+  // and a path that crossed the boundary twice would not be restructured.
   localparam int unsigned NumSteps = Cfg.NMaxLog2 + 1;
-  localparam int unsigned LeafW = NIndexW + 2;
+  localparam int unsigned HeadW = OffsetW + 1;  // limit >> 8 less the offset, signed
 
   typedef logic [LimitW-1:0] limit_t;
   typedef logic signed [HeadW-1:0] head_t;
 
-  limit_t                             limit_q;  // limit at the leaf before next_leaf_q
-  logic   [   LeafW-1:0]              next_leaf_q;
-  limit_t [NumSteps-1:0]              step_limit_q;
-  logic                               step_fits;
+  logic                                    setup_last;
+  logic                                    setup_done;
+  logic   [LimitProductW-1:0]              base_product;
+  logic   [LimitProductW-1:0]              limit_start;
+  logic   [   LimitStepW-1:0]              limit_step;
+  logic   [     CrcGateW-1:0]              gate;
+  logic                                    tail;
+  limit_t [     NumSteps-1:0]              step_limit;
+  logic   [     NumSteps-1:0][NIndexW-1:0] step_end;
+  logic   [     NumSteps-1:0]              step_open;
+  logic                                    pre_valid;
+  logic   [      NIndexW-1:0]              pre_leaf;
+  limit_t                                  pre_limit;
+  limit_t                                  limit_q;  // limit at the leaf before next_leaf_q
+  logic   [   LimitLeafW-1:0]              next_leaf_q;
 
-  // A step of 2^k ends at next_leaf_q + 2^k - 1, so the leaf is matched by equality alone.
-  // Whether a step can match at all is registered beside its end, which leaves one compare
-  // between pass_leaf_i and pass_ready_o. The steps trail the running value by a cycle, and
-  // an end past the last leaf index never matches.
-  logic   [NumSteps-1:0][  LeafW-1:0] step_end;
-  logic   [NumSteps-1:0][NIndexW-1:0] step_end_q;
-  logic   [NumSteps-1:0]              step_open_q;
-  logic   [NumSteps-1:0]              step_match;
+  gsk_limit_terms #(
+      .Cfg(Cfg)
+  ) u_terms (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .start_task_i  (start_task_i),
+      .cancel_i      (cancel_i),
+      .running_i     (running_q),
+      .limit_on_i    (limit_on_q),
+      .fork_start_i  (fork_start_q),
+      .pass_accept_i (pass_accept),
+      .pass_leaf_i   (pass_leaf_i),
+      .limit_i       (limit_q),
+      .next_leaf_i   (next_leaf_q),
+      .setup_last_o  (setup_last),
+      .setup_done_o  (setup_done),
+      .base_product_o(base_product),
+      .start_o       (limit_start),
+      .step_o        (limit_step),
+      .gate_o        (gate),
+      .tail_o        (tail),
+      .step_limit_o  (step_limit),
+      .step_end_o    (step_end),
+      .step_open_o   (step_open),
+      .pre_valid_o   (pre_valid),
+      .pre_leaf_o    (pre_leaf),
+      .pre_limit_o   (pre_limit)
+  );
+
+  // PASS LIMIT
+  // The limit of a pass ending at leaf j is start + step (j + 1) in 1/256 metric units. Passes
+  // of the node list advance by a power of two, so the limit is kept as a running value and
+  // the next pass picks one of the precomputed steps by an equality match of its leaf. Any
+  // other leaf waits for the multiplier pipeline, which holds the pass for up to three cycles.
+  logic [NumSteps-1:0] step_match;
+  logic                step_fits;
+  logic                pre_hit;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_end[k] = next_leaf_q + LeafW'((1 << k) - 1);
+      step_match[k] = step_open[k] && pass_leaf_i == step_end[k];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_limit_q[k] <= limit_q + (LimitW'(step_q) << k);
-      step_end_q[k]   <= NIndexW'(step_end[k]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_open_q <= '0;
-    end else begin
-      for (int unsigned k = 0; k < NumSteps; k++) begin
-        step_open_q[k] <= !(setup_q[1] || pass_accept) && step_end[k][LeafW-1:NIndexW] == '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_match[k] = step_open_q[k] && pass_leaf_i == step_end_q[k];
-    end
-  end
-
-  assign step_fits = step_match != '0;
-
-  // GENERAL LIMIT PIPELINE
-  logic   [      2:0]              pre_valid_q;
-  logic   [      2:0][NIndexW-1:0] pre_leaf_q;
-  logic   [LeafW-1:0]              pre_span_q;  // j + 1
-  limit_t                          pre_product_q;
-  limit_t                          pre_limit_q;
-  logic                            pre_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_valid_q <= '0;
-    end else if (start_i || cancel_i) begin
-      pre_valid_q <= '0;
-    end else begin
-      pre_valid_q <= {pre_valid_q[1:0], running_q && setup_done_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pre_leaf_q    <= {pre_leaf_q[1:0], pass_leaf_i};
-    pre_span_q    <= LeafW'(pass_leaf_i) + LeafW'(1);
-    pre_product_q <= LimitW'(step_q) * LimitW'(pre_span_q);
-    pre_limit_q   <= LimitW'(start_q) + pre_product_q;
-  end
-
-  assign pre_hit     = pre_valid_q[2] && pre_leaf_q[2] == pass_leaf_i;
-  assign limit_ready = setup_done_q && (!limit_on_q || step_fits || pre_hit);
+  assign step_fits   = step_match != '0;
+  assign pre_hit     = pre_valid && pre_leaf == pass_leaf_i;
+  assign limit_ready = setup_done && (!limit_on_q || step_fits || pre_hit);
 
   // HEADROOM OF THE ACCEPTED PASS
   // Floor of the limit minus the offset, one subtractor per source ahead of the select.
@@ -277,18 +172,18 @@ module gsk_path_ctrl #(
 
   always_comb begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_head[k] = HeadW'(step_limit_q[k] >> LimitFraction) - HeadW'({1'b0, offset_q});
+      step_head[k] = HeadW'(step_limit[k] >> LimitFraction) - HeadW'({1'b0, offset_q});
     end
-    pre_head   = HeadW'(pre_limit_q >> LimitFraction) - HeadW'({1'b0, offset_q});
+    pre_head   = HeadW'(pre_limit >> LimitFraction) - HeadW'({1'b0, offset_q});
     pick_head  = pre_head;
-    pick_limit = pre_limit_q;
+    pick_limit = pre_limit;
     if (step_fits) begin
       pick_head  = '0;
       pick_limit = '0;
       for (int unsigned k = 0; k < NumSteps; k++) begin
         if (step_match[k]) begin
           pick_head |= step_head[k];
-          pick_limit |= step_limit_q[k];
+          pick_limit |= step_limit[k];
         end
       end
     end
@@ -301,12 +196,12 @@ module gsk_path_ctrl #(
       limit_q     <= '0;
       next_leaf_q <= '0;
       head_q      <= '0;
-    end else if (setup_q[1]) begin
-      limit_q     <= LimitW'(base_product_q);
+    end else if (setup_last) begin
+      limit_q     <= LimitW'(base_product);
       next_leaf_q <= '0;
     end else if (pass_accept && limit_on_q) begin
       limit_q     <= pick_limit;
-      next_leaf_q <= LeafW'(pass_leaf_i) + 1'b1;
+      next_leaf_q <= LimitLeafW'(pass_leaf_i) + 1'b1;
       head_q      <= pick_head;
     end
   end
@@ -416,7 +311,7 @@ module gsk_path_ctrl #(
         .crc_index_i(info_q.index),
         .decision_i (pass_hd_i[l]),
         .magnitude_i(pass_flip_i[l]),
-        .gate_i     (gate_q),
+        .gate_i     (gate),
         .keep_o     (crc_keep[l]),
         .flip_o     (crc_flip[l]),
         .mask_o     (crc_mask[l])
@@ -570,7 +465,6 @@ module gsk_path_ctrl #(
       running_q   <= 1'b0;
       list_size_q <= '0;
       limit_on_q  <= 1'b0;
-      n_log2_q    <= '0;
       rnti_q      <= '0;
       offset_q    <= '0;
       et_index_q  <= '0;
@@ -589,7 +483,6 @@ module gsk_path_ctrl #(
       // A single path runs without the limit and the gate, so that L = 1 decodes as SC does.
       // The gate lets a noise path through its CRC bits, so it runs only beside the limit.
       limit_on_q  <= start_task_i.limit_enable && start_task_i.list_log2 != '0;
-      n_log2_q    <= start_task_i.n_log2;
       rnti_q      <= start_task_i.rnti;
       offset_q    <= '0;
       et_index_q  <= NIndexW'(1) << start_task_i.n_log2;
@@ -733,16 +626,13 @@ module gsk_path_ctrl #(
 
   // Rule checks written from the formulas, not from the running value.
   longint limit_formula;
-  longint gate_formula;
   longint pass_limit;
   logic   over_limit;
   logic   crc_mask_bad;
   logic   crc_flip_bad;
 
   always_comb begin
-    gate_formula = (longint'(scale_q) * longint'(gate_factor_q)) >> (32'(n_log2_q) + GateShift);
-    if (gate_formula > longint'(CrcGateMax)) gate_formula = longint'(CrcGateMax);
-    limit_formula = longint'(start_q) + longint'(step_q) * (longint'(pass_leaf_i) + 1);
+    limit_formula = longint'(limit_start) + longint'(limit_step) * (longint'(pass_leaf_i) + 1);
     pass_limit = longint'(limit_q);
     over_limit = 1'b0;
     crc_mask_bad = 1'b0;
@@ -753,23 +643,11 @@ module gsk_path_ctrl #(
         over_limit = 1'b1;
       if (apply_active[l] && ((apply_mask[l] & ~mask_q[l]) != '0 || apply_mask[l] == '0))
         crc_mask_bad = 1'b1;
-      if (apply_active[l] && apply_bit[l] != pass_hd_i[l] && pass_flip_i[l] >= PenaltyW'(gate_q))
+      if (apply_active[l] && apply_bit[l] != pass_hd_i[l] && pass_flip_i[l] >= PenaltyW'(gate))
         crc_flip_bad = 1'b1;
     end
   end
 
-  scale_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |->
-      32'(start_task_i.scale) <= RecLlrMax * (1 << start_task_i.n_log2));
-  setup_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] |->
-      longint'(start_q) == longint'(scale_q) * longint'(base_factor_q) &&
-      longint'(step_q) == (longint'(scale_q) * longint'(slope_factor_q)) >> n_log2_q);
-  gate_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && limit_on_q && !tail |->
-      longint'(gate_q) == gate_formula);
-  no_pass_in_setup_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |-> setup_done_q);
   limit_formula_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && limit_on_q |->
       longint'(pick_limit) == limit_formula);
@@ -780,10 +658,10 @@ module gsk_path_ctrl #(
       kind_q == PassCrc && info_q.index >= AW'(DciCrcLen - RntiW) |-> !crc_mask_bad);
   crc_gate_closed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) plain_start_q && kind_q == PassCrc &&
-      gate_q == '0 |-> crc_flip == '0);
+      gate == '0 |-> crc_flip == '0);
   single_path_rule_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && setup_done_q &&
-      list_size_q == (PathW + 1)'(1) |-> gate_q == '0 && !limit_on_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && setup_done &&
+      list_size_q == (PathW + 1)'(1) |-> gate == '0 && !limit_on_q);
   crc_flip_cost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
       kind_q == PassCrc |-> !crc_flip_bad);
@@ -792,7 +670,7 @@ module gsk_path_ctrl #(
       |-> !tail);
   crc_tail_gate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) plain_start_q && kind_q == PassCrc &&
-      tail |-> gate_q == '0);
+      tail |-> gate == '0);
   crc_tail_hard_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
       kind_q == PassCrc && tail |-> ((apply_bit ^ pass_hd_i) & apply_active) == '0);

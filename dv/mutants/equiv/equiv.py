@@ -30,7 +30,7 @@ UNMATCHED = {
 # Unchanged submodules kept as black boxes, so eqy compares only the mutated module. Equal
 # inputs to an unchanged instance give equal outputs, so this proves at least as much.
 BLACKBOXED = {
-    20: "gsk_sorter gsk_path_assign gsk_crc_check gsk_path_select",
+    20: "gsk_sorter gsk_path_assign gsk_crc_check gsk_path_select gsk_limit_terms",
 }
 
 # Rows proved by a miter from reset (harness in this folder, named after the module), with

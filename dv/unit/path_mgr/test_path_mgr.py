@@ -19,6 +19,7 @@ SOURCES = [
     REPO / "rtl" / "core" / "gsk_path_assign.sv",
     REPO / "rtl" / "core" / "gsk_crc_check.sv",
     REPO / "rtl" / "core" / "gsk_path_select.sv",
+    REPO / "rtl" / "core" / "gsk_limit_terms.sv",
     REPO / "rtl" / "core" / "gsk_path_ctrl.sv",
     REPO / "rtl" / "core" / "gsk_bank_table.sv",
     HERE / "tb_gsk_path_mgr.sv",
