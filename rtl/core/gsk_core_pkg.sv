@@ -54,4 +54,6 @@ package gsk_core_pkg;
   localparam int unsigned LimitW = LimitProductW + 2;  // step sums past the last leaf stay unwrapped
   localparam int unsigned LimitLeafW = gsk_pkg::NIndexW + 2;  // a leaf plus one step
 
+  typedef logic [LimitW-1:0] limit_t;  // 1/256 metric units
+
 endpackage

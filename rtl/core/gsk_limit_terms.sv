@@ -1,4 +1,4 @@
-// Limit terms, step table and CRC gate that the path controller reads ahead of each pass.
+// Limit terms, step sums and CRC gate that the path controller reads ahead of each pass.
 module gsk_limit_terms #(
     parameter gsk_pkg::gsk_cfg_t Cfg = gsk_pkg::GskCfgLarge,
     localparam int unsigned NumSteps = Cfg.NMaxLog2 + 1,
@@ -9,55 +9,57 @@ module gsk_limit_terms #(
     localparam int unsigned LimitW = gsk_core_pkg::LimitW,
     localparam int unsigned LimitLeafW = gsk_core_pkg::LimitLeafW
 ) (
-    input  logic                                                clk_i,
+    input  logic                                               clk_i,
     // Assertions sample the reset in disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                rst_ni,
+    input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                start_i,
+    input  logic                                               start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tag, slots, K, RNTIs and the list size of the task belong to the path controller.
-    input  gsk_pkg::gsk_task_t                                  start_task_i,
+    // Only the limit fields of the task are read here.
+    input  gsk_pkg::gsk_task_t                                 start_task_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                cancel_i,
-    input  logic                                                running_i,
-    input  logic                                                limit_on_i,
-    input  logic                                                fork_start_i,
-    input  logic                                                pass_accept_i,
-    input  logic               [      NIndexW-1:0]              pass_leaf_i,
-    input  logic               [       LimitW-1:0]              limit_i,
-    input  logic               [   LimitLeafW-1:0]              next_leaf_i,
-    output logic                                                setup_last_o,
-    output logic                                                setup_done_o,
-    output logic               [LimitProductW-1:0]              base_product_o,
-    output logic               [LimitProductW-1:0]              start_o,
-    output logic               [   LimitStepW-1:0]              step_o,
-    output logic               [     CrcGateW-1:0]              gate_o,
-    output logic                                                tail_o,
-    output logic               [     NumSteps-1:0][ LimitW-1:0] step_limit_o,
-    output logic               [     NumSteps-1:0][NIndexW-1:0] step_end_o,
-    output logic               [     NumSteps-1:0]              step_open_o,
-    output logic                                                pre_valid_o,
-    output logic               [      NIndexW-1:0]              pre_leaf_o,
-    output logic               [       LimitW-1:0]              pre_limit_o
+    input  logic                                               cancel_i,
+    input  logic                                               running_i,
+    input  logic                                               fork_start_i,
+    input  logic               [      NIndexW-1:0]             pass_leaf_i,
+    input  logic               [       LimitW-1:0]             limit_i,
+    output logic                                               limit_on_o,
+    output logic                                               setup_last_o,
+    output logic                                               setup_done_o,
+    output logic               [LimitProductW-1:0]             base_product_o,
+    output logic               [LimitProductW-1:0]             start_o,
+    output logic               [   LimitStepW-1:0]             step_o,
+    output logic               [     CrcGateW-1:0]             gate_o,
+    output logic                                               tail_o,
+    output logic               [     NumSteps-1:0][LimitW-1:0] step_limit_o,
+    output logic                                               pre_valid_o,
+    output logic               [      NIndexW-1:0]             pre_leaf_o,
+    output logic               [       LimitW-1:0]             pre_limit_o
 );
 
   import gsk_pkg::*;
+  import gsk_core_pkg::*;
 
   localparam int unsigned GateShift = 4;
 
-  typedef logic [LimitW-1:0] limit_t;
-
   // TASK SETTINGS
+  // A single path runs without the limit and the gate, so that L = 1 decodes as SC does.
+  // The gate lets a noise path through its CRC bits, so it runs only beside the limit.
+  logic              limit_on_q;
   logic [NLog2W-1:0] n_log2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      n_log2_q <= '0;
+      limit_on_q <= 1'b0;
+      n_log2_q   <= '0;
     end else if (start_i && !cancel_i) begin
-      n_log2_q <= start_task_i.n_log2;
+      limit_on_q <= start_task_i.limit_enable && start_task_i.list_log2 != '0;
+      n_log2_q   <= start_task_i.n_log2;
     end
   end
+
+  assign limit_on_o = limit_on_q;
 
   // SETUP
   // Start, step and gate are products of S and a descriptor factor. The multiplies take a
@@ -146,7 +148,7 @@ module gsk_limit_terms #(
     if (!rst_ni) begin
       gate_q <= '0;
     end else if (setup_q[1]) begin
-      gate_q <= (!limit_on_i || tail) ? '0 :
+      gate_q <= (!limit_on_q || tail) ? '0 :
                 (gate_wide > LimitProductW'(CrcGateMax)) ? CrcGateW'(CrcGateMax) :
                                                            CrcGateW'(gate_wide);
     end else if (payload_last) begin
@@ -157,42 +159,18 @@ module gsk_limit_terms #(
   assign gate_o = gate_q;
   assign tail_o = tail;
 
-  // STEP TABLE
-  // A step of 2^k ends at the next leaf + 2^k - 1, so the path controller matches the leaf
-  // by equality alone. Whether a step can match at all is registered beside its end. The
-  // steps trail the running value by a cycle, and an end past the last leaf index never
-  // matches.
-  logic   [NumSteps-1:0][LimitLeafW-1:0] step_end;
-  limit_t [NumSteps-1:0]                 step_limit_q;
-  logic   [NumSteps-1:0][   NIndexW-1:0] step_end_q;
-  logic   [NumSteps-1:0]                 step_open_q;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_end[k] = next_leaf_i + LimitLeafW'((1 << k) - 1);
-    end
-  end
+  // STEP SUMS
+  // The limit of a pass that covers 2^k leaves is the running limit plus step << k. The sums
+  // trail the running value by a cycle.
+  limit_t [NumSteps-1:0] step_limit_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
       step_limit_q[k] <= limit_i + (LimitW'(step_q) << k);
-      step_end_q[k]   <= NIndexW'(step_end[k]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_open_q <= '0;
-    end else begin
-      for (int unsigned k = 0; k < NumSteps; k++) begin
-        step_open_q[k] <= !(setup_q[1] || pass_accept_i) && step_end[k][LimitLeafW-1:NIndexW] == '0;
-      end
     end
   end
 
   assign step_limit_o = step_limit_q;
-  assign step_end_o   = step_end_q;
-  assign step_open_o  = step_open_q;
 
   // GENERAL PIPELINE
   // Start + step (j + 1) for a leaf that no step reaches, three cycles after the leaf.
@@ -242,10 +220,8 @@ module gsk_limit_terms #(
       longint'(start_q) == longint'(scale_q) * longint'(base_factor_q) &&
       longint'(step_q) == (longint'(scale_q) * longint'(slope_factor_q)) >> n_log2_q);
   gate_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && limit_on_i && !tail |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q[2] && limit_on_q && !tail |->
       longint'(gate_q) == gate_formula);
-  no_pass_in_setup_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept_i |-> setup_done_q);
 `endif
 `endif
 

@@ -55,7 +55,6 @@ module gsk_path_ctrl #(
   logic [NumRnti-1:0][RntiW-1:0] rnti_q;
   logic [OffsetW-1:0]            offset_q;
   logic [NIndexW-1:0]            et_index_q;
-  logic                          limit_on_q;
   logic                          limit_ready;
   logic                          pass_accept;
 
@@ -90,29 +89,27 @@ module gsk_path_ctrl #(
 
   // LIMIT TERMS
   // Keep the accept cycle in this module. The terms module drives its outputs from flops and
-  // takes the accept signals only into flops, because each module is synthesized on its own
-  // and a path that crossed the boundary twice would not be restructured.
+  // takes pass_leaf_i only into flops, because each module is synthesized on its own and a
+  // path that crossed the boundary twice would not be restructured.
   localparam int unsigned NumSteps = Cfg.NMaxLog2 + 1;
   localparam int unsigned HeadW = OffsetW + 1;  // limit >> 8 less the offset, signed
 
-  typedef logic [LimitW-1:0] limit_t;
   typedef logic signed [HeadW-1:0] head_t;
 
-  logic                                    setup_last;
-  logic                                    setup_done;
-  logic   [LimitProductW-1:0]              base_product;
-  logic   [LimitProductW-1:0]              limit_start;
-  logic   [   LimitStepW-1:0]              limit_step;
-  logic   [     CrcGateW-1:0]              gate;
-  logic                                    tail;
-  limit_t [     NumSteps-1:0]              step_limit;
-  logic   [     NumSteps-1:0][NIndexW-1:0] step_end;
-  logic   [     NumSteps-1:0]              step_open;
-  logic                                    pre_valid;
-  logic   [      NIndexW-1:0]              pre_leaf;
-  limit_t                                  pre_limit;
-  limit_t                                  limit_q;  // limit at the leaf before next_leaf_q
-  logic   [   LimitLeafW-1:0]              next_leaf_q;
+  logic                       limit_on;
+  logic                       setup_last;
+  logic                       setup_done;
+  logic   [LimitProductW-1:0] base_product;
+  logic   [LimitProductW-1:0] limit_start;
+  logic   [   LimitStepW-1:0] limit_step;
+  logic   [     CrcGateW-1:0] gate;
+  logic                       tail;
+  limit_t [     NumSteps-1:0] step_limit;
+  logic                       pre_valid;
+  logic   [      NIndexW-1:0] pre_leaf;
+  limit_t                     pre_limit;
+  limit_t                     limit_q;  // limit at the leaf before next_leaf_q
+  logic   [   LimitLeafW-1:0] next_leaf_q;
 
   gsk_limit_terms #(
       .Cfg(Cfg)
@@ -123,12 +120,10 @@ module gsk_path_ctrl #(
       .start_task_i  (start_task_i),
       .cancel_i      (cancel_i),
       .running_i     (running_q),
-      .limit_on_i    (limit_on_q),
       .fork_start_i  (fork_start_q),
-      .pass_accept_i (pass_accept),
       .pass_leaf_i   (pass_leaf_i),
       .limit_i       (limit_q),
-      .next_leaf_i   (next_leaf_q),
+      .limit_on_o    (limit_on),
       .setup_last_o  (setup_last),
       .setup_done_o  (setup_done),
       .base_product_o(base_product),
@@ -137,8 +132,6 @@ module gsk_path_ctrl #(
       .gate_o        (gate),
       .tail_o        (tail),
       .step_limit_o  (step_limit),
-      .step_end_o    (step_end),
-      .step_open_o   (step_open),
       .pre_valid_o   (pre_valid),
       .pre_leaf_o    (pre_leaf),
       .pre_limit_o   (pre_limit)
@@ -147,21 +140,52 @@ module gsk_path_ctrl #(
   // PASS LIMIT
   // The limit of a pass ending at leaf j is start + step (j + 1) in 1/256 metric units. Passes
   // of the node list advance by a power of two, so the limit is kept as a running value and
-  // the next pass picks one of the precomputed steps by an equality match of its leaf. Any
-  // other leaf waits for the multiplier pipeline, which holds the pass for up to three cycles.
-  logic [NumSteps-1:0] step_match;
-  logic                step_fits;
-  logic                pre_hit;
+  // the next pass picks one of the precomputed steps. Any other leaf waits for the multiplier
+  // pipeline, which holds the pass for up to three cycles.
+  logic [NumSteps-1:0]                 step_match;
+  logic                                step_fits;
+  logic                                pre_hit;
+
+  // A step of 2^k ends at next_leaf_q + 2^k - 1, so the leaf is matched by equality alone.
+  // Whether a step can match at all is registered beside its end, which leaves one compare
+  // between pass_leaf_i and pass_ready_o. The ends trail the running value by a cycle, and an
+  // end past the last leaf index never matches. The open flags take pass_accept, so the ends
+  // and flags stay here, beside the match.
+  logic [NumSteps-1:0][LimitLeafW-1:0] step_end;
+  logic [NumSteps-1:0][   NIndexW-1:0] step_end_q;
+  logic [NumSteps-1:0]                 step_open_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSteps; k++) begin
-      step_match[k] = step_open[k] && pass_leaf_i == step_end[k];
+      step_end[k] = next_leaf_q + LimitLeafW'((1 << k) - 1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < NumSteps; k++) begin
+      step_end_q[k] <= NIndexW'(step_end[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_open_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumSteps; k++) begin
+        step_open_q[k] <= !(setup_last || pass_accept) && step_end[k][LimitLeafW-1:NIndexW] == '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSteps; k++) begin
+      step_match[k] = step_open_q[k] && pass_leaf_i == step_end_q[k];
     end
   end
 
   assign step_fits   = step_match != '0;
   assign pre_hit     = pre_valid && pre_leaf == pass_leaf_i;
-  assign limit_ready = setup_done && (!limit_on_q || step_fits || pre_hit);
+  assign limit_ready = setup_done && (!limit_on || step_fits || pre_hit);
 
   // HEADROOM OF THE ACCEPTED PASS
   // Floor of the limit minus the offset, one subtractor per source ahead of the select.
@@ -199,7 +223,7 @@ module gsk_path_ctrl #(
     end else if (setup_last) begin
       limit_q     <= LimitW'(base_product);
       next_leaf_q <= '0;
-    end else if (pass_accept && limit_on_q) begin
+    end else if (pass_accept && limit_on) begin
       limit_q     <= pick_limit;
       next_leaf_q <= LimitLeafW'(pass_leaf_i) + 1'b1;
       head_q      <= pick_head;
@@ -212,7 +236,7 @@ module gsk_path_ctrl #(
   logic    headroom_none;
   metric_t headroom_low;
 
-  assign headroom_all  = !limit_on_q || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
+  assign headroom_all  = !limit_on || (!head_q[HeadW-1] && head_q >= HeadW'(MetricMax));
   assign headroom_none = head_q[HeadW-1];
   assign headroom_low  = head_q[MetricW-1:0];
 
@@ -464,7 +488,6 @@ module gsk_path_ctrl #(
     if (!rst_ni) begin
       running_q   <= 1'b0;
       list_size_q <= '0;
-      limit_on_q  <= 1'b0;
       rnti_q      <= '0;
       offset_q    <= '0;
       et_index_q  <= '0;
@@ -480,9 +503,6 @@ module gsk_path_ctrl #(
     end else if (start_i) begin
       running_q   <= 1'b1;
       list_size_q <= list_size;
-      // A single path runs without the limit and the gate, so that L = 1 decodes as SC does.
-      // The gate lets a noise path through its CRC bits, so it runs only beside the limit.
-      limit_on_q  <= start_task_i.limit_enable && start_task_i.list_log2 != '0;
       rnti_q      <= start_task_i.rnti;
       offset_q    <= '0;
       et_index_q  <= NIndexW'(1) << start_task_i.n_log2;
@@ -638,7 +658,7 @@ module gsk_path_ctrl #(
     crc_mask_bad = 1'b0;
     crc_flip_bad = 1'b0;
     for (int unsigned l = 0; l < NumPaths; l++) begin
-      if (apply_active[l] && limit_on_q &&
+      if (apply_active[l] && limit_on &&
           256 * (longint'(offset_q) + longint'(apply_metric[l])) > pass_limit)
         over_limit = 1'b1;
       if (apply_active[l] && ((apply_mask[l] & ~mask_q[l]) != '0 || apply_mask[l] == '0))
@@ -648,8 +668,10 @@ module gsk_path_ctrl #(
     end
   end
 
+  no_pass_in_setup_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept |-> setup_done);
   limit_formula_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && limit_on_q |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_accept && limit_on |->
       longint'(pick_limit) == limit_formula);
   survivor_limit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid |-> !over_limit);
@@ -661,7 +683,7 @@ module gsk_path_ctrl #(
       gate == '0 |-> crc_flip == '0);
   single_path_rule_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && setup_done &&
-      list_size_q == (PathW + 1)'(1) |-> gate == '0 && !limit_on_q);
+      list_size_q == (PathW + 1)'(1) |-> gate == '0 && !limit_on);
   crc_flip_cost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_valid && !apply_fork &&
       kind_q == PassCrc |-> !crc_flip_bad);
