@@ -901,13 +901,13 @@ what is registered ahead of it.
    * - module
      - holds
    * - ``gsk_limit_terms``
-     - S and the factors, the three products, start, step, ``n_log2_q``,
-       the payload count and the CRC gate, the NMaxLog2 + 1 step sums with
-       their end leaves and open flags, and the three-stage pipeline
+     - ``limit_on_q`` (LIMIT_ENABLE and L > 1), S and the factors, the three
+       products, start, step, ``n_log2_q``, the payload count and the CRC
+       gate, the NMaxLog2 + 1 step sums, and the three-stage pipeline
    * - ``gsk_path_ctrl``
-     - ``limit_on_q``, the running limit (``limit_q``, ``next_leaf_q``), the
-       match of ``pass_leaf`` against the step ends, ``pass_ready``, the pick
-       of the headroom and its register ``head_q``
+     - the running limit (``limit_q``, ``next_leaf_q``), the step ends and
+       their open flags, the match of ``pass_leaf`` against them,
+       ``pass_ready``, the pick of the headroom and its register ``head_q``
 
 Every output of ``gsk_limit_terms`` is a flop of that module, except the
 tail flag, which compares two of its flops and is read only by assertions.
@@ -918,9 +918,13 @@ tail flag, which compares two of its flops and is read only by assertions.
    * - output
      - flop
      - read by
+   * - ``limit_on_o``
+     - ``limit_on_q``
+     - ``pass_ready``, the headroom, the loads of ``limit_q`` and ``head_q``
    * - ``setup_last_o``
      - ``setup_q[1]``
-     - loads of ``limit_q``, ``next_leaf_q`` and ``head_q``
+     - the loads of ``limit_q``, ``next_leaf_q`` and ``head_q``, the open
+       flags
    * - ``setup_done_o``
      - ``setup_done_q``
      - ``pass_ready``
@@ -930,12 +934,12 @@ tail flag, which compares two of its flops and is read only by assertions.
    * - ``gate_o``
      - ``gate_q``
      - the CRC checks of the plain stage
-   * - ``step_limit_o``, ``step_end_o``, ``step_open_o``
-     - ``step_limit_q``, ``step_end_q``, ``step_open_q``
-     - the step match and the headroom pick
+   * - ``step_limit_o``
+     - ``step_limit_q``
+     - the pick of the headroom and the limit
    * - ``pre_valid_o``, ``pre_leaf_o``, ``pre_limit_o``
      - ``pre_valid_q[2]``, ``pre_leaf_q[2]``, ``pre_limit_q``
-     - the pipeline match and the headroom pick
+     - the pipeline match and the pick
    * - ``start_o``, ``step_o``
      - ``start_q``, ``step_q``
      - assertions
@@ -943,14 +947,41 @@ tail flag, which compares two of its flops and is read only by assertions.
      - none (``payload_count_q`` equal to ``payload_end_q``)
      - assertions
 
-Its inputs are the task start and cancel, flops of the path controller
-(``running_q``, ``limit_on_q``, ``fork_start_q``, ``limit_q`` and
-``next_leaf_q``) and two signals of the accept cycle. ``pass_accept`` ends at
-``step_open_q`` and ``pass_leaf`` at ``pre_leaf_q`` and ``pre_span_q``, so
-every path that enters the module ends at one of its flops and no
-register-to-register path crosses the boundary twice. Each register keeps
-its width, enable and reset, so the setup still holds passes for three
-cycles and a pass still picks its limit in the cycle that accepts it.
+Its inputs are the task start and cancel, three flops of the path
+controller (``running_q``, ``fork_start_q`` and ``limit_q``) and
+``pass_leaf``, which ends at ``pre_leaf_q`` and ``pre_span_q``. No
+combinational path runs from an input of ``gsk_limit_terms`` to one of its
+outputs, or from one of its outputs through ``gsk_path_ctrl`` back to one
+of its inputs, so no register-to-register path crosses the boundary twice.
+The step ends and open flags stay in ``gsk_path_ctrl`` for this reason,
+because ``step_open_q`` takes ``pass_accept``, which follows from the step
+match.
+
+Each register keeps its width, enable and reset, so the setup still holds
+passes for three cycles and a pass still picks its limit in the cycle that
+accepts it. Every assertion is kept. Those on the setup (``scale_bound_a``,
+``setup_formula_a`` and ``gate_formula_a``) are placed at the end of
+``gsk_limit_terms``. The file lists, the path-manager proof and testbench,
+and the black boxes of the equivalence proof of mutant row 20 name the new
+file.
+
+We check the split in three ways:
+
+- eqy compares ``gsk_path_ctrl`` before and after the split at the large and
+  small configurations, read with ``SYNTHESIS`` defined. Both sides are
+  flattened, ``gsk_sorter``, ``gsk_path_assign``, ``gsk_crc_check`` and
+  ``gsk_path_select`` are black boxes, every input is free, and the
+  registers of ``gsk_limit_terms`` are matched to the old ones across the
+  instance prefix. Every partition must be proved, with every signal of the
+  old module matched.
+- A Yosys selection on the RTL of both builds looks for outputs of
+  ``gsk_limit_terms`` in the combinational fan-in of its inputs within
+  ``gsk_path_ctrl``, and for its inputs in the fan-in of its outputs. Both
+  must be empty.
+- The small core is synthesized and timed as in the synthesis notes. Its
+  worst slack, and that of the paths that end at flops of the path
+  controller (``head_q`` is the latest of them), must be no worse than
+  before the split.
 
 Path storage
 ------------
