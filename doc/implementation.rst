@@ -55,10 +55,10 @@ reduced configuration.
      - 953d164
    * - ``gsk_core``
      - small
-     - 265,904
+     - 266,417
      - 26,872
-     - +128.6 ps
-     - 953d164
+     - +245.2 ps
+     - 3f6b4bc
    * - ``gsk_host``
      - large
      - 39,838
@@ -149,12 +149,24 @@ Notes on the rows:
   ``tready``, the worst path of both builds before the port was registered
   (+27.4 ps large at 4ce2a19), now leaves a flop.
 - The worst path of the small ``gsk_top`` is the core's sequencer to the
-  node unit (+128.6 ps), as in the core's own run.
+  node unit (+128.6 ps), as in the core's own run at c27a172.
 - A split of the path controller that moved the early-termination limit
   into a module of its own (06704e7) made the small core miss by 66.1 ps
   (from the sequencer's node size into the limit's ``head_q``), because the
   path crossed the new module boundary twice and hierarchical synthesis
   kept the boundary. The split was taken back (c27a172).
+- The split of 3f6b4bc keeps the accept cycle in ``gsk_path_ctrl`` and
+  moves only the registered limit terms into ``gsk_limit_terms``. Its small
+  core gives +245.2 ps, against +128.6 ps for the netlist of c27a172 timed
+  the same way. The worst path that ends at a flop of the path controller
+  (``head_q``) goes from +232.4 to +247.0 ps, and the worst path that
+  starts or ends at a moved register from +562.8 to +617.3 ps. The worst
+  core path and the ``head_q`` path both start at the sequencer's node
+  size, and the sequencer, whose RTL did not change, was mapped 70 ps
+  faster in the second run. Part of the gain is therefore run-to-run
+  variation of the mapping. Inside the path controller the ``head_q`` path
+  now takes 864 ps from ``pass_leaf_i`` against 808 ps, with no module
+  boundary on it. The large core has not been synthesized since the split.
 - The scheduler's parts, with their outputs now registered (b5cdf2f), give
   +263.9 ps (``gsk_sched_jobs``, ``occasion_i`` to ``release_o``) and
   +335.8 ps (``gsk_sched_cands``), with a third of the period on each port.
@@ -172,10 +184,10 @@ Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
      - small
    * - ``gsk_core`` synthesis
      - 2 h 22 min, 4.4 GB (ea813fb, at a load of 12 to 25)
-     - 20 min, 0.9 GB (c27a172)
+     - 20 min, 0.9 GB (3f6b4bc)
    * - timing of ``gsk_core`` alone
      - 4 min, 5.1 GB (953d164)
-     - 2 min, 1.2 GB (953d164)
+     - 1 min, 1.2 GB (3f6b4bc)
    * - ``gsk_top`` synthesis without the cores
      - 52 min, 2.9 GB (2dca894)
      - 46 min, 2.5 GB (2dca894)
