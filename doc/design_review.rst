@@ -1797,3 +1797,63 @@ written.
        its two handshakes done when ``rst_ni`` falls is lost without a
        response.
      - host ``write_half_lost_in_reset``
+
+Review of the path controller split
+-----------------------------------
+
+The path controller passed 600 lines of logic and was split again after the
+first split had to be taken back (synthesis and layout note, Synthesis). The
+new boundary was written into the microarchitecture first (Limit in the path
+manager), and a reviewer who had no part in it read it against the
+requirements, the specifications, the taken-back split and the first cut of
+the RTL. Every row below was fixed in the text and in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - SP1
+     - ``step_end_q`` leaves ``gsk_limit_terms``, is matched against
+       ``pass_leaf`` in ``gsk_path_ctrl``, and through ``pass_ready`` and
+       ``pass_accept`` enters the module again at ``step_open_q``, so the
+       sequencer's latest path crosses the boundary twice, as in the split
+       that was taken back.
+     - serious
+     - The step ends, their open flags and their adders stay in
+       ``gsk_path_ctrl``, and ``pass_accept`` no longer enters the module.
+       The text states the rule in both directions.
+     - Yosys fan-in selection on the RTL of both builds (empty both ways),
+       small ``gsk_core`` synthesis and timing (3f6b4bc)
+   * - SP2
+     - A split that held each pass one cycle longer, made the setup four
+       cycles, or loaded a task setting on a start beside a cancel would
+       pass every listed test, since none compares the accept cycle with a
+       reference.
+     - serious
+     - The text names an equivalence proof of the old and new
+       ``gsk_path_ctrl`` on both builds with every partition proved and every
+       old signal matched.
+     - eqy on both builds (661 and 508 partitions, 129 signals matched);
+       core ``test_latency_target`` (680 and 781 cycles, as before)
+   * - SP3
+     - The taken-back split passed every simulation and failed only in the
+       core's timing run, and the text gave no timing run or criterion.
+     - serious
+     - The small core is synthesized and timed, and its worst slack and
+       that of the paths ending at path-controller flops must not fall. The
+       large core is not synthesized for this change.
+     - small ``gsk_core`` synthesis and timing (synthesis and layout note)
+   * - SP4
+     - The setup assertions read registers that leave the path controller,
+       and the text did not place them or name the file lists that take the
+       new module.
+     - minor
+     - Every assertion is kept, those on the setup at the end of
+       ``gsk_limit_terms``, and the text names the file lists.
+     - path manager tests, ``make formal`` (path manager), ``make lint``,
+       ``make elab``, mutant row 20's proof
