@@ -6,8 +6,8 @@ at 575 MHz (1,739 ps). ``make synth`` synthesizes and times the full-size
 design, ``make pnr`` lays out every unit, and ``make gl`` simulates a
 synthesized netlist. None of the three runs in CI. Every figure below names
 the tree (commit) it was measured on. We keep the latest figure of each unit
-and each kind of run, and older runs only where they give the reason for a
-setting.
+and each kind of run, and figures of older runs only where a known issue
+still rests on them.
 
 Synthesis
 ---------
@@ -16,9 +16,10 @@ Synthesis
 at the slow corner, with an ideal clock and no wires, before placement. The
 decoder core is synthesized once in its own run. The ``gsk_top`` run keeps
 both core instances as black boxes, and OpenSTA links the two netlists, so
-the paths through the core ports are timed as in a flat netlist. A flat run
-of the large ``gsk_top``, which synthesizes the same core twice, had not
-finished after 3 h 45 min at a peak of 9.8 GB.
+the paths through the core ports are timed as in a flat netlist. The timing
+run fails on any path from an input other than the clock and ``rst_ni`` to
+an output. A flat run of the large ``gsk_top``, which synthesizes the same
+core twice, had not finished after 3 h 45 min at a peak of 9.8 GB.
 
 ``make synth`` covers the large build and ``make synth GSK_SYN_BUILD=small``
 the small one. The three steps can also be run one by one (``make -C syn
@@ -146,15 +147,15 @@ Notes on the rows:
 - The worst path of the large ``gsk_top`` is rate recovery's scale sum
   (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``, +128.7 ps), and the
   core's sequencer to the node unit follows (+133.4 ps). The stream's
-  ``tready``, the worst path of both builds before the port was registered
-  (+27.4 ps large at 4ce2a19), now leaves a flop.
+  ``tready``, the worst path of both builds before the port was registered,
+  now leaves a flop.
 - The worst path of the small ``gsk_top`` is the core's sequencer to the
   node unit (+128.6 ps), as in the core's own run at c27a172.
 - A split of the path controller that moved the early-termination limit
-  into a module of its own (06704e7) made the small core miss by 66.1 ps
-  (from the sequencer's node size into the limit's ``head_q``), because the
-  path crossed the new module boundary twice and hierarchical synthesis
-  kept the boundary. The split was taken back (c27a172).
+  into a module of its own (06704e7) made the small core miss timing from
+  the sequencer's node size into the limit's ``head_q``, because the path
+  crossed the new module boundary twice and hierarchical synthesis kept the
+  boundary. The split was taken back (c27a172).
 - The split of 3f6b4bc keeps the accept cycle in ``gsk_path_ctrl`` and
   moves only the registered limit terms into ``gsk_limit_terms``. Its small
   core gives +245.2 ps, against +128.6 ps for the netlist of c27a172 timed
@@ -326,7 +327,7 @@ so its three submodules hold all of its cells.
      - 7,974 (094c30d)
    * - ``gsk_cand_buf``
      - whole, large, with its fakeram macros
-     - 14,941 (d2275f7)
+     - 14,507 (42e56b8)
    * - ``gsk_rate_recovery``
      - whole, reduced
      - 22,754 (reduced, 7f20641), 94,597 large (447290a)
@@ -335,7 +336,7 @@ so its three submodules hold all of its cells.
      - 24,440 (reduced, 7f20641), 49,654 large (e8864d5)
    * - ``gsk_host``
      - whole, large
-     - 39,499 (34f7f27)
+     - 39,838 (9eb3764)
    * - ``gsk_sched``
      - by submodule, large: ``gsk_sched_dispatch``, ``gsk_sched_cands``,
        ``gsk_sched_jobs``
@@ -365,9 +366,9 @@ which one source latency on a virtual clock could not do for both corners.
 longest insertion delay of each corner, and the check fails without them.
 
 The runs up to 16bb41c used a virtual port clock at 120 ps for every unit.
-That left the outputs of ``gsk_cand_buf`` 264 ps too tight at the slow
-corner, where its tree reaches 384 ps, and it is the reason for the
-reference pin.
+That left the outputs of ``gsk_cand_buf`` too tight at the slow corner,
+where its own tree is far longer, and it is the reason for the reference
+pin.
 
 Placement and routing settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,23 +377,21 @@ Every unit is placed at 40 % core utilization and a placement density of
 0.55. Six units are spread at 30 % and 0.45, because detailed routing left
 them with violations at the common setting:
 
-- ``gsk_rate_recovery``, whose reorder and gather multiplexers left 2,763
-  violations;
-- ``gsk_sched_dispatch``, ``gsk_sched_cands`` and ``gsk_cand_buf``, whose
-  first runs were left with 410, 826 and 1,676 violations;
-- ``gsk_step_engine``, whose read multiplexers left 5,152 violations after
-  the first detailed-routing pass (953d164);
+- ``gsk_rate_recovery``, in its reorder and gather multiplexers;
+- ``gsk_sched_dispatch``, ``gsk_sched_cands`` and ``gsk_cand_buf``, in
+  their first runs;
+- ``gsk_step_engine``, in its read multiplexers;
 - ``gsk_host``, which had 1,983 violations at 30 % of its first
   detailed-routing pass (953d164) and has not been laid out at the lower
   density yet.
 
 Hold is repaired on estimated wires with a 25 ps margin
-(``HOLD_SLACK_MARGIN``). Without it, the first ``gsk_err_ctrl`` run
-(5206641) had repaired hold to +0.8 ps and lost the rest after routing and
-extraction, missing by 10.8 ps at the fast corner on ``log_valid_o``.
+(``HOLD_SLACK_MARGIN``). Without it, the first ``gsk_err_ctrl`` run lost
+its repaired hold slack after routing and extraction and missed at the fast
+corner on ``log_valid_o``.
 
 ``gsk_cand_buf`` is routed on two threads, because its detailed routing
-passed 10 GB on four.
+took too much memory on four.
 
 Results
 ~~~~~~~
@@ -887,10 +886,10 @@ printed, because the part ran in pieces.
 Clean codewords at N=1,024
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Noiseless AL8 and AL16 codewords at N=1,024 (A=84 and 140) were all detected
-(``python3 dv/bler/run_bler.py --parts clean``, 20 each, at 817660b, where the
-recommended limit was still (13, 61) without the gate). The model test
-``test_n1024_clean_codeword_recommended`` detects one such codeword with
-A=100 at each level at the current recommended limit. The other figures of
-the model (noise-only cycles over every level, payload size, N and LLR scale,
-and the false-detection estimate) are in the microarchitecture specification.
+The model test ``test_n1024_clean_codeword_recommended`` detects a noiseless
+AL8 and an AL16 codeword at N=1,024 with A=100 at the recommended limit. The
+last run of the clean part (``python3 dv/bler/run_bler.py --parts clean``)
+predates the recommended limit, so its figures are not given here. The other
+figures of the model (noise-only cycles over every level, payload size, N and
+LLR scale, and the false-detection estimate) are in the microarchitecture
+specification.
