@@ -275,6 +275,10 @@ leave in dispatch order.
   and the parity-check bits are added when the group is written in the next
   cycle. This keeps the shift of the source pointer and the parity-check
   chain in separate cycles, and it delays the butterflies by one cycle.
+  The CRC update starts at flops. Each 16-bit chunk and a one-hot select of
+  its bit count are loaded in the cycle before the chunk is used, and chunk
+  0 is taken from the first payload beat as it arrives, so the CRC still
+  takes ceil(A/16) cycles.
 - The rate matcher (``gsk_enc_rm``) loads y = x permuted by J(n) in one
   cycle and writes the E output bits into one half of the output buffer.
   Without coded-bit interleaving it writes one 64-bit word a cycle. With it,
@@ -889,6 +893,100 @@ low until a three-stage pipeline has multiplied out start + step (j + 1).
 Only the path-manager testbench issues such passes. With LIMIT_ENABLE clear
 or L = 1 no pass waits for this pipeline and no path is killed by the limit.
 
+The terms of the limit are registered in ``gsk_limit_terms``, a module inside
+the path controller. The flow synthesizes every module on its own, and a
+path that leaves a module and enters it again cannot be restructured. We
+therefore keep the whole accept cycle in ``gsk_path_ctrl`` and move only
+what is registered ahead of it.
+
+.. list-table:: Limit logic by module
+   :header-rows: 1
+
+   * - module
+     - holds
+   * - ``gsk_limit_terms``
+     - ``limit_on_q`` (LIMIT_ENABLE and L > 1), S and the factors, the three
+       products, start, step, ``n_log2_q``, the payload count and the CRC
+       gate, the NMaxLog2 + 1 step sums, and the three-stage pipeline
+   * - ``gsk_path_ctrl``
+     - the running limit (``limit_q``, ``next_leaf_q``), the step ends and
+       their open flags, the match of ``pass_leaf`` against them,
+       ``pass_ready``, the pick of the headroom and its register ``head_q``
+
+Every output of ``gsk_limit_terms`` is a flop of that module, except the
+tail flag, which compares two of its flops and is read only by assertions.
+
+.. list-table:: Outputs of ``gsk_limit_terms``
+   :header-rows: 1
+
+   * - output
+     - flop
+     - read by
+   * - ``limit_on_o``
+     - ``limit_on_q``
+     - ``pass_ready``, the headroom, the loads of ``limit_q`` and ``head_q``
+   * - ``setup_last_o``
+     - ``setup_q[1]``
+     - the loads of ``limit_q``, ``next_leaf_q`` and ``head_q``, the open
+       flags
+   * - ``setup_done_o``
+     - ``setup_done_q``
+     - ``pass_ready``
+   * - ``base_product_o``
+     - ``base_product_q``
+     - ``limit_q`` at the end of the setup
+   * - ``gate_o``
+     - ``gate_q``
+     - the CRC checks of the plain stage
+   * - ``step_limit_o``
+     - ``step_limit_q``
+     - the pick of the headroom and the limit
+   * - ``pre_valid_o``, ``pre_leaf_o``, ``pre_limit_o``
+     - ``pre_valid_q[2]``, ``pre_leaf_q[2]``, ``pre_limit_q``
+     - the pipeline match and the pick
+   * - ``start_o``, ``step_o``
+     - ``start_q``, ``step_q``
+     - assertions
+   * - ``tail_o``
+     - none (``payload_count_q`` equal to ``payload_end_q``)
+     - assertions
+
+Its inputs are the task start and cancel, three flops of the path
+controller (``running_q``, ``fork_start_q`` and ``limit_q``) and
+``pass_leaf``, which ends at ``pre_leaf_q`` and ``pre_span_q``. No
+combinational path runs from an input of ``gsk_limit_terms`` to one of its
+outputs, or from one of its outputs through ``gsk_path_ctrl`` back to one
+of its inputs, so no register-to-register path crosses the boundary twice.
+The step ends and open flags stay in ``gsk_path_ctrl`` for this reason,
+because ``step_open_q`` takes ``pass_accept``, which follows from the step
+match.
+
+Each register keeps its width, enable and reset, so the setup still holds
+passes for three cycles and a pass still picks its limit in the cycle that
+accepts it. Every assertion is kept. Those on the setup (``scale_bound_a``,
+``setup_formula_a`` and ``gate_formula_a``) are placed at the end of
+``gsk_limit_terms``. The file lists, the path-manager proof and testbench,
+and the black boxes of the equivalence proof of mutant row 20 name the new
+file.
+
+We check the split in three ways:
+
+- eqy compares ``gsk_path_ctrl`` before and after the split at the large and
+  small configurations, read with ``SYNTHESIS`` defined. Both sides are
+  flattened, ``gsk_sorter``, ``gsk_path_assign``, ``gsk_crc_check`` and
+  ``gsk_path_select`` are black boxes, every input is free, and the
+  registers of ``gsk_limit_terms`` are matched to the old ones across the
+  instance prefix. Every partition must be proved, with every signal of the
+  old module matched.
+- A Yosys selection on the RTL of both builds looks for outputs of
+  ``gsk_limit_terms`` in the combinational fan-in of its inputs within
+  ``gsk_path_ctrl``, and for its inputs in the fan-in of its outputs. Both
+  must be empty.
+- The small core is synthesized and timed as in the synthesis notes. Its
+  worst slack, and that of the paths that end at flops of the path
+  controller (``head_q`` is the latest of them), must be no worse than
+  before the split.
+
 Path storage
 ------------
 
@@ -1036,6 +1134,11 @@ must not lose an occasion count.
 - The host's region registers (``gsk_host_regions``) hold RING_MASK and
   compute the overlap and legality flags on ``rst_ni``. The descriptor check
   takes the job's ring with its region and raises BAD_RING.
+- A FORCE write's occasion compare is registered in ``gsk_host_regions`` on
+  the edge that takes the write, and the FORCE reaches ``gsk_occasions`` in
+  the next cycle only if the counter has not moved. The counter therefore
+  steps on the edge after the write, as the interface specification
+  (Outcomes outside normal posting) states.
 - ``gsk_sched_release``, inside ``gsk_sched_jobs``, keeps one closing bit per
   region and ring in the engine domain. A bit is set when a resolved
   LAST_OF_OCCASION job of that ring names the region's current occasion, and

@@ -1022,7 +1022,8 @@ interface specification.
        WITHDRAWN.
      - minor
      - REGION_RELEASE carries OCCASION [15:8], and FORCE acts only when it
-       equals the counter as the write is taken.
+       equals the counter both before and after the edge that takes the
+       write. Its release edge is the one after that edge.
      - top ``test_top_force_race``, and the first-beat hold-off in
        ``test_top_stream_holdoff_*``
    * - RV7
@@ -1033,7 +1034,7 @@ interface specification.
      - A RING_MASK bit may be cleared while jobs name the region and takes
        effect for the release from the next cycle. A bit is set only while
        no job names the region.
-     - top ``test_top_ring_mask_recovery``
+     - top ``test_top_ring_mask_recovery``, ``test_top_release_ring_mask_edge``
 
 Review of the CRC gate kept out of the tail
 -------------------------------------------
@@ -1184,7 +1185,7 @@ its RTL by a reviewer with no part in it.
        occasion's part it closes.
      - minor
      - It closes the part of the occasion current after that step.
-     - none: no test places the abort in the cycle of a release
+     - top ``test_top_release_abort_edge``
    * - AB4
      - A release in the cycle in which ABORT clears left the carry open.
      - minor
@@ -1797,6 +1798,121 @@ written.
        response.
      - host ``write_half_lost_in_reset``
 
+Review of the FORCE release timing
+----------------------------------
+
+A FORCE released its region one edge later than the interface specification
+said, because the region registers register the occasion compare on the edge
+that takes the write and the counter steps on the next edge
+(``test_top_port_cce_meets_force``). The RTL was kept, and the specification
+now defines the edge and the cycle of a release once and gives a FORCE's edge
+as the one after its write. The change was read against the requirements, the
+specification and the RTL of the region, occasion, release, ingest and
+AXI4-Lite logic by a reviewer who had no part in it. We found no case in which
+a FORCE releases the next occasion, and no CCE that is lost other than as the
+specification states. Software that follows Posting order and Abort and
+re-enable is not affected, because its next write is taken on the edge after
+the FORCE's release at the earliest. Each row names the test in the suite that now
+checks it, and one row stays open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - FR1
+     - ``test_top_port_cce_meets_force``, the only test of the FORCE edge,
+       still counts the CCE stale when its last beat enters after the write
+       edge w, and it is a strict expected failure on both builds. It stays
+       green while nothing checks the stated edge, and its test plan row and
+       results say the same.
+     - serious
+     - The CCE is stale exactly when its last beat enters after the cycle
+       that ends with edge w + 1, offsets -1 to +2 are required, each round
+       reads REGION_OCCASION on w, w + 1 or w + 2, and the expected-failure
+       marks go. The test plan row and results follow.
+     - top ``test_top_port_cce_meets_force``, which passes on both builds
+       with the new edge
+   * - FR2
+     - The FORCE edge was given in Release, in Outcomes outside normal
+       posting and in the CCE row of Where requests meet, and the advanced
+       value of REGION_OCCASION was restated for the FORCE and the engine
+       soft reset. "Otherwise the write is ignored" read as the alternative
+       to the merge.
+     - minor
+     - The edge is given once, in Outcomes outside normal posting, and
+       Release points to it and to Resets. The restatements are gone, and
+       the sentence follows the condition.
+     - Text only. The edge is checked by ``test_top_port_cce_meets_force``.
+   * - FR3
+     - Three sentences had no anchor on the new edge. Abort and re-enable
+       said "accepted before that occasion's release" against "before the
+       cycle of the release" in Release. The withdrawal of waiting jobs and
+       STALE_OCCASION for later ones had no reference point. A job accepted
+       in the cycle of the release was said to end STALE_OCCASION even when
+       validation rejects it.
+     - minor
+     - Abort and re-enable says "before the cycle of that occasion's
+       release", and a job accepted later ends STALE_OCCASION "when it
+       reaches the scheduler". A job that the scheduler has taken by
+       the edge of the release gets WITHDRAWN for its candidates not yet
+       decoded, and one taken later ends STALE_OCCASION.
+     - Open. Acceptance and the scheduler's take cannot be seen at the ports
+       to the cycle, and no scheduler unit test offers a job in the cycle of
+       a counter step and in the cycle after.
+   * - FR4
+     - An abort that starts on the edge of a release closes the new
+       occasion, and one that starts on the edge before closes only the old
+       one. The rule is now exact, but no test places an abort on either edge
+       (AB3), so a slip of one cycle in the closing bits passes every test.
+     - minor
+     - None to the text. An ABORT write is taken two edges from a FORCE
+       write at the closest, so its case follows from the abort rule.
+     - top ``test_top_release_abort_edge`` (abort taken two and one edges
+       before a closing-job release, on it and one after, and two edges
+       before and after a FORCE). No scheduler unit test places the abort
+       start in the cycle of a release.
+   * - FR5
+     - Under a FORCE the held first beat enters in the cycle that ends with
+       edge w + 2 at the earliest, and the third beat is transferred on
+       w + 3. The hold-off tests only bound the entry against REGION_OCCASION
+       reads around a closing-job release, so a beat decided on the step
+       itself passes them.
+     - minor
+     - None to the text.
+     - top ``test_top_release_held_beat_force``
+   * - FR6
+     - A cleared RING_MASK bit "takes effect on the second edge after the
+       write" read as exact after "decided in that cycle at the earliest",
+       and no test checks the edge.
+     - minor
+     - "At the earliest" is added.
+     - top ``test_top_release_ring_mask_edge``
+   * - FR7
+     - The microarchitecture note did not say why a FORCE steps the counter
+       on the edge after its write, and RV6 still gave the old condition.
+     - minor
+     - The note describes the registered compare in ``gsk_host_regions`` and
+       the drop when the counter has moved, and RV6 gives the condition on
+       both sides of the write edge and the release edge.
+     - Text only.
+   * - FR8
+     - The condition on both sides of the write edge has no port test.
+       ``test_top_force_race`` writes FORCE only after a read has returned
+       the next occasion, and ``force_meets_release`` drives the FORCE past
+       the host's registered compare. Without the compare of the registered
+       occasion, a FORCE taken on the edge of a closing-job release releases
+       the next occasion (RV6), and no test in the suite fails.
+     - minor
+     - None to the text.
+     - top ``test_top_release_force_meets_closing_job``, which also failed
+       in its first round on a copy of the small build with the registered
+       compare removed
+
 Review of the scrub pacing
 --------------------------
 
@@ -1823,9 +1939,11 @@ the LLRs of a live slot. A second upset in one word within one occasion is
 rare at any rate, so the gap is stated rather than closed, and whether to
 lower the reset value is open.
 
-Mutant rows 39 and 40, which came with the change, were each applied to a
-copy of the tree and run against the test they name. No test covers SC1,
-SC2 and SC4 to SC7 yet, and they stand open.
+The port tests of the scrubber (``test_top_port_scrub_*``) were written
+afterwards from the text and pass on both builds (test plan, Port outcome
+tests). We reran three of them on the small build and applied mutant rows 39
+and 40, which came with the change, to copies of the tree. SC1, SC5 and SC7
+stay open.
 
 .. list-table::
    :header-rows: 1
@@ -1845,21 +1963,22 @@ SC2 and SC4 to SC7 yet, and they stand open.
        for a pass within T cycles are stated. The reset value is kept,
        because lowering it changes the RTL and the register header, and
        that choice is open.
-     - none, open. The pacing test of SC2 is to include one pass at the
-       reset value on the small build
+     - none, open. No test times a pass at the reset value
    * - SC2
      - No test checked the pacing. The scrub tests check only that the
        stream never stalls and that newer stream data wins, so a scrubber
        that read every fourth cycle or applied a new interval a cycle late
        would pass them.
      - serious
-     - A top-level test written from the specification finds the first
-       AR handshake that returns the new CNT_SCRUB_PASSES and compares it
-       with the formula: n = 0 to 3 and one larger n, injected single-bit
-       errors, busy cycles in a wait, SCRUB_INTERVAL raised and lowered in
-       a wait, SCRUB_ENABLE cleared in mid-pass, and a pass across each
-       reset.
-     - none, open
+     - Port tests written from the text find the AR handshake at which
+       CNT_SCRUB_PASSES steps and compare it with the formula or a cycle
+       model of the scrub conditions.
+     - top ``test_top_port_scrub_pacing`` (n = 0, 1 and 4),
+       ``test_top_port_scrub_corrected_word`` (0, 2 and 3),
+       ``test_top_port_scrub_interval_change``,
+       ``test_top_port_scrub_enable_pause``. Each round restarts the walk
+       with the engine soft reset, and no test restarts it with
+       ``rst_ni``
    * - SC3
      - Rows 39 (no write-back) and 40 (the walk wraps to word 1) survive
        ``test_top_scrub_writeback_meets_stream`` on the small build. Every
@@ -1869,14 +1988,18 @@ SC2 and SC4 to SC7 yet, and they stand open.
        CNT_ECC_CORRECTED. Both faults were chosen by hand, outside the
        operator list.
      - minor
-     - Both rows are kept and marked open, each with the top-level case
-       that would kill it (two passes at n = 0 count one error once, and
-       successive passes lie 3W cycles apart).
-     - both runs pass the named test (small, 67 s and 74 s), with the wrap
-       of the scrubber taken 0 times in 8,477 scrub reads. Row 39 fails
-       ingest ``scrub_enable_and_interval`` and
-       ``scrub_under_full_traffic`` (small), which pass without it. Row 40
-       is killed by no test, open
+     - Both rows moved to a table of their own for faults placed by hand,
+       apart from the drawn rows. Row 40 now names
+       ``test_top_port_scrub_pacing``. Row 39 still names the old test and
+       reads open, although the port tests below kill it, so its entry
+       should name one of them.
+     - Both runs passed the old test (small), whose rounds never reach the
+       scrubber's wrap (0 of 8,477 reads). On the small build row 40 fails
+       ``test_top_port_scrub_pacing`` and row 39 fails
+       ``test_top_port_scrub_corrected_word`` and
+       ``test_top_port_scrub_word0_wrap``, all three of which pass without
+       them. Row 39 also fails ingest ``scrub_enable_and_interval`` and
+       ``scrub_under_full_traffic``
    * - SC4
      - A word with a double-bit error is never written back, so every pass
        reports it again. At n = 0 on the large build that is one
@@ -1886,8 +2009,7 @@ SC2 and SC4 to SC7 yet, and they stand open.
      - minor
      - The text states that the word is reported on every pass until a
        stream write or the zero fill rewrites it.
-     - none, open (DOUBLE into a released CCE's word, two passes at n = 0,
-       two entries and CNT_ECC_UNCORRECTABLE up by 2)
+     - top ``test_top_port_scrub_uncorrectable_word``
    * - SC5
      - The pass pulse and the scrub's ECC events are gated by the isolation
        of the engine soft reset, which is set at edge 1 while the scrubber
@@ -1905,7 +2027,7 @@ SC2 and SC4 to SC7 yet, and they stand open.
      - The text states that every busy cycle serves one stream write or
        rate-recovery read, and that for n of 3 or more each busy cycle
        between two reads delays the second by one cycle.
-     - none, open (busy-cycle case of the SC2 test)
+     - top ``test_top_port_scrub_busy_wait``
    * - SC7
      - The new sentence on busy cycles does not hold in the zero fill,
        whose cycles are not idle and serve neither the stream nor rate

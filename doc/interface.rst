@@ -139,8 +139,10 @@ to the first rising edge after it rises, and from that edge on:
   and no write data waits for its address. AW and W can therefore complete
   their handshakes on different edges, in either order.
 - A write is taken on the edge that completes the later of its AW and W
-  handshakes. The register changes on that edge, and BVALID is high from the
-  next cycle until the B handshake.
+  handshakes. The register written changes on that edge, and BVALID is high
+  from the next cycle until the B handshake. Other state that a write acts
+  on, such as REGION_OCCASION after a FORCE, follows the timing given with
+  it.
 - ARREADY is high in every cycle in which RVALID is low. A read samples the
   registers on the edge of its AR handshake, and RVALID is high from the next
   cycle until the R handshake. RDATA reads 0 while RVALID is low.
@@ -478,7 +480,7 @@ Global registers
      - CYCLES
      - RW
      - 0x00_1000
-     - idle cycles between scrub reads (0 scrubs on every idle cycle)
+     - idle cycles that a scrub read waits for, see Scrubbing
    * - 0x028
      - ECC_INJECT
      - [0]
@@ -626,13 +628,10 @@ Global registers
      -
      - RO
      - 0
-     - scrub passes over the whole candidate buffer
+     - scrub passes over the whole candidate buffer, see Scrubbing
 
 Counters saturate at 0xFFFF_FFFF. Events that arrive in the cycle of a
-COUNTER_CLEAR write are lost. CNT_SCRUB_PASSES counts a pass when the scrub
-read of the last buffer word is issued. The scrub walk starts at word 0 after
-``rst_ni`` and after an engine soft reset, and a pass in progress when
-SCRUB_ENABLE is cleared resumes where it stopped.
+COUNTER_CLEAR write are lost.
 
 A buffer word holds 96 data bits and 8 check bits. The extended Hamming code
 places data bit j at the j-th Hamming position that is not a power of two,
@@ -661,6 +660,84 @@ bits clear in the cycle after the word is written, also when BIT is 104 or
 more and nothing is flipped. Zero-fill writes and scrub write-backs never
 take the injection. A request made while the engine soft reset is in
 progress waits for the first stream word after it.
+
+Scrubbing
+^^^^^^^^^
+
+While SCRUB_ENABLE is set, the scrubber walks the candidate buffer from word
+0 to word BUFFER_WORDS - 1 and then starts again at word 0. It keeps one word
+in flight. The word is read, its check bits are evaluated, and a word with a
+single-bit error is written back corrected before the next word is read.
+
+A cycle is idle when the zero fill is over and neither a stream write nor a
+rate-recovery read waits for the buffer port. Every busy cycle serves
+exactly one stream write or rate-recovery read, so the busy cycles of a span
+are the buffer words that the stream writes and rate recovery reads in it.
+The scrubber's own reads and write-backs do not make a cycle busy. With
+SCRUB_INTERVAL at n, a scrub read is issued in the first cycle that meets
+all of these conditions:
+
+- the cycle is idle;
+- at least n idle cycles lie between the previous scrub read and this cycle;
+- the previous scrub read was issued at least 3 cycles earlier;
+- the write-back of the previous word, if it needs one, was made or dropped
+  in an earlier cycle.
+
+For the first read after ``rst_ni``, after an engine soft reset or after a
+write that sets SCRUB_ENABLE from 0 to 1, the idle cycles are counted from
+that event instead of from a previous read. Busy cycles pause the count and
+do not restart it, so for n of 3 or more every busy cycle between two scrub
+reads delays the second by exactly one cycle. The count stops when it
+reaches the interval in force, so a larger SCRUB_INTERVAL written later
+lengthens the wait from that count, and a smaller one can end it at once. A
+new SCRUB_INTERVAL is used from the second cycle after the write, and a new
+SCRUB_ENABLE from the first.
+
+A word read in cycle t with a single-bit error is written back in the first
+idle cycle from t + 3 on. A stream write to the word from cycle t + 1 up to
+the write-back drops the write-back, as Where requests meet describes. A
+rate-recovery read of the word before its write-back returns corrected data
+and counts the error in CNT_ECC_CORRECTED a second time. An uncorrectable
+word is never written back, so every pass reports it again in
+CNT_ECC_UNCORRECTABLE and the error log until a stream write or the zero
+fill rewrites it. Clearing SCRUB_ENABLE stops further reads, but a word
+already read is still checked and written back. A walk stopped in this way
+continues with the next word when the bit is set again.
+
+The walk starts at word 0 after ``rst_ni`` and after an engine soft reset.
+Scrub events that reach the host while the isolation of the engine soft
+reset is up are neither counted nor logged. A pass is therefore lost when
+the read of word W - 1 is issued in the cycle after edge 0 or later, and the
+report of a corrected or uncorrectable word is lost when its read is issued
+in the cycle after edge -2 or later.
+
+On an idle port a pass over the W words of the buffer (BUFFER_WORDS) takes
+W max(n + 1, 3) cycles, plus one cycle for every word written back when n is
+2 or less. At the reset value, 0x1000, this is 8,390,656 cycles on the large
+build and 2,097,664 on the small build (about 14.6 ms and 3.6 ms at
+575 MHz), which is longer than a slot of any numerology. A pass fits in T
+cycles when W max(n + 1, 3) <= T.
+
+.. list-table:: Scrub reads on an idle port
+   :header-rows: 1
+
+   * - previous word
+     - cycles from its read to the next read
+   * - not written back
+     - max(n + 1, 3)
+   * - written back
+     - max(n + 1, 4)
+
+CNT_SCRUB_PASSES counts a pass when the read of word W - 1 is issued, before
+that word is checked. A CNT_SCRUB_PASSES read whose AR handshake comes 2
+cycles or more after the cycle of that scrub read returns the new count, and
+an earlier one returns the old count. For example, when SCRUB_ENABLE is set
+with the walk at word 0, the port idle and no word to write back, word 0 is
+read in the (n + 1)-th cycle after the write. A CNT_SCRUB_PASSES read then
+returns the new count when its AR handshake comes
+n + 3 + (W - 1) max(n + 1, 3) cycles or more after the write. This is 3W
+cycles at SCRUB_INTERVAL 0 (6,144 on the large build and 1,536 on the small
+build).
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -869,14 +946,16 @@ Region k has its block at 0x200 + 0x10 k.
      - OCCASION
      - RO
      - 0
-     - current occasion counter
+     - current occasion counter, advanced on the edge of each release
+       (Release)
    * - +0xC
      - REGION_RELEASE
      - [0]
      - FORCE
      - WO
      - 0
-     - forces a release of the occasion named by OCCASION
+     - forces a release of the occasion named by OCCASION (Outcomes
+       outside normal posting)
    * -
      -
      - [15:8]
@@ -1110,14 +1189,14 @@ After an abort, software brings the ring back as follows:
    this step.
 
 A reposted closing job of an occasion that the abort closed counts only if
-it is accepted before that occasion's release, and otherwise ends
-STALE_OCCASION (Release). An occasion whose closing job is not posted again
-waits for FORCE. Software writes REGION_RELEASE with FORCE = 1 and OCCASION
-equal to REGION_OCCASION once REGION_OCCASION reads that occasion and the
-occasion's other jobs have their records. A FORCE written earlier withdraws
-the candidates not yet decoded. A ring that stays disabled can instead have
-its bit of RING_MASK cleared once it holds no accepted job (Outcomes outside
-normal posting).
+it is accepted before the cycle of that occasion's release, and otherwise
+ends STALE_OCCASION (Release). An occasion whose closing job is not posted
+again waits for FORCE. Software writes REGION_RELEASE with FORCE = 1 and
+OCCASION equal to REGION_OCCASION once REGION_OCCASION reads that occasion
+and the occasion's other jobs have their records. A FORCE written earlier
+withdraws the candidates not yet decoded. A ring that stays disabled can
+instead have its bit of RING_MASK cleared once it holds no accepted job
+(Outcomes outside normal posting).
 
 Fatal stop
 ~~~~~~~~~~
@@ -2041,8 +2120,8 @@ TABLE_READ_ERROR.
 
 A ring posts its closing job of an occasion after every other job of that
 ring that names the occasion. A job that a ring posts after its closing job
-of the same occasion counts only if it is accepted before the release, and
-otherwise ends STALE_OCCASION.
+of the same occasion counts only if it is accepted before the cycle of the
+release, and otherwise ends STALE_OCCASION when it reaches the scheduler.
 
 The region is released when both of the following hold for its current
 occasion:
@@ -2057,6 +2136,21 @@ set, wherever the region's slots lie now, and advances the counter by one.
 A refused region has set none, so its release clears nothing. A region is
 released at most once per occasion, and a region with an empty mask only by
 FORCE or the engine soft reset.
+
+A release takes effect on one edge, the edge of the release. The valid bits
+are cleared and the counter advances on that edge, so REGION_OCCASION holds
+the advanced value from it. A read whose AR handshake is on the edge of the
+release still returns the old occasion, and a read on a later edge returns
+the new one. We call the cycle that ends with this edge the cycle of the
+release. It is the last cycle in which the stream and the scheduler see the
+old occasion.
+
+A release by the closing jobs is decided in the cycle before the cycle of
+the release, on every job accepted up to the end of that cycle. A job
+accepted in the cycle of the release or later does not hold it. The ports
+show the edge of such a release only through REGION_OCCASION. The edges of a
+FORCE and of the engine soft reset are given in Outcomes outside normal
+posting and in Resets.
 
 A job counts towards the release of its region and occasion from its
 acceptance, the cycle in which the last beat of its descriptor arrives (see
@@ -2098,25 +2192,31 @@ occasion's last CCE comes after that CCE.
 Outcomes outside normal posting
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Writing REGION_RELEASE with FORCE = 1 releases the region at once, whatever
-its closing state, when OCCASION equals REGION_OCCASION as the write is
-taken. Otherwise the write is ignored, so a FORCE that meets a normal release
-never releases the next occasion. Candidates of jobs still waiting for the
-released occasion are not decoded and get WITHDRAWN, and jobs taken later
-for it end STALE_OCCASION.
+Writing REGION_RELEASE with FORCE = 1 releases the region whatever its
+closing state. Take w as the edge that takes the write. The FORCE acts when
+OCCASION equals REGION_OCCASION both before and after edge w, that is, when
+reads with their AR handshakes on edge w and on edge w + 1 would both return
+OCCASION. Otherwise the write is ignored. A FORCE taken on the edge of a
+release by the closing jobs therefore names an occasion that has just ended,
+so it never releases the next occasion. The edge of a FORCE that acts is
+w + 1, and a release by the closing jobs on the same edge is merged with it,
+so the counter advances once. A job of the released occasion that the
+scheduler has taken by the edge of the release gets WITHDRAWN for every
+candidate not yet decoded, and one that it takes later ends STALE_OCCASION.
 
-A ring abort or a fatal stop closes that ring's part of every region's
-current occasion when it starts, at the write of ABORT or at the failed
-job-record write, and of no later occasion. An abort that starts in the
-cycle of a release or a FORCE closes the part of the occasion current after
-that step. An abort that starts while the engine soft reset runs (from the
-advance in the cycle before edge 1 to edge 25) closes nothing. A later occasion
-waits for the ring's own closing job, which software posts again after
-re-enable, or for FORCE. So an abort advances a region's counter at most
-once, and the counter never runs ahead of the stream. The withdrawn jobs of
-the ring resolve, so the other ring's jobs of the closed occasions and the
-LLR stream go on. A closing state set this way lasts until the region's
-release.
+A ring abort or a fatal stop starts on the edge that sets RING_CTRL.ABORT,
+which is the edge that takes the write of ABORT or the edge that sets
+RING_STATUS.FATAL. It closes that ring's part of the occasion that each
+region's REGION_OCCASION holds after that edge, and of no later occasion.
+An abort that starts on the edge of a release therefore closes the new
+occasion, and one that starts on the edge before closes only the occasion
+that the release ends. An abort that starts on edge 1 to 24 of the engine
+soft reset closes nothing. A later occasion waits for the ring's own closing
+job, which software posts again after re-enable, or for FORCE. So an abort
+advances a region's counter at most once, and the counter never runs ahead
+of the stream. The withdrawn jobs of the ring resolve, so the other ring's
+jobs of the closed occasions and the LLR stream go on. A closing state set
+this way lasts until the region's release.
 
 A closing job that never reaches the scheduler leaves its ring's part open.
 Software knows this from the job record: a validation error, TABLE_READ_ERROR
@@ -2137,8 +2237,9 @@ accepted or resolved), holds every occasion of the region that it has not
 closed, and with it the region's newer CCEs on the stream and the jobs of the
 other ring behind them. Software recovers with FORCE, or by clearing the
 ring's bit of RING_MASK while that ring is disabled and holds no accepted
-job. Clearing a bit takes effect for the release from the cycle after the
-write.
+job. A cleared bit counts from the cycle after the write, so the release
+that it allows is decided in that cycle at the earliest and takes effect on
+the second edge after the write at the earliest.
 
 Codeword stream
 ---------------
@@ -2268,9 +2369,11 @@ as usual. Fetch continues, so jobs accepted after edge 1 wait at the
 scheduler port until the isolation is removed and then run normally.
 
 The occasion counters and REGION_RINGS stay out of the engine reset, but the
-valid bits and the closing state of every region are lost. Every region's
-counter therefore advances by one at edge 1, and a release or FORCE of the
-region that takes effect at the same edge is merged with the advance. CCEs of the lost occasion that arrive after the reset are older than
+valid bits and the closing state of every region are lost. Every region is
+therefore released with edge 1 as the edge of the release, and a release by
+the closing jobs on edge 1 is merged with it. A FORCE never falls on edge 1,
+because its write and the write of START are taken at least two edges
+apart. CCEs of the lost occasion that arrive after the reset are older than
 the counter, so they are discarded as stale. A job naming the lost occasion
 that is accepted after edge 1 ends STALE_OCCASION, and one accepted before
 ends ENGINE_RESET. Every job accepted before or after the reset ends with
@@ -2312,15 +2415,16 @@ Where requests meet
        order, and the release also waits for the closing job of every ring
        of RING_MASK
    * - a CCE in the stream and a release of its region
-     - take c as the last cycle before REGION_OCCASION holds the advanced
-       value. A well-formed CCE that was current at its first beat and whose
-       last beat enters the ingest after cycle c is discarded as stale, and
-       one whose last beat enters before it has its valid bit cleared by the
-       release like any other. One whose last beat enters in cycle c sets no
-       valid bit and is not counted as stale. A malformed CCE is counted as
-       malformed in every case. The last
-       beat enters the ingest in the cycle after its transfer when the slice
-       ahead of it is empty and the buffer port is free
+     - take c as the cycle of the release (Release), the last cycle before
+       REGION_OCCASION holds the advanced value. A well-formed CCE that was
+       current at its first beat and whose last beat enters the ingest after
+       cycle c is discarded as stale, and one whose last beat enters before
+       it has its valid bit cleared by the release like any other. One whose
+       last beat enters in cycle c sets no valid bit and is not counted as
+       stale. A malformed CCE is counted as malformed in every case. A last
+       beat transferred on edge t enters the ingest in the cycle that ends
+       with edge t + 1 when the slice ahead of it is empty and the buffer
+       port is free
    * - a held-off CCE and a release, FORCE or the engine-reset advance of
        its region
      - the held first beat enters the ingest at the earliest in the first
@@ -2332,16 +2436,19 @@ Where requests meet
    * - the engine soft reset and beats in the port's slice
      - the slice keeps them, and they enter the ingest after the zero fill
        (see Resets). ``rst_ni`` loses them
-   * - forced release, a normal release and the engine soft reset at edge 1,
-       any two or all three in one cycle
-     - one release, the counter advances by one
+   * - a FORCE, a release by the closing jobs and the engine-reset advance
+       of one occasion, any two or all three
+     - one release on the earliest of their edges, and the counter advances
+       by one (Outcomes outside normal posting, Resets)
    * - a ring abort or fatal stop and a closing job of that ring in flight
        (descriptor read, stage, or scheduler slot)
      - the ring's part is closed by the abort whether or not the closing job
        resolves, and the other ring's jobs still count
    * - acceptance of a decode job and a release of its region and occasion
-       in one cycle
-     - the release waits for the new job to resolve
+       by the closing jobs
+     - a job accepted up to the cycle before the cycle of the release
+       counts towards it (Release). A job accepted in the cycle of the
+       release or later ends STALE_OCCASION when it reaches the scheduler
    * - a write that sets ECC_INJECT.SINGLE or DOUBLE and the stream word that
        takes the earlier request, in one cycle
      - the earlier request flips that word, and the new request stays set for
@@ -2384,8 +2491,8 @@ Where requests meet
      - the job may see the old or the new value (OVERLAP and RING_MASK
        included), so software changes a region only while no job names it.
        RING_MASK is the exception: a bit may be cleared while jobs name the
-       region, and takes effect for the release from the cycle after the
-       write. A bit is set only while no job names the region
+       region, and takes effect for the release as Outcomes outside normal
+       posting gives. A bit is set only while no job names the region
    * - a region register write and a CCE of that region on the LLR stream
      - the CCE may be checked against the old or the new BASE_SLOT and
        CCE_COUNT, so software changes a region only while none of its CCEs is

@@ -421,13 +421,21 @@ from a random initial state.
        specification while a beat waits on tready low, the packet is closed by
        the abort beat, no completion, then two good jobs
      - DR9
+   * - ``abort_at_handover_idle``, ``_busy``, ``_streaming``
+     - ring abort held 1 or 6 cycles from 6 cycles before to 4 after a job's
+       hand-over, both rings, CRC6, CRC11 and CRC24C jobs, with the encoder
+       idle, with the other ring's job in the front end, and with a job of the
+       same ring open on the stream. An aborted job reads JOB_ABORTED and sends
+       no beat, an open packet ends with the abort beat, and the next job
+       equals the model
+     -
 
 Encoder results
 ~~~~~~~~~~~~~~~
 
 Every encoder unit test passes on both builds, with every codeword bit-exact
 to the model and the model equal to the py3gpp chain for every job
-(``python3 -m pytest -n 2 dv/unit/enc``, 26 runs). The encoder's two mutants
+(``python3 -m pytest -n 2 dv/unit/enc``, 32 runs). The encoder's two mutants
 run against ``dv/unit/enc/test_enc.py`` (``python3 dv/mutants/mutants.py run
 enc``, part of ``make mutants``). The one on the sub-block index of the
 reliability walk is killed. The one that moves the puncturing bound from
@@ -1260,29 +1268,81 @@ The lines left uncovered, with the reason:
 
 - ``gsk_dma_rd``, the split-burst abort, at the top level. Only the DMA
   unit test ``orphaned_reads`` reaches it.
-- ``gsk_enc_front``, an abort in the cycle an encode job is handed over and
-  an abort during input interleaving, which only loopback jobs with CRC24C
-  use. ``test_top_cover_encode_abort_sweep`` aborts uplink jobs only.
+- ``gsk_enc_front``, an abort during input interleaving, which only loopback
+  jobs with CRC24C use. ``test_top_cover_encode_abort_sweep`` aborts uplink
+  jobs only.
 - ``gsk_enc_stream``, an abort while the last beats are in flight (StWait).
 - ``gsk_host_regs``, the default read arm of a region block. The block has
   four registers at its four offsets, so the arm cannot be entered.
+
+The CI run also left the abort in the cycle an encode job is handed over
+(``gsk_enc_front``, the arm of the job handshake in StIdle) uncovered. The
+encoder unit tests below now reach it. The rest of the list stays as the CI
+run left it until CI runs again.
 
 The first four ``test_top_abort_*`` tests were then run alone on both
 builds at 2f22097 (``python3 -m pytest -n 2 dv/top/test_top.py -k
 test_top_abort``, 8 runs, all passing in 9 minutes), and ``make coverage``
 read their data only. On both builds they reach the split-burst abort of
 ``gsk_dma_rd``, the abort during input interleaving and the abort in StWait.
-The abort in the cycle a job is handed over is still not reached, although
-the hand-over test lands an abort on every cycle from three before the end
-of the descriptor read to three after the payload read address with the
-encoder idle. ``test_top_abort_encode_handover_busy``, added after that run
-and passing on both builds, does not reach it either with the encoder busy
-(its own data file on the small build, read with ``verilator_coverage``).
-That arm cannot be reached from the ports. Reading the RTL of the host
-showed that it withdraws an encode job's valid (``enc_job_valid_o``) in
-every cycle in which the job's ring aborts, from the cycle the abort
-starts, and the encoder sees that same flag as its ring abort. The list
-above stays as the CI run left it until CI runs again.
+They do not reach the abort at the hand-over, although the hand-over test
+lands an abort on every cycle from three before the end of the descriptor
+read to three after the payload read address with the encoder idle, and
+``test_top_abort_encode_handover_busy`` does not reach it with the encoder
+busy either. That arm cannot be reached from the ports of ``gsk_top``,
+because the host withdraws an encode job's valid (``enc_job_valid_o``) in
+every cycle in which the job's ring aborts, from the cycle the abort starts,
+and the encoder sees that same flag as its ring abort.
+
+The encoder's own ports can reach it. Three encoder unit tests start a ring
+abort of one or six cycles at every cycle from six before to four after a
+job handshake, on both rings, for a CRC6, a CRC11 and a CRC24C job, 132
+cases a test:
+
+- ``abort_at_handover_idle``, with the encoder idle;
+- ``abort_at_handover_busy``, with the job waiting at the port while a job
+  of the other ring holds the front end, whose packet must be sent whole;
+- ``abort_at_handover_streaming``, with a job of the same ring held open on
+  the stream with tready low, whose packet must end with its valid beat and
+  the abort beat.
+
+A job whose ring's abort is high in or after its handshake cycle must
+complete JOB_ABORTED without a beat, one handed over after the abort ends
+must run normally, and the ring's next job must match the model. Each case
+also checks that its abort started at the planned offset. The busy test
+runs without stalls and measures the wait at the port once, without an
+abort, so that the offsets can be planned. All six runs pass.
+
+We ran the encoder unit tests on both builds at b72e051 on a clean
+``build/coverage`` and read the annotated ``gsk_enc_front`` and the uncovered
+lines that ``make coverage`` wrote, first for the earlier tests and then for
+the new ones alone::
+
+   python3 -m pytest -n 2 dv/unit/enc/test_enc.py -k "not test_enc_abort"
+   make coverage
+   python3 -m pytest -n 2 dv/unit/enc/test_enc.py -k test_enc_abort
+   make coverage
+
+``make coverage`` fails its targets in these runs, as it reads the data of
+one bench only. The arm at the hand-over was hit as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - runs
+     - large
+     - small
+   * - the 13 earlier encoder unit tests (26 runs)
+     - 0
+     - 0
+   * - the three hand-over tests (6 runs)
+     - 126
+     - 126
+
+The count is 42 a test, one for every case whose abort is high in the
+handshake cycle. ``make test`` and ``make coverage`` over the whole suite
+were not run again, so the figures under Results are still those of the CI
+run.
 
 The instrumentation costs about 12 % of the CPU time of a testbench build
 (core testbench 168 s to 188 s, top level 357 s to 397 s, each with one
@@ -2168,6 +2228,349 @@ last beat was transferred at edge 0 was counted in CNT_STALE_CCE but left
 no STALE_CCE entry in the error log, because the ingest's log event was
 cleared by the engine reset. The other 22 runs passed there too.
 
-These outcomes are not checked at the ports: the cycle rule of a CCE whose
-last beat meets a release (Where requests meet), the stream's rate under
-steady rate-recovery reads, and STREAM_HOLD BUFFER at a known cycle.
+Port outcome tests
+------------------
+
+``test_top_port_outcome.py`` checks at the ports the outcomes that the
+interface specification fixes to the cycle, or bounds by a figure, and that
+the tests above leave open: a CCE whose last beat meets a release (Where
+requests meet), the stream's rate under rate-recovery reads, STREAM_HOLD
+BUFFER and the edges of RESET, and the scrubber's pass time, write-backs,
+error reports and register changes (Scrubbing).
+The tests use the beat driver and the port trace of the registered stream
+port tests and number cycles in the same way. They run without random
+backpressure, so a latency calibrated at the start (a register write from
+its call to the edge that takes it, a read to its AR handshake, the driver
+to its first transfer) holds in every round. The cycles that a check uses
+are measured from the trace in each round and are never taken from the aim.
+
+The scrub tests after the pacing test work out every scrub read and
+write-back with a cycle model of the conditions in Scrubbing, fed with the
+edges that the trace records for each register write. At SCRUB_INTERVAL 3 or
+more only the number of busy cycles moves a read, so the model takes each
+stream word as written two cycles after its beat's transfer. The
+specification places a CCE in the eight words of its slot without saying
+which beat writes which word. A test that needs the exact word takes it from
+the ECC_UNCORRECTABLE entry of a DOUBLE flip at the same beat in a pass of
+its own, and the others need only the slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_port_cce_meets_force``
+     - region 0 on the urgent ring, with a job of the current occasion
+       waiting for a CCE that is never sent. A FORCE of the occasion is
+       taken on edge w and releases on edge w + 1, so the cycle of the
+       release c ends with edge w + 1. CCE 3 is sent up to its sixth beat,
+       and its last beat enters the ingest 3 cycles before to 3 cycles after
+       c, one offset a round. The CCE must be counted in CNT_STALE_CCE with
+       one STALE_CCE entry exactly when its last beat enters after c. The
+       waiting job reads OK with its candidate WITHDRAWN, a fresh CCE 3 of
+       the next occasion passes at one beat a cycle because its slot is not
+       valid (so a last beat entering in c set no valid bit), and the next
+       occasion's job decodes it as the model says. Offsets -1, 0 and +1
+       must be hit. REGION_OCCASION is read once a round beside the write,
+       with its AR handshake on w, w + 1 or w + 2 in turn, and must return
+       the old occasion on w and w + 1 and the new one on w + 2
+     -
+   * - ``test_top_port_cce_meets_closing_job``
+     - as above, released by an empty closing job whose doorbell is
+       written while REGION_OCCASION is read back to back. A read on the
+       edge of the release returns the old occasion and a later one the
+       new, so c lies from the last read of the old value to one cycle
+       before the first read of the new one. The last beat enters 7 cycles
+       before to 7 cycles after the middle of that range, calibrated in a
+       first round. Outside the range the CCE must be stale exactly when it
+       enters after it, inside it may be either, and both forced outcomes
+       must occur
+     -
+   * - ``test_top_port_stream_rate_recovery``
+     - region 0 (16 CCEs, urgent ring) is written with no job running.
+       Its job of seven candidates (AL16, two AL8 and four AL4) is then
+       posted while regions 1 and 2 (16 CCEs each, normal ring) are offered
+       at one beat a cycle, at SCRUB_INTERVAL 0x1000 and 0. A stream write
+       waits at most one cycle for a rate-recovery read, so any k
+       consecutive beats must be transferred within 2k - 1 cycles. The
+       stream must be slowed at least once, every job decodes as the model
+       says, and no CCE is counted malformed or stale and no ECC error
+       counted
+     - DR14
+   * - ``test_top_port_stream_hold_buffer``
+     - the stimulus above with STATUS read back to back. ``tready`` low in
+       cycle a means that the slice is full in a, which it can only be when
+       its head did not enter the ingest in a - 1. Every read with its AR
+       handshake in a cycle with ``tready`` low must therefore return
+       BUFFER, and at least one read must fall in such a cycle. Every read
+       returns NONE or BUFFER with the held ``tuser`` fields at 0, and NONE
+       up to the first transfer and from eight cycles after the last
+     - IP6
+   * - ``test_top_port_stream_hold_reset_edges``
+     - a held first beat of region 1 (occasion n + 1's CCE 0, or a copy of
+       occasion n's CCE 5) waits in the slice while ENGINE_RESET.START is
+       taken on edge w and STATUS is read back to back. With z + 1 the
+       first cycle with ``tready`` high after the zero fill, reads with AR
+       up to w + 2 return NEWER (or VALID_SLOT) with the beat's region, CCE
+       and tag, reads from w + 3 to z return RESET and reads from z + 1
+       return NONE, and ``tready`` is low from w + 2 to z. The write moves
+       by a cycle a round until reads have fallen on w + 2, w + 3, z and
+       z + 1 for both kinds. The newer CCE is then written, and the copy
+       is stale with its log entry
+     - IP6, IP8
+   * - ``test_top_port_scrub_pacing``
+     - on an idle block, three passes at SCRUB_INTERVAL 0, 1 and 4, each
+       from word 0 after an engine soft reset with scrubbing off and
+       SCRUB_ENABLE set on edge e. Pass k ends when CNT_SCRUB_PASSES reads
+       it from AR cycle e + n + 3 + (kW - 1) max(n + 1, 3) on, with W from
+       BUILD1. Reads fall in the cycle before the first and third pass ends
+       and on the second, each with a read a few cycles to its other side,
+       and every read must return the count that its cycle gives
+     -
+   * - ``test_top_port_scrub_corrected_word``
+     - each round starts from word 0 after an engine soft reset with
+       scrubbing off, and writes a CCE of region 1 (8 CCEs from the middle
+       slot of the buffer) with ECC_INJECT.SINGLE before a chosen beat. No
+       stream write follows. One word at SCRUB_INTERVAL 0 (data bit 37), 2
+       (BIT 100) and 3 (BIT 103), three passes each. CNT_ECC_CORRECTED must
+       not move before the walk reaches the slot, must be up by 1 after the
+       first pass and stay there. Every pass end is checked as in the pacing
+       test against a cycle model of the Scrubbing conditions, so the first
+       pass must be one cycle longer at 0 and 2 and not at 3, and the later
+       passes must have the idle pass time
+     -
+   * - ``test_top_port_scrub_corrected_words``
+     - as above with four single-bit words in four slots and a request at
+       BIT 110, which flips nothing, at SCRUB_INTERVAL 0, and all seven
+       beats of one CCE at 1. The first pass is longer by one cycle a
+       corrected word and counts each once, and the second has the idle
+       pass time
+     -
+   * - ``test_top_port_scrub_uncorrectable_word``
+     - two double-bit words (BIT 50, and BIT 103 with data bit 0) and one
+       single-bit word at SCRUB_INTERVAL 0, three passes. After each pass
+       CNT_ECC_UNCORRECTABLE is up by two more, and the log holds two new
+       ECC_UNCORRECTABLE entries (SOURCE 1, SEQ_VALID 0) in address order,
+       each in its CCE's slot and at the same words in every pass. Only the
+       single-bit word lengthens a pass, the first
+     -
+   * - ``test_top_port_scrub_busy_wait``
+     - at SCRUB_INTERVAL 3 and 4, three CCEs of region 0 (21 words), a CCE
+       with an older tag and one with its index at CCE_COUNT are sent a
+       quarter into the first pass, and one more CCE in the second. The
+       first pass must be 21 cycles longer and the second 7, the third must
+       have the idle pass time, and the stale and malformed CCEs are counted
+       and logged once each
+     -
+   * - ``test_top_port_scrub_interval_change``
+     - SCRUB_INTERVAL written in the wait before the read of word 40, so
+       that the new value is used from cycle r + d after the read r of word
+       39: 2 to 4 at d = 3 and 4, and 8 to 2 at d = 2 and 5. The read of
+       word 40 falls at r + 5, r + 3, r + 3 and r + 5, and both pass ends
+       are exact with the new value for the rest of the walk
+     -
+   * - ``test_top_port_scrub_enable_pause``
+     - SCRUB_ENABLE cleared on edge r + d after the read r of word 40 and
+       set again 300 cycles later, at SCRUB_INTERVAL 0 with d = 2 and 3
+       and at 4 with d = 4 and 5, so that word 41 is read before the pause
+       in one round of each pair and after it in the other. Both pass ends
+       must show that the walk continues with the next word, counted from
+       the write that sets the bit. A last round clears the bit in the
+       cycle that reads a single-bit word, whose place is found from the
+       log entry of a double-bit flip at the same beat. The correction must
+       be counted during the pause and not again in the second pass
+     -
+   * - ``test_top_port_scrub_word0_wrap``
+     - CCE 0 of region 0 is written with a single-bit error at the beat
+       that writes word 0 (found as above) after the first pass has read
+       word 0, with the walk stopped at SCRUB_INTERVAL 0 and while it runs
+       at 3. CNT_ECC_CORRECTED must be unchanged shortly before the first
+       pass ends and up by 1 after the second and third. The CNT_SCRUB_PASSES
+       steps must be the pass times apart, the idle time plus one at 0 and
+       the idle time at 3, after a first pass that is 7 cycles longer at 3
+     -
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_port_outcome.py`` at 92182e0 (simulated cycles, wall time)
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_port_cce_meets_force``
+     - pass, 11,814, 17 s
+     - pass, 10,278, 12 s
+   * - ``test_top_port_cce_meets_closing_job``
+     - pass, 20,149, 27 s
+     - pass, 18,613, 14 s
+   * - ``test_top_port_stream_rate_recovery``
+     - pass, 11,339, 21 s
+     - pass, 17,875, 17 s
+   * - ``test_top_port_stream_hold_buffer``
+     - pass, 11,379, 26 s
+     - pass, 17,409, 17 s
+   * - ``test_top_port_stream_hold_reset_edges``
+     - pass, 14,984, 37 s
+     - pass, 4,232, 10 s
+   * - ``test_top_port_scrub_pacing``
+     - pass, 76,596, 64 s
+     - pass, 19,764, 11 s
+   * - ``test_top_port_scrub_corrected_word``
+     - pass, 70,105, 65 s
+     - pass, 17,881, 14 s
+   * - ``test_top_port_scrub_corrected_words``
+     - pass, 31,471, 30 s
+     - pass, 8,431, 12 s
+   * - ``test_top_port_scrub_uncorrectable_word``
+     - pass, 22,891, 33 s
+     - pass, 5,995, 7 s
+   * - ``test_top_port_scrub_busy_wait``
+     - pass, 61,802, 68 s
+     - pass, 15,722, 15 s
+   * - ``test_top_port_scrub_interval_change``
+     - pass, 76,422, 81 s
+     - pass, 19,590, 19 s
+   * - ``test_top_port_scrub_enable_pause``
+     - pass, 100,399, 110 s
+     - pass, 26,671, 16 s
+   * - ``test_top_port_scrub_word0_wrap``
+     - pass, 57,690, 68 s
+     - pass, 14,682, 15 s
+
+The run took 7 min 11 s, and again from the random start state of
+``GSK_STATE_SEED=2`` with the same results. Under rate-recovery reads the
+224 beats of regions 1 and 2 took 366 cycles on the large build and 354 on
+the small build, and the worst window was exactly two cycles a beat. Of the
+128 (large) and 124 (small) STATUS reads during the stream, 47 and 43 fell
+in a cycle with ``tready`` low and all read BUFFER. In the FORCE sweep the
+last beats that entered the ingest from c - 3 to c were not counted stale,
+those from c + 1 to c + 3 were, and the fresh CCE 3 of the next occasion
+passed every time. REGION_OCCASION read the old occasion with its AR
+handshake on w and w + 1 and the new one on w + 2. The window of the
+closing job's release ran from 16 to 18 cycles after the doorbell's write
+edge on both builds.
+
+Every pass end fell on the cycle that the formula or the scrub model gives,
+so a corrected word cost its pass one cycle at SCRUB_INTERVAL 0 to 2 and
+none at 3, a double-bit word cost nothing in any pass, and the 21 and 7
+stream words cost one cycle each at 3 and 4. Each locate pass found beat b
+of a CCE in word 8 s + b of its slot s, and the double-bit words were
+logged at the same words (1,049 and 1,076 on the large build, 281 and 308
+on the small build) in all three passes. We also ran the scrub tests on
+the small build with one rule of the model changed at a time: a write-back
+that costs no cycle or leaves the error in place, SCRUB_INTERVAL or
+SCRUB_ENABLE used a cycle late, busy cycles that cost nothing or restart
+the count, and a walk that starts again at word 0 when the bit is set.
+Every change failed the tests that use the rule. The scrub tests take their
+figures from the Scrubbing subsection of the interface specification.
+
+Release edge tests
+------------------
+
+``test_top_release_edge.py`` checks at the ports the edge on which a release
+takes effect when a FORCE, a cleared RING_MASK bit or a ring abort meets it
+(Release, Outcomes outside normal posting, Where requests meet). The tests use
+the beat driver and the port trace of the port outcome tests and run without
+random backpressure. Register accesses are aimed at edges with latencies
+measured at the start of each test: a write from its call to the edge that
+takes it, a read to its AR handshake, and the spacing of queued reads (two
+edges on both builds). Every edge that a check uses is taken from the trace,
+and an access that misses its edge fails the test.
+
+The edge of a release by the closing jobs is not given at the ports. Two
+tests therefore take the doorbell of an empty closing job on edge d and read
+REGION_OCCASION on every second edge, once at each read phase, which fixes the
+edge of the release at d + K. Later rounds are aimed from K, and each one
+checks its own reads against it, so a round in which that release moved
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``test_top_release_force_meets_closing_job``
+     - region 0 on both rings. The normal ring closes each occasion n with a
+       job of one candidate and keeps its job of n + 1 waiting in a scheduler
+       slot, and the urgent ring's empty closing job releases n on d + K. A
+       FORCE is taken on edge w from d + K - 3 to d + K + 3 naming n, from
+       d + K - 2 to d + K + 2 naming n + 1, and on d - 2 naming n, with
+       REGION_OCCASION read on every second edge around it. A FORCE acts only
+       when reads on w and w + 1 would both return the occasion it names, and
+       it then releases on w + 1. Every read must return the value that this
+       rule gives, and a read 100 cycles later must show one step, or two
+       when a FORCE of n + 1 acted. Reads must fall on w, w + 1 and w + 2 in
+       rounds in which a FORCE of n acts. The closing job reads OK when its
+       release is due by w + 2 and STALE_OCCASION when its doorbell comes after
+       w. The waiting job of n + 1 decodes as the model says, or reads
+       WITHDRAWN when a FORCE of n + 1 acted
+     - RV6, FR8
+   * - ``test_top_release_held_beat_force``
+     - region 0 on the urgent ring, with a job of n waiting for a CCE that is
+       never sent. CCE 3 of n + 1 (NEWER) or a second copy of n's CCE 3
+       (VALID_SLOT) is held with its first two beats in the slice. FORCE
+       writes naming n - 1 and n + 1 must leave the hold, the beats taken and
+       the counter as they are. A FORCE of n is then taken on edge w.
+       REGION_OCCASION holds n + 1 from cycle w + 2, so with the buffer idle
+       the held beat enters the ingest in that cycle. ``tready`` must be low
+       from the cycle after the second beat's transfer to cycle w + 2 and high
+       in w + 3, when the third beat is transferred, and a read on w + 1 or
+       w + 2 returns n or n + 1. Two rounds of each kind. The waiting job
+       reads WITHDRAWN, the NEWER CCE decodes in a job of n + 1, and the copy
+       is stale with its log entry
+     - RV6, FR5
+   * - ``test_top_release_ring_mask_edge``
+     - region 0 on both rings, with the urgent ring disabled and holding no
+       job. The normal ring closes n, and RING_MASK bit 0 is cleared on edge
+       w. Nothing else holds the release, so reads up to w + 2 must return n
+       and later ones n + 1, and reads fall on w + 1, w + 2 and w + 3 over four
+       rounds. In a fifth round the normal ring's job of n waits for its CCEs,
+       and n must stay until they are sent and the job decodes. The bit is set
+       again between rounds while no job names the region
+     - RV7, FR6
+   * - ``test_top_release_abort_edge``
+     - region 0 on both rings. The urgent ring closes n first, and the normal
+       ring's empty closing job releases n on d + K. ABORT of the urgent ring
+       is taken on edge a from d + K - 2 to d + K + 1, and in two more rounds
+       two edges before and two edges after a FORCE of n. The abort closes the
+       urgent part of the occasion that a read on a + 1 returns, which is
+       n + 1 when a is the edge of the release or later and n otherwise. The
+       normal ring then closes n + 1, which must be released exactly when the
+       abort closed it, and in that case its closing job of n + 2 must leave
+       n + 2 waiting. The urgent ring is re-enabled and closes the waiting
+       occasion after each round, and every record matches the model
+     - AB3, FR4
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_release_edge.py`` at 57954cb (simulated cycles, wall time)
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_release_force_meets_closing_job``
+     - pass, 25,525, 33 s
+     - pass, 25,049, 24 s
+   * - ``test_top_release_held_beat_force``
+     - pass, 7,866, 13 s
+     - pass, 6,330, 11 s
+   * - ``test_top_release_ring_mask_edge``
+     - pass, 5,105, 13 s
+     - pass, 3,569, 8 s
+   * - ``test_top_release_abort_edge``
+     - pass, 11,165, 20 s
+     - pass, 9,629, 11 s
+
+The run took 1 min 18 s, and again from the random start state of
+``GSK_STATE_SEED=2`` with the same results. The closing job released its
+occasion on d + 16 on both builds. The FORCE of n taken two edges before the
+doorbell left the closing job STALE_OCCASION, and in every other round it read
+OK. A FORCE of n + 1 acted only on d + K + 1 and d + K + 2, and the waiting
+job of n + 1 then read WITHDRAWN. In the hold test the third beat was taken on
+w + 3 in every round on both builds.
+
+We also ran ``test_top_release_force_meets_closing_job`` on the small build
+with the region registers changed in one place, so that a FORCE acts on the
+compare before its write edge alone (the case of row RV6). It failed in its
+first round with w on d + K: the counter read n + 2 from w + 2 on, and the
+waiting job of n + 1 read WITHDRAWN.

@@ -55,6 +55,7 @@ module gsk_enc_front #(
   localparam int unsigned BeatIdxW = $clog2(PayloadBeats);
   localparam int unsigned ChunkW = 16;
   localparam int unsigned ChunkIdxW = $clog2(PayloadW / ChunkW);
+  localparam logic [ChunkW-1:0] FullChunk = ChunkW'(1) << (ChunkW - 1);  // select of 16 bits
   localparam int unsigned CrcW = DciCrcLen;
   localparam int unsigned IlvLen = gsk_tables_pkg::NumInterleaver;  // 164
   localparam int unsigned IlvPayload = IlvLen - DciCrcLen;  // 140
@@ -89,6 +90,7 @@ module gsk_enc_front #(
   logic   [ StampW-1:0] start_q;
   logic                 alive_q;
   logic                 take_job;
+  logic                 job_aborted;
   logic                 aborting;
   logic                 walk_start;  // first cycle of the fetch, once the job is held
   logic                 walk_done;
@@ -98,7 +100,8 @@ module gsk_enc_front #(
   // The walk of an aborted job may still run, so a new job waits for it.
   assign job_ready_o = alive_q && (state_q == StIdle) && walk_done && !walk_start;
   assign take_job = job_valid_i && job_ready_o;
-  assign aborting = ring_abort_i[job_q.ring] && (state_q != StIdle) && (state_q != StHand);
+  assign job_aborted = ring_abort_i[job_q.ring];
+  assign aborting = job_aborted && (state_q != StIdle) && (state_q != StHand);
   assign k_count = KCountW'(job_q.k);
 
   // n_PC_wm = 1 when E - K + 3 > 192 (TS 38.212 section 6.3.1.3.1)
@@ -107,46 +110,72 @@ module gsk_enc_front #(
 
   // PAYLOAD FETCH
   logic [PayloadW-1:0] payload_q;
-  logic                cmd_sent_q;
+  logic [NumRings-1:0] cmd_wait_q;  // fetch on this ring, command not yet taken
+  logic [NumRings-1:0] data_wait_q;  // fetch on this ring, command taken
   logic [BeatIdxW-1:0] beat_q;
   logic                read_error_q;
+  logic                cmd_fire;
   logic                data_fire;
   logic                fetch_done;
 
-  assign rd_cmd_valid_o = (state_q == StFetch) && !cmd_sent_q && !aborting;
+  // The fetch phase is held per ring beside state_q, so each handshake output is one gate from
+  // ring_abort_i. The front end's own enables use the job's abort instead, to keep the wide
+  // payload write enable off the output nets.
+  assign rd_cmd_valid_o = |(cmd_wait_q & ~ring_abort_i);
   assign rd_cmd_o.addr = job_q.payload_addr;
   assign rd_cmd_o.beats = DmaBeatsW'((32'(job_q.a) + BeatW - 1) / BeatW);
   assign rd_cmd_o.tag = '0;
-  assign rd_data_ready_o = (state_q == StFetch) && cmd_sent_q && !aborting;
-  assign data_fire = rd_data_valid_i && rd_data_ready_o;
+  assign rd_data_ready_o = |(data_wait_q & ~ring_abort_i);
+  assign cmd_fire = (|cmd_wait_q) && !job_aborted && rd_cmd_ready_i;
+  assign data_fire = (|data_wait_q) && !job_aborted && rd_data_valid_i;
   assign fetch_done = data_fire && rd_data_i.last;
 
   // A read still in flight when its job is aborted is orphaned, so the DMA engine drains it
   // and the next job never sees its beats.
-  assign orphan_o = (state_q == StFetch) && aborting;
+  assign orphan_o = |((cmd_wait_q | data_wait_q) & ring_abort_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_wait_q  <= '0;
+      data_wait_q <= '0;
+    end else if (take_job) begin
+      cmd_wait_q  <= ring_abort_i[job_i.ring] ? '0 : NumRings'(1) << job_i.ring;
+      data_wait_q <= '0;
+    end else if (aborting || fetch_done) begin
+      cmd_wait_q  <= '0;
+      data_wait_q <= '0;
+    end else if (cmd_fire) begin
+      cmd_wait_q  <= '0;
+      data_wait_q <= cmd_wait_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (data_fire) payload_q[beat_q*BeatW+:BeatW] <= rd_data_i.data;
   end
 
   // CRC
-  logic [ChunkIdxW-1:0] chunk_q;
-  logic [ChunkW-1:0] chunk;
-  logic [$clog2(ChunkW):0] chunk_bits;
-  logic [EncAW:0] chunk_end;
+  // The next chunk and its one-hot bit select are loaded a cycle ahead, so the CRC update starts
+  // at flops. Chunk 0 is taken from the first beat, which may also be the last.
+  logic [ChunkIdxW-1:0] chunk_q;  // next chunk to load
+  logic [ChunkIdxW-1:0] chunks_left_q;  // chunks after the loaded one
+  logic [ChunkW-1:0] chunk_data_q;
+  logic [ChunkW-1:0] chunk_select_q;
+  logic [ChunkIdxW-1:0] chunks_after_first;
+  logic [ChunkW-1:0] last_select;
   logic crc_last;
   logic [1:0] crc_sel;
   logic [CrcW-1:0] crc_state;
   logic [CrcW-1:0] crc_bits;  // p_j in bit j
 
-  assign chunk = payload_q[chunk_q*ChunkW+:ChunkW];
-  assign chunk_end = (EncAW + 1)'(chunk_q) * (EncAW + 1)'(ChunkW) + (EncAW + 1)'(ChunkW);
-  assign crc_last = chunk_end >= (EncAW + 1)'(job_q.a);
-  assign chunk_bits = crc_last ? ($clog2(
-      ChunkW
-  ) + 1)'(job_q.a - EncAW'(chunk_end - ChunkW)) : ($clog2(
-      ChunkW
-  ) + 1)'(ChunkW);
+  assign chunks_after_first = ChunkIdxW'((job_q.a - 1'b1) >> $clog2(ChunkW));
+  assign last_select = ChunkW'(1) << ($clog2(ChunkW)'(job_q.a) - 1'b1);
+  assign crc_last = chunks_left_q == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (data_fire && beat_q == '0) chunk_data_q <= rd_data_i.data[ChunkW-1:0];
+    else if (state_q == StCrc) chunk_data_q <= payload_q[chunk_q*ChunkW+:ChunkW];
+  end
 
   always_comb begin
     if (job_q.loopback) crc_sel = 2'd2;
@@ -161,8 +190,8 @@ module gsk_enc_front #(
       .length_sel_i  (crc_sel),
       .leading_ones_i(job_i.loopback),
       .chunk_valid_i (state_q == StCrc),
-      .chunk_i       (chunk),
-      .chunk_bits_i  (chunk_bits),
+      .chunk_i       (chunk_data_q),
+      .chunk_select_i(chunk_select_q),
       .crc_o         (crc_state)
   );
 
@@ -407,21 +436,22 @@ module gsk_enc_front #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      alive_q       <= 1'b0;
-      job_q         <= '0;
-      status_q      <= '0;
-      start_q       <= '0;
-      cmd_sent_q    <= 1'b0;
-      beat_q        <= '0;
-      read_error_q  <= 1'b0;
-      chunk_q       <= '0;
-      ilv_group_q   <= '0;
-      ilv_fill_q    <= '0;
-      place_group_q <= '0;
-      ptr_q         <= '0;
-      pc_acc_q      <= '0;
-      stage_q       <= '0;
+      state_q        <= StIdle;
+      alive_q        <= 1'b0;
+      job_q          <= '0;
+      status_q       <= '0;
+      start_q        <= '0;
+      beat_q         <= '0;
+      read_error_q   <= 1'b0;
+      chunk_q        <= '0;
+      chunks_left_q  <= '0;
+      chunk_select_q <= '0;
+      ilv_group_q    <= '0;
+      ilv_fill_q     <= '0;
+      place_group_q  <= '0;
+      ptr_q          <= '0;
+      pc_acc_q       <= '0;
+      stage_q        <= '0;
     end else begin
       alive_q <= 1'b1;
       unique case (state_q)
@@ -429,7 +459,6 @@ module gsk_enc_front #(
           if (take_job) begin
             job_q        <= job_i;
             start_q      <= now_i;
-            cmd_sent_q   <= 1'b0;
             beat_q       <= '0;
             read_error_q <= 1'b0;
             if (ring_abort_i[job_i.ring]) begin
@@ -442,7 +471,6 @@ module gsk_enc_front #(
           end
         end
         StFetch: begin
-          if (rd_cmd_valid_o && rd_cmd_ready_i) cmd_sent_q <= 1'b1;
           if (data_fire) begin
             beat_q <= beat_q + 1'b1;
             if (rd_data_i.error) read_error_q <= 1'b1;
@@ -451,7 +479,9 @@ module gsk_enc_front #(
             status_q <= gsk_host_pkg::ErrJobAborted;
             state_q  <= StHand;
           end else if (fetch_done) begin
-            chunk_q <= '0;
+            chunk_q <= ChunkIdxW'(1);
+            chunks_left_q <= chunks_after_first;
+            chunk_select_q <= (chunks_after_first == '0) ? last_select : FullChunk;
             if (read_error_q || rd_data_i.error) begin
               status_q <= gsk_host_pkg::ErrPayloadRead;
               state_q  <= StHand;
@@ -462,6 +492,8 @@ module gsk_enc_front #(
         end
         StCrc: begin
           chunk_q <= chunk_q + 1'b1;
+          chunks_left_q <= chunks_left_q - 1'b1;
+          chunk_select_q <= (chunks_left_q == ChunkIdxW'(1)) ? last_select : FullChunk;
           ilv_group_q <= '0;
           ilv_fill_q <= '0;
           place_group_q <= '0;
@@ -562,8 +594,20 @@ module gsk_enc_front #(
 
   // A beat of an orphaned read must never reach a later job.
   no_stray_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> data_wait_q != '0);
+
+  fetch_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_data_valid_i |-> state_q == StFetch && cmd_sent_q);
+      (state_q == StFetch) == (cmd_wait_q != '0 || data_wait_q != '0)
+      && ((cmd_wait_q | data_wait_q) & ~(NumRings'(1) << job_q.ring)) == '0
+      && (cmd_wait_q == '0 || data_wait_q == '0));
+
+  // The handshake outputs must match the front end's own view of them.
+  handshake_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_cmd_valid_o == (cmd_wait_q != '0 && !job_aborted)
+      && rd_data_ready_o == (data_wait_q != '0 && !job_aborted)
+      && orphan_o == (state_q == StFetch && aborting));
 
   payload_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
