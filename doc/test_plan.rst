@@ -2357,3 +2357,162 @@ counter, but the specification gives no read timing for that register, so
 the ports do not show whether the counter advances on w or one edge later.
 The scrub test takes its figures from the Scrubbing section of the
 interface specification.
+
+FORCE against pending candidates
+--------------------------------
+
+``test_top_force.py`` writes a FORCE to region 0 while candidates of its
+occasion wait for a core, run in one, or belong to a job that the scheduler
+has not yet taken, and checks each outcome that Outcomes outside normal
+posting gives. The forced job is on the urgent ring. The other jobs, which we
+call blockers, are long decodes on the normal ring in region 1 unless a row
+says otherwise (A = 140 at the build's N_MAX with a clean PDCCH, six AL8
+candidates on the large build and four AL4 on the small one). Every FORCE
+names the current occasion at a time when no closing job can release it, so
+it acts, and REGION_OCCASION is read on both sides of it. With w the edge that
+takes the write, the release is on edge w + 1.
+
+The specification decides a candidate's record by whether it was decoded at
+the edge of the release, which the ports do not show. The tests sort each
+candidate with the core handshakes (``task_ready_o``, ``busy_o`` and
+``result_valid_o`` of every core, the probes of the busy and abort tests):
+
+- a candidate whose record crossed ``m_axi`` before w was decoded and must
+  read the model's record;
+- a candidate for which no core offered ``task_ready_o`` in any cycle from the
+  first beat of its CCEs to w + 1 was never decoded and must read WITHDRAWN;
+- any other candidate may read either, and nothing else.
+
+The probes only place the stimulus and sort the candidates. Every expected
+record is the model's or the WITHDRAWN error record, compared whole except
+for CYCLES. Each test also checks:
+
+- the job records, whose DETECTED and CAND_ERRORS must follow the candidate
+  records, so a WITHDRAWN record counted as OK fails;
+- the blockers against the model, so a blocker disturbed by the other
+  region's release fails;
+- CNT_JOBS and CNT_CANDIDATES against the records written, with no stale,
+  malformed or ECC count, which catches a record written twice and a stale
+  job counted;
+- an empty error log, since the scheduler logs nothing;
+- the next occasion of region 0, with new PDCCHs on the same CCEs, which
+  must decode as the model says. This fails on a slot left valid (a hang),
+  and on a withdrawn task dispatched late on the new LLRs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``test_top_force_waiting_all``
+     - the three candidates of the forced job (AL2, AL2, AL1, A = 40) have
+       their CCEs sent once the blockers fill every core, and FORCE follows
+       150 cycles after the last beat. Every candidate reads WITHDRAWN
+   * - ``test_top_force_waiting_single``
+     - as above with a job of one candidate, which is the first and the last
+       task the job issues
+   * - ``test_top_force_waiting_last``
+     - candidates 0 and 1 are decoded and written before the blockers, and
+       candidate 2 waits for a core after its job has issued every task. It
+       reads WITHDRAWN and the others keep the model's records
+   * - ``test_top_force_waiting_last_soon``, ``test_top_force_waiting_last_long``
+     - as above with FORCE 4 and 600 cycles after the last beat
+   * - ``test_top_force_waiting_two``
+     - candidate 0 is decoded first, candidates 1 and 2 wait
+   * - ``test_top_force_waiting_first``, ``test_top_force_waiting_middle``
+     - the CCEs of candidates 1 and 2 (or 0 and 2) are sent first and those of
+       candidate 0 (or 1) once the cores are full, FORCE 40 (or 300) cycles
+       later. The dispatch order within a job is free, so a candidate after
+       the late one may read either record
+   * - ``test_top_force_waiting_same_region``
+     - as ``test_top_force_waiting_last``, with the blockers in the normal
+       ring's job of the forced occasion, so the FORCE withdraws them as well
+       and frees the cores while candidate 2 waits. A blocker without a record
+       before w may read either record
+   * - ``test_top_force_waiting_freed``
+     - five rounds of ``test_top_force_waiting_last`` in which a FORCE of
+       region 1 is written 0, 1, 2, 5 or 6 idle cycles ahead of region 0's,
+       so the withdrawn blockers free a core around the release. With r the
+       first cycle after the late CCE's first beat in which a core can take
+       a task, candidate 2 must read WITHDRAWN when r is after w + 1, and
+       either record otherwise. r - (w + 1) must reach 2, 1, 0 and -3
+   * - ``test_top_force_dispatch_at_release``
+     - the rounds of the sweep above at 3 and 4 idle cycles, where r falls
+       on w or w - 1
+   * - ``test_top_force_running``
+     - the forced job has an AL16 candidate at A = 140 (N_MAX) and an AL2
+       one. The AL16 candidate's CCEs are sent alone, the first core to turn
+       busy runs it, the blockers then fill the cores and the AL2 CCEs
+       follow. FORCE is written before any core offers a result. The
+       specification does not say whether a decode running at the edge of
+       the release is withdrawn, so the AL16 candidate may read either
+       record. The AL2 candidate reads WITHDRAWN
+   * - ``test_top_force_not_taken``
+     - both scheduler slots of the urgent ring hold jobs of region 1's newer
+       occasion, so the forced job waits in the dispatch stage with its CCEs
+       valid (IN_FLIGHT and DESC_CONS read 3, also after a fourth job is
+       posted and after the FORCE). Region 1 is then released by FORCE and
+       its occasion sent. The forced job ends STALE_OCCASION with its result
+       area never written and CNT_CANDIDATES not counting it, between the
+       region 1 jobs and the next region 0 job in ring order
+
+.. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_force.py`` at a702399 (simulated cycles, wall time)
+   :header-rows: 1
+
+   * - test
+     - large
+     - small
+   * - ``test_top_force_waiting_all``
+     - pass, 9,040, 12 s
+     - pass, 9,568, 8 s
+   * - ``test_top_force_waiting_single``
+     - pass, 9,047, 12 s
+     - pass, 9,573, 9 s
+   * - ``test_top_force_waiting_first``
+     - pass, 10,100, 13 s
+     - pass, 10,593, 14 s
+   * - ``test_top_force_waiting_middle``
+     - pass, 10,597, 14 s
+     - pass, 11,382, 9 s
+   * - ``test_top_force_waiting_last``
+     - pass, 9,922, 18 s
+     - pass, 10,803, 10 s
+   * - ``test_top_force_waiting_last_soon``
+     - pass, 9,935, 17 s
+     - pass, 10,808, 10 s
+   * - ``test_top_force_waiting_last_long``
+     - pass, 9,930, 13 s
+     - pass, 11,012, 8 s
+   * - ``test_top_force_waiting_two``
+     - pass, 9,580, 12 s
+     - pass, 10,406, 8 s
+   * - ``test_top_force_waiting_same_region``
+     - pass, 5,310, 16 s
+     - pass, 4,524, 7 s
+   * - ``test_top_force_waiting_freed``
+     - pass, 13,690, 27 s
+     - pass, 14,450, 11 s
+   * - ``test_top_force_dispatch_at_release``
+     - expected failure, 7,142, 11 s
+     - expected failure, 6,802, 11 s
+   * - ``test_top_force_running``
+     - pass, 9,626, 13 s
+     - pass, 10,155, 8 s
+   * - ``test_top_force_not_taken``
+     - pass, 5,028, 7 s
+     - pass, 4,972, 8 s
+
+The run took 2 min 35 s, and again from the random start state of
+``GSK_STATE_SEED=2`` with the same results. Both builds dispatched a job's
+candidates in table order, so in the first and middle rows every candidate
+after the late one read WITHDRAWN. The running AL16 candidate read WITHDRAWN
+on both builds. In the freed sweep a core turned free 6 cycles after the
+edge of region 1's FORCE, and a short candidate that reached a core three or
+four cycles before region 0's release kept the model's record.
+
+``test_top_force_dispatch_at_release`` is a strict expected failure on both
+builds. When a core turns free on w or w - 1, the waiting candidate's record
+reads STATUS OK with DETECTED clear, METRIC, ET_INDEX, CYCLES and the payload
+at 0 and every path inactive, which is the record of no decode at all. The
+model detects the PDCCH on that candidate, so its record must be the model's
+or WITHDRAWN. The job record counts it as OK and not detected.
