@@ -2,8 +2,9 @@ from dataclasses import dataclass
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, Event
 
+from gsk_tb.monitor import AxilMonitor, CycleMonitor, handshake
 from gsk_tb.top_env import DESC_BYTES, NORMAL, URGENT, check_job
 from top_encode_tests import EncodeTest
 from top_fetch_tests import ReadLog
@@ -76,27 +77,20 @@ class BeatGate:
         self.released.set()
 
 
-class ErrorResponses:
+class ErrorResponses(CycleMonitor):
     """Cycles of the R beats and B responses that carry SLVERR or DECERR on m_axi."""
 
     def __init__(self, bench):
-        self.bench = bench
         self.reads = []  # (cycle, id, last)
         self.writes = []  # (cycle, id)
-        cocotb.start_soon(self._watch())
+        super().__init__(bench)
 
-    async def _watch(self):
-        dut = self.bench.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) \
-                    and int(dut.m_axi_rresp.value):
-                self.reads.append((self.bench.cycle, int(dut.m_axi_rid.value),
-                                   int(dut.m_axi_rlast.value)))
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value) \
-                    and int(dut.m_axi_bresp.value):
-                self.writes.append((self.bench.cycle, int(dut.m_axi_bid.value)))
+    def sample(self, cycle):
+        dut = self.dut
+        if handshake(dut, "m_axi_r") and int(dut.m_axi_rresp.value):
+            self.reads.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rlast.value)))
+        if handshake(dut, "m_axi_b") and int(dut.m_axi_bresp.value):
+            self.writes.append((cycle, int(dut.m_axi_bid.value)))
 
 
 # BASE
@@ -569,41 +563,26 @@ SETTLE = 48  # cycles after both port events before the log is read
 FIRST_LAG = 3  # first guess of the cycles from an action to its port event
 
 
-class MeetPorts:
-    """Handshakes on s_axil, m_axi and s_axis_llr, stamped with the bench's cycle."""
+class MeetPorts(CycleMonitor):
+    """Handshakes on s_axil and m_axi, stamped with the bench's cycle."""
 
     def __init__(self, bench):
-        self.bench = bench
-        self.writes = []  # (cycle of the later of AW and W, address)
+        self.axil = AxilMonitor(bench)
         self.bursts = []  # (cycle, id, address, beats)
         self.beats = []  # (cycle, id, last, resp)
         self.responses = []  # (cycle, id, resp)
-        self._addresses = []
-        self._data = []
-        cocotb.start_soon(self._watch())
+        super().__init__(bench)
 
-    async def _watch(self):
-        dut = self.bench.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            cycle = self.bench.cycle
-            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                self._addresses.append((cycle, int(dut.s_axil_awaddr.value) & 0xFFC))
-            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-                self._data.append(cycle)
-            while self._addresses and self._data:
-                taken, address = self._addresses.pop(0)
-                self.writes.append((max(taken, self._data.pop(0)), address))
-            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-                self.bursts.append((cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
-                                    int(dut.m_axi_arlen.value) + 1))
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
-                self.beats.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rlast.value),
-                                   int(dut.m_axi_rresp.value)))
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
-                self.responses.append((cycle, int(dut.m_axi_bid.value),
-                                       int(dut.m_axi_bresp.value)))
+    def sample(self, cycle):
+        dut = self.dut
+        if handshake(dut, "m_axi_ar"):
+            self.bursts.append((cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
+                                int(dut.m_axi_arlen.value) + 1))
+        if handshake(dut, "m_axi_r"):
+            self.beats.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rlast.value),
+                               int(dut.m_axi_rresp.value)))
+        if handshake(dut, "m_axi_b"):
+            self.responses.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
 
     def burst_holding(self, address):
         """ID of the latest read burst that covers the address."""
@@ -618,9 +597,6 @@ class MeetPorts:
 
     def error_response(self, since):
         return next((c for c, _, resp in self.responses if c >= since and resp), None)
-
-    def register_write(self, address, since):
-        return next((c for c, a in self.writes if c >= since and a == address), None)
 
 
 class Action:
@@ -675,7 +651,7 @@ class MeetTest(ErrlogTest):
         address = self.bench.map.offset(register, ring=ring)
         return Action(name, lambda: cocotb.start_soon(regs.write_fields(register, ring=ring,
                                                                          **fields)),
-                      lambda since: self.ports.register_write(address, since))
+                      lambda since: self.ports.axil.write_at(address, since))
 
     def cce_action(self, cce):
         bench = self.bench

@@ -3,8 +3,9 @@ import zlib
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
+from gsk_tb.monitor import AxilMonitor, CycleMonitor, handshake
 from gsk_tb.top_env import (DESC_BYTES, NORMAL, URGENT, check_job, occasion_llrs, pause_pattern,
                             ring_mask)
 from top_tests import LIMIT, RNTI, Candidate, Region, TopTest
@@ -40,30 +41,25 @@ class ReadGate:
         self.changed.set()
 
 
-class ReadLog:
+class ReadLog(CycleMonitor):
     """Read bursts seen on m_axi as (cycle, id, address), and the R beats of each id."""
 
     def __init__(self, bench):
-        self.bench = bench
         self.bursts = []
         self.waiting = None  # address of a read held by arready in the latest cycle
         self.beats = {}  # id -> [(cycle, last)]
-        cocotb.start_soon(self._watch())
+        super().__init__(bench)
 
-    async def _watch(self):
-        dut = self.bench.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            self.waiting = None
-            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-                self.bursts.append((self.bench.cycle, int(dut.m_axi_arid.value),
-                                    int(dut.m_axi_araddr.value)))
-            elif int(dut.m_axi_arvalid.value):
-                self.waiting = int(dut.m_axi_araddr.value)
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
-                self.beats.setdefault(int(dut.m_axi_rid.value), []).append(
-                    (self.bench.cycle, int(dut.m_axi_rlast.value)))
+    def sample(self, cycle):
+        dut = self.dut
+        self.waiting = None
+        if handshake(dut, "m_axi_ar"):
+            self.bursts.append((cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value)))
+        elif int(dut.m_axi_arvalid.value):
+            self.waiting = int(dut.m_axi_araddr.value)
+        if handshake(dut, "m_axi_r"):
+            self.beats.setdefault(int(dut.m_axi_rid.value), []).append(
+                (cycle, int(dut.m_axi_rlast.value)))
 
     async def burst_at(self, address, since=0):
         """Waits for a read burst from the since-th on that starts at address; returns its id
@@ -344,30 +340,6 @@ class AddressHold:
             self.channel.set_pause_generator(pause_pattern(self.seed))
 
 
-class WriteLog:
-    """Cycles of the AW and W handshakes on s_axil."""
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.address = []
-        self.data = []
-        cocotb.start_soon(self._watch())
-
-    async def _watch(self):
-        dut = self.bench.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                self.address.append(self.bench.cycle)
-            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-                self.data.append(self.bench.cycle)
-
-    def last_write(self):
-        """Cycle in which the latest write had both its address and its data."""
-        return max(self.address[-1], self.data[-1])
-
-
 class DiscardTest(FetchTest):
     """Eight-entry rings, so four descriptors fit with DESC_CONS 0 and DESC_PROD 4."""
 
@@ -597,7 +569,7 @@ class test_top_fetch_disable_on_last_beat(LastBeatTest):
     async def body(self):
         await self.prepare()
         bench = self.bench
-        writes = WriteLog(bench)
+        writes = AxilMonitor(bench)
         specs = []
         outcomes = {}
 
@@ -1009,7 +981,7 @@ class test_top_fetch_abort_on_last_beat(AbortLastBeatTest):
 
     async def body(self):
         bench = self.bench
-        writes = WriteLog(bench)
+        writes = AxilMonitor(bench)
         outcomes = {}
         for ring_index in (URGENT, NORMAL):
             if ring_index != URGENT:

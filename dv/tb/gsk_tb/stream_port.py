@@ -1,5 +1,6 @@
-import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
+
+from .monitor import AxilMonitor, CycleMonitor
 
 LLR_PER_BEAT = 16
 BEATS_PER_CCE = 7
@@ -31,42 +32,24 @@ def cce_beats(region, cce, tag, llrs, keep_fault=None, beats=BEATS_PER_CCE):
 
 
 # PORT TRACE
-class PortTrace:
-    """Cycle-by-cycle record of the LLR port and of the AXI4-Lite handshakes.
-
-    Cycles are numbered like TopBench.cycle: values seen in cycle c are those sampled after
-    falling edge c, so a handshake seen in cycle c completes at rising edge c.
-    """
+class PortTrace(CycleMonitor):
+    """Cycle-by-cycle record of the LLR port, and timed register accesses."""
 
     def __init__(self, bench):
-        self.bench = bench
         self.ready = {}  # cycle -> tready
         self.valid = {}  # cycle -> tvalid
         self.reset_low = set()
-        self.reads = []  # (cycle, address) of AR handshakes
-        self.writes = []  # (cycle, address) of AW handshakes
-        self.write_data = []  # cycles of W handshakes
-        self.responses = []  # cycles of B handshakes
-        cocotb.start_soon(self._watch())
+        self.axil = AxilMonitor(bench)
+        self.read = self.axil.read
+        self.write = self.axil.write
+        super().__init__(bench)
 
-    async def _watch(self):
-        dut = self.bench.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            cycle = self.bench.cycle
-            self.ready[cycle] = int(dut.s_axis_llr_tready.value)
-            self.valid[cycle] = int(dut.s_axis_llr_tvalid.value)
-            if not int(dut.rst_ni.value):
-                self.reset_low.add(cycle)
-            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
-                self.reads.append((cycle, int(dut.s_axil_araddr.value)))
-            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                self.writes.append((cycle, int(dut.s_axil_awaddr.value)))
-            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-                self.write_data.append(cycle)
-            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
-                self.responses.append(cycle)
+    def sample(self, cycle):
+        dut = self.dut
+        self.ready[cycle] = int(dut.s_axis_llr_tready.value)
+        self.valid[cycle] = int(dut.s_axis_llr_tvalid.value)
+        if not int(dut.rst_ni.value):
+            self.reset_low.add(cycle)
 
     def ready_cycles(self, first, last):
         """tready of every cycle from first to last, both included."""
@@ -76,26 +59,6 @@ class PortTrace:
         """First cycle after the given one with tready at value, None if not seen yet."""
         return next((cycle for cycle in sorted(self.ready)
                      if cycle > after and self.ready[cycle] == value), None)
-
-    async def read(self, name, **where):
-        """Register read; returns (cycle of its AR handshake, value)."""
-        bench = self.bench
-        address = bench.map.offset(name, **where)
-        start = len(self.reads)
-        value = await bench.regs.read(name, **where)
-        cycle = next(c for c, a in self.reads[start:] if a & 0xFFC == address)
-        return cycle, value
-
-    async def write(self, name, value, **where):
-        """Register write; returns (cycle in which both its AW and W handshakes are done,
-        cycle of its B handshake). The write is taken at an edge between the two."""
-        bench = self.bench
-        address = bench.map.offset(name, **where)
-        start_aw, start_w, start_b = len(self.writes), len(self.write_data), len(self.responses)
-        await bench.regs.write(name, value, **where)
-        aw = next(c for c, a in self.writes[start_aw:] if a & 0xFFC == address)
-        w = self.write_data[start_w]
-        return max(aw, w), self.responses[start_b]
 
 
 # CYCLE-EXACT BEATS
