@@ -209,6 +209,31 @@ class ErrlogTest(EncodeTest):
                 self.failures.append((f"{label}: job record", f"INFO = CYCLES from 1 to {most}",
                                       hex(record["info"])))
 
+    async def run_before_good(self, ring, specs, labels, payload_bits):
+        """The jobs and a good encode job behind them run and checked, and the good job's
+        packet awaited; returns the good job."""
+        good = self.encode_spec(payload_bits, 400)
+        self.post_encode(ring, good)
+        await self.run_jobs(ring, specs + [good], labels + ["good"])
+        await self.wait_packet(good.tag)
+        return good
+
+    async def hold_record_write(self, ring, label):
+        """An encode job whose job-record write gets SLVERR, held at its last beat by the
+        write gate. Returns the job and its JOB_WRITE_ERROR entry."""
+        bench = self.bench
+        state = bench.rings[ring]
+        cpl_prod = await bench.regs.read("CPL_PROD", ring=ring)
+        slot = state.cpl_base + 64 * (cpl_prod % state.size)
+        bench.ram.fail_writes(slot, 64, times=1)
+        self.write_gate.arm(slot + 3 * BEAT)
+        victim = self.encode_spec(100, 400)
+        self.post_encode(ring, victim)
+        await bench.doorbell(ring)
+        await self.write_gate.wait_holding(bench.dut.clk_i, f"{label}: record write")
+        entry = Entry(bench.map.code("JOB_WRITE_ERROR"), HOST, 1, ring, victim.seq, cpl_prod)
+        return victim, entry
+
     async def run_jobs(self, ring, specs, labels):
         """Doorbell, then every job record of the ring checked in ring order."""
         await self.bench.doorbell(ring)
@@ -246,6 +271,10 @@ class ErrlogTest(EncodeTest):
         if entry.seq_valid:
             return entry
         return Entry(entry.code, entry.source, 0, None, None, entry.info)
+
+    async def expect_entries(self, label, specs, overflow=0):
+        """The log must hold exactly the entries of the jobs, in order."""
+        await self.expect_log(label, [self.expected_entry(spec) for spec in specs], overflow)
 
     async def expect_log(self, label, want, overflow=0):
         """Count and OVERFLOW, then every entry popped and compared in order."""
@@ -292,13 +321,9 @@ class test_top_errlog_desc_read_error(ErrlogTest):
             for beats in patterns:
                 specs.append(self.post_desc_error(ring, beats))
                 labels.append(f"ring {ring} descriptor SLVERR on beats {beats}")
-            good = self.encode_spec(100, 400)
-            self.post_encode(ring, good)
-            await self.run_jobs(ring, specs + [good], labels + ["good"])
-            await self.wait_packet(good.tag)
+            good = await self.run_before_good(ring, specs, labels, 100)
             self.check_packets(specs + [good])
-            await self.expect_log(f"ring {ring} descriptor read errors",
-                                  [self.expected_entry(spec) for spec in specs])
+            await self.expect_entries(f"ring {ring} descriptor read errors", specs)
 
 
 # TABLE READ ERRORS
@@ -325,10 +350,7 @@ class test_top_errlog_table_read_error(ErrlogTest):
                 address = self.straddling(before) if before is not None else None
                 specs.append(self.post_table_error(ring, count, beats, address))
                 labels.append(f"ring {ring} {label}")
-            good = self.encode_spec(100, 400)
-            self.post_encode(ring, good)
-            await self.run_jobs(ring, specs + [good], labels + ["good"])
-            await self.wait_packet(good.tag)
+            good = await self.run_before_good(ring, specs, labels, 100)
             self.check_packets([good])
             for spec, label, (_, _, _, before) in zip(specs, labels, cases):
                 if before is None:
@@ -339,8 +361,7 @@ class test_top_errlog_table_read_error(ErrlogTest):
                     self.failures.append((f"{label}: table bursts",
                                           [hex(spec.table_addr), hex(boundary)],
                                           [hex(a) for a in bursts]))
-            await self.expect_log(f"ring {ring} table read errors",
-                                  [self.expected_entry(spec) for spec in specs])
+            await self.expect_entries(f"ring {ring} table read errors", specs)
 
 
 # PAYLOAD READ ERRORS
@@ -359,13 +380,9 @@ class test_top_errlog_payload_read_error(ErrlogTest):
                      self.post_payload_error(ring, 300, [0, 2], self.straddling(2))]
             labels = [f"ring {ring} payload {name}" for name in
                       ("one beat", "third of three beats", "every beat", "split, both bursts")]
-            good = self.encode_spec(300, 400)
-            self.post_encode(ring, good)
-            await self.run_jobs(ring, specs + [good], labels + ["good"])
-            await self.wait_packet(good.tag)
+            good = await self.run_before_good(ring, specs, labels, 300)
             self.check_packets(specs + [good])
-            await self.expect_log(f"ring {ring} payload read errors",
-                                  [self.expected_entry(spec) for spec in specs])
+            await self.expect_entries(f"ring {ring} payload read errors", specs)
 
 
 # FULL LOG
@@ -480,17 +497,9 @@ class test_top_errlog_meets_write_error(ErrlogTest):
         clock = bench.dut.clk_i
         regs = bench.regs
         write_ring = 1 - read_ring
-        state = bench.rings[write_ring]
 
         # Record write of the other ring held at its last beat
-        cpl_prod = await regs.read("CPL_PROD", ring=write_ring)
-        slot = state.cpl_base + 64 * (cpl_prod % state.size)
-        bench.ram.fail_writes(slot, 64, times=1)
-        self.write_gate.arm(slot + 3 * BEAT)
-        victim = self.encode_spec(100, 400)
-        self.post_encode(write_ring, victim)
-        await bench.doorbell(write_ring)
-        await self.write_gate.wait_holding(clock, f"{label}: record write")
+        victim, write_error = await self.hold_record_write(write_ring, label)
 
         # Read with the error on its held last beat
         reads, writes = len(self.responses.reads), len(self.responses.writes)
@@ -512,8 +521,6 @@ class test_top_errlog_meets_write_error(ErrlogTest):
             self.check_record(spec, records[0], label)
         await self.wait_fatal(write_ring, label)
         read_error = self.expected_entry(spec)
-        write_error = Entry(bench.map.code("JOB_WRITE_ERROR"), HOST, 1, write_ring, victim.seq,
-                            cpl_prod)
 
         gap = None
         read_cycles = [c for c, _, _ in self.responses.reads[reads:]]
@@ -799,20 +806,8 @@ class MeetTest(ErrlogTest):
         return self.read_action(beat)
 
     async def hold_record_write(self, ring, label):
-        """An encode job whose job-record write gets SLVERR, held at its last beat. Returns the
-        job and CPL_PROD, which the JOB_WRITE_ERROR entry carries."""
-        bench = self.bench
-        state = bench.rings[ring]
-        cpl_prod = await bench.regs.read("CPL_PROD", ring=ring)
-        slot = state.cpl_base + 64 * (cpl_prod % state.size)
-        bench.ram.fail_writes(slot, 64, times=1)
-        self.write_gate.arm(slot + 3 * BEAT)
-        victim = self.encode_spec(100, 400)
-        self.post_encode(ring, victim)
-        await bench.doorbell(ring)
-        await self.write_gate.wait_holding(bench.dut.clk_i, f"{label}: record write")
+        victim, entry = await super().hold_record_write(ring, label)
         self.victims.append(victim)
-        entry = Entry(bench.map.code("JOB_WRITE_ERROR"), HOST, 1, ring, victim.seq, cpl_prod)
         return victim, entry
 
     async def current_table_error(self, ring, label):
@@ -834,6 +829,14 @@ class MeetTest(ErrlogTest):
         spec = self.post_payload_error(ring, 200, [1])
         action = await self.hold_read(ring, spec, spec.read_addr + BEAT, label)
         return spec, action
+
+    async def sweep_withdrawals(self, kind, name):
+        """The read error of the kind swept against an abort of its ring and against
+        ENGINE_RESET.START."""
+        for event in ("abort", "engine reset"):
+            await self.sweep(f"{name}, {event}",
+                             lambda target, label, event=event: self.withdraw_round(
+                                 kind, event, target, label))
 
     async def withdraw_round(self, kind, event, target, label):
         """A table or payload read error against an abort of its ring or ENGINE_RESET.START."""
@@ -980,10 +983,7 @@ class test_top_errlog_payload_error_withdrawn(MeetTest):
 
     async def body(self):
         await self.prepare()
-        for event in ("abort", "engine reset"):
-            await self.sweep(f"payload read error, {event}",
-                             lambda target, label, event=event: self.withdraw_round(
-                                 "PAYLOAD_READ_ERROR", event, target, label))
+        await self.sweep_withdrawals("PAYLOAD_READ_ERROR", "payload read error")
         self.check_packets(self.victims)
 
 
@@ -995,10 +995,7 @@ class test_top_errlog_table_error_withdrawn(MeetTest):
 
     async def body(self):
         await self.prepare()
-        for event in ("abort", "engine reset"):
-            await self.sweep(f"table read error, {event}",
-                             lambda target, label, event=event: self.withdraw_round(
-                                 "TABLE_READ_ERROR", event, target, label))
+        await self.sweep_withdrawals("TABLE_READ_ERROR", "table read error")
         await self.sweep("table read error, fatal stop",
                          lambda target, label: self.fatal_round("TABLE_READ_ERROR", target,
                                                                 label))

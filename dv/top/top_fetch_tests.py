@@ -102,6 +102,7 @@ class FetchTest(TopTest):
         self.setup = setup
         self.log = ReadLog(self.bench)
         await self.bench.stream(0, 0, self.llrs)
+        return self.bench.rings[RING]
 
     def job(self, index, closing):
         spec = self.spec(self.setup, 0, [self.cands[index % 3]], sizes=(40, 24),
@@ -112,6 +113,13 @@ class FetchTest(TopTest):
     def decoy(self):
         """A job that must never run, with its result area left at FILL."""
         return self.spec(self.setup, 0, [self.cands[1]], sizes=(24,), last_of_occasion=True)
+
+    def post_decoys(self, ring, count):
+        decoys = [self.decoy() for _ in range(count)]
+        for spec in decoys:
+            self.bench.post(RING, spec)
+        self.forget(ring, count)
+        return decoys
 
     def forget(self, ring, count):
         """Takes the last count posted specs off the host view, so later posts reuse their
@@ -149,6 +157,32 @@ class FetchTest(TopTest):
     async def set_enable(self, value):
         await self.bench.regs.write_fields("RING_CTRL", ring=RING, ENABLE=value)
 
+    async def post_held(self, specs, address=None):
+        """Posts the jobs behind a gate on the entry at address (DESC_BASE by default), rings
+        the doorbell and waits for the entry's read. Returns the gate, the read's id and the
+        beats of that id seen before it."""
+        bench = self.bench
+        if address is None:
+            address = bench.rings[RING].desc_base
+        gate = ReadGate(bench.ram, address, DESC_BYTES)
+        for spec in specs:
+            bench.post(RING, spec)
+        await bench.doorbell(RING)
+        ident, before = await self.log.burst_at(address)
+        return gate, ident, before
+
+    async def disable_under_read(self, specs, address=None):
+        """As post_held, and ENABLE cleared under the held read."""
+        held = await self.post_held(specs, address)
+        await self.set_enable(0)
+        return held
+
+    async def release(self, gate, specs):
+        """ENABLE set, the held read let through and the jobs checked."""
+        await self.set_enable(1)
+        gate.open()
+        await self.finish(specs)
+
 
 # ENABLE CLEARED UNDER A DESCRIPTOR READ
 @pyuvm.test()
@@ -159,15 +193,8 @@ class test_top_fetch_disable_held_read(FetchTest):
     async def body(self):
         await self.prepare()
         bench = self.bench
-        ring = bench.rings[RING]
-        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
         specs = [self.job(0, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
-        await bench.doorbell(RING)
-        ident, before = await self.log.burst_at(ring.desc_base)
-
-        await self.set_enable(0)
+        gate, ident, before = await self.disable_under_read(specs)
         gate.open()
         await self.log.beats_of(ident, before + DESC_BYTES // 16)
         await ClockCycles(bench.dut.clk_i, 200)
@@ -185,16 +212,11 @@ class test_top_fetch_reenable_before_data(FetchTest):
     ignored."""
 
     async def body(self):
-        await self.prepare()
+        ring = await self.prepare()
         bench = self.bench
         regs = bench.regs
-        ring = bench.rings[RING]
-        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
         specs = [self.job(0, False), self.job(1, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
-        await bench.doorbell(RING)
-        await self.log.burst_at(ring.desc_base)
+        gate, _, _ = await self.post_held(specs)
 
         await regs.write("DESC_CONS", 2, ring=RING)
         await regs.write("DESC_BASE_LO", ring.desc_base + 0x1000, ring=RING)
@@ -207,9 +229,7 @@ class test_top_fetch_reenable_before_data(FetchTest):
 
         await self.set_enable(0)
         await ClockCycles(bench.dut.clk_i, 20)
-        await self.set_enable(1)
-        gate.open()
-        await self.finish(specs)
+        await self.release(gate, specs)
 
 
 @pyuvm.test()
@@ -220,21 +240,12 @@ class test_top_fetch_reenable_before_last_beat(FetchTest):
     async def body(self):
         await self.prepare()
         bench = self.bench
-        ring = bench.rings[RING]
-        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
         specs = [self.job(0, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
-        await bench.doorbell(RING)
-        ident, before = await self.log.burst_at(ring.desc_base)
-
-        await self.set_enable(0)
+        gate, ident, before = await self.disable_under_read(specs)
         gate.open(DESC_BYTES // 16 - 1)
         await self.log.beats_of(ident, before + DESC_BYTES // 16 - 1)
         await ClockCycles(bench.dut.clk_i, 50)
-        await self.set_enable(1)
-        gate.open()
-        await self.finish(specs)
+        await self.release(gate, specs)
 
 
 # RING MOVED UNDER A DESCRIPTOR READ
@@ -245,22 +256,12 @@ class test_top_fetch_cons_moved_held_read(FetchTest):
     run."""
 
     async def body(self):
-        await self.prepare()
+        ring = await self.prepare()
         bench = self.bench
         regs = bench.regs
-        ring = bench.rings[RING]
-        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
-        decoys = [self.decoy(), self.decoy()]
-        for spec in decoys:
-            bench.post(RING, spec)
-        self.forget(ring, len(decoys))
+        decoys = self.post_decoys(ring, 2)
         specs = [self.job(0, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
-        await bench.doorbell(RING)
-        ident, before = await self.log.burst_at(ring.desc_base)
-
-        await self.set_enable(0)
+        gate, ident, before = await self.disable_under_read(specs)
         await regs.write("DESC_CONS", len(decoys), ring=RING)
         await self.expect_state("DESC_CONS written with ENABLE and BUSY clear",
                                 desc_cons=len(decoys), busy=0)
@@ -280,27 +281,17 @@ class test_top_fetch_base_moved_held_read(FetchTest):
     only after its last beat, fetches from the new base, and the old ring never runs."""
 
     async def body(self):
-        await self.prepare()
+        ring = await self.prepare()
         bench = self.bench
         regs = bench.regs
-        ring = bench.rings[RING]
         old_base = ring.desc_base
-        gate = ReadGate(bench.ram, old_base, DESC_BYTES)
-        decoys = [self.decoy(), self.decoy()]
-        for spec in decoys:
-            bench.post(RING, spec)
-        self.forget(ring, len(decoys))
+        decoys = self.post_decoys(ring, 2)
         new_base = bench.allocate(DESC_BYTES * ring.size, 64)
         bench.ram.write(new_base, bytes(DESC_BYTES * ring.size))
         ring.desc_base = new_base
         ring.prod = 0
         specs = [self.job(0, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
-        await bench.doorbell(RING)
-        ident, before = await self.log.burst_at(old_base)
-
-        await self.set_enable(0)
+        gate, ident, before = await self.disable_under_read(specs, old_base)
         await regs.write("DESC_BASE_LO", new_base, ring=RING)
         seen = await regs.read("DESC_BASE_LO", ring=RING)
         if seen != new_base:
@@ -359,13 +350,6 @@ class DiscardTest(FetchTest):
         if seen != count:
             self.failures.append((label, f"{count} reads at {address:#x}", seen))
 
-    def post_decoys(self, ring, count):
-        decoys = [self.decoy() for _ in range(count)]
-        for spec in decoys:
-            self.bench.post(RING, spec)
-        self.forget(ring, count)
-        return decoys
-
     def check_untouched(self, areas):
         """No write burst may start inside a decoy's result area."""
         for spec in areas:
@@ -379,10 +363,9 @@ class DiscardTest(FetchTest):
         """Entries 0 and 1 must not run and 2 and 3 must. ENABLE is cleared, DESC_CONS set to
         2 (and DESC_BASE moved to a second ring) and ENABLE set again, all while the read of
         entry 0 is held at its address or its data."""
-        await self.prepare()
+        ring = await self.prepare()
         bench = self.bench
         regs = bench.regs
-        ring = bench.rings[RING]
         old_base = ring.desc_base
         gate = ReadGate(bench.ram, old_base, DESC_BYTES)
         address = AddressHold(bench, self)
@@ -435,38 +418,41 @@ class DiscardTest(FetchTest):
                                   log_after))
 
 
+class MovedUnderReadTest(DiscardTest):
+    hold = "data"  # where the read of entry 0 is held (its address or its data)
+    move_base = False
+
+    async def body(self):
+        await self.moved_under_read(self.hold, self.move_base)
+
+
 @pyuvm.test()
-class test_top_fetch_cons_moved_reenabled(DiscardTest):
+class test_top_fetch_cons_moved_reenabled(MovedUnderReadTest):
     """DESC_CONS moved from 0 to 2 and ENABLE set again before the held data of entry 0
     arrives runs entries 2 and 3 only, with SEQ 0 and 1."""
 
-    async def body(self):
-        await self.moved_under_read("data", move_base=False)
-
 
 @pyuvm.test()
-class test_top_fetch_base_moved_reenabled(DiscardTest):
+class test_top_fetch_base_moved_reenabled(MovedUnderReadTest):
     """As above with DESC_BASE also moved to a second ring, whose entries 2 and 3 run."""
 
-    async def body(self):
-        await self.moved_under_read("data", move_base=True)
+    move_base = True
 
 
 @pyuvm.test()
-class test_top_fetch_cons_moved_address_held(DiscardTest):
+class test_top_fetch_cons_moved_address_held(MovedUnderReadTest):
     """DESC_CONS moved and ENABLE set again while arready holds back the address of the read
     of entry 0 runs entries 2 and 3 only."""
 
-    async def body(self):
-        await self.moved_under_read("address", move_base=False)
+    hold = "address"
 
 
 @pyuvm.test()
-class test_top_fetch_base_moved_address_held(DiscardTest):
+class test_top_fetch_base_moved_address_held(MovedUnderReadTest):
     """As above with DESC_BASE also moved to a second ring."""
 
-    async def body(self):
-        await self.moved_under_read("address", move_base=True)
+    hold = "address"
+    move_base = True
 
 
 @pyuvm.test()
@@ -475,21 +461,12 @@ class test_top_fetch_reenable_reads_twice(DiscardTest):
     0 is read twice and accepted once, with SEQ 0."""
 
     async def body(self):
-        await self.prepare()
+        ring = await self.prepare()
         bench = self.bench
-        ring = bench.rings[RING]
-        gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
         specs = [self.job(0, False), self.job(2, True)]
-        for spec in specs:
-            bench.post(RING, spec)
-        await bench.doorbell(RING)
-        await self.log.burst_at(ring.desc_base)
-
-        await self.set_enable(0)
+        gate, _, _ = await self.disable_under_read(specs)
         await ClockCycles(bench.dut.clk_i, 20)
-        await self.set_enable(1)
-        gate.open()
-        await self.finish(specs)
+        await self.release(gate, specs)
         self.check_reads("entry 0 after ENABLE cleared and set", ring.desc_base, 2)
         self.check_reads("entry 1", ring.desc_base + DESC_BYTES, 1)
 
@@ -515,6 +492,17 @@ class LastBeatTest(DiscardTest):
         start = self.bench.cycle
         await self.bench.doorbell(RING)
         return beat, writes.last_write() - start
+
+    def check_placement(self, ident, beat, offset, writes, entry, write):
+        """The beat of the read id must carry rlast, and the latest register write must land
+        offset cycles after it."""
+        last = self.log.beats[ident][beat]
+        if not last[1]:
+            self.failures.append((f"fourth beat of {entry}", "rlast", last))
+        if writes.last_write() != last[0] + offset:
+            self.failures.append((f"{write} write against the last beat",
+                                  f"{offset} cycles after it",
+                                  f"write in cycle {writes.last_write()}, last beat {last[0]}"))
 
     async def disable_against_last_beat(self, entry, offset, writes):
         """Doorbell for the posted entry, then ENABLE = 0 with its handshake offset cycles
@@ -546,13 +534,8 @@ class LastBeatTest(DiscardTest):
         await clear
         await ClockCycles(clock, 20)
 
-        last = self.log.beats[ident][before + BEATS - 1]
-        if not last[1]:
-            self.failures.append((f"fourth beat of entry {entry}", "rlast", last))
-        if writes.last_write() != last[0] + offset:
-            self.failures.append(("ENABLE = 0 write against the last beat",
-                                  f"{offset} cycles after it",
-                                  f"write in cycle {writes.last_write()}, last beat {last[0]}"))
+        self.check_placement(ident, before + BEATS - 1, offset, writes, f"entry {entry}",
+                             "ENABLE = 0")
         return address, since
 
 
@@ -629,9 +612,8 @@ class test_top_fetch_discarded_read_error(DiscardTest):
     """SLVERR on every beat of a discarded read writes no record and logs nothing."""
 
     async def body(self):
-        await self.prepare()
+        ring = await self.prepare()
         bench = self.bench
-        ring = bench.rings[RING]
         bench.ram.fail_reads(ring.desc_base, DESC_BYTES, times=BEATS)
         gate = ReadGate(bench.ram, ring.desc_base, DESC_BYTES)
         specs = [self.job(0, False), self.job(2, True)]
@@ -825,13 +807,8 @@ class AbortLastBeatTest(LastBeatTest):
             gate.open()
         await self.log.beats_of(ident, before + BEATS)
         await abort
-        last = self.log.beats[ident][before + BEATS - 1]
-        if not last[1]:
-            self.failures.append((f"fourth beat at {address:#x}", "rlast", last))
-        if writes.last_write() != last[0] + offset:
-            self.failures.append(("abort write against the last beat",
-                                  f"{offset} cycles after it",
-                                  f"write in cycle {writes.last_write()}, last beat {last[0]}"))
+        self.check_placement(ident, before + BEATS - 1, offset, writes, f"{address:#x}",
+                             "abort")
         return since
 
     async def restart(self, ring_index, label, expect_stopped):
@@ -854,16 +831,21 @@ class AbortLastBeatTest(LastBeatTest):
             self.failures.append((f"{label}, ENABLE set", "ABORTED 0", aborted))
         return probe
 
+    async def post_next(self, ring_index):
+        """Posts one job at the ring's next index; returns the ring, that index, the job and
+        the error log count before it."""
+        ring = self.bench.rings[ring_index]
+        index = ring.prod
+        spec = self.job(0, False)
+        self.bench.post(ring_index, spec)
+        return ring, index, spec, await self.log_count()
+
     async def abort_round(self, ring_index, offset, writes):
         """One job aborted against its last beat, judged, and followed by a probe job."""
         bench = self.bench
-        ring = bench.rings[ring_index]
-        index = ring.prod
+        ring, index, spec, log = await self.post_next(ring_index)
         entry = index % ring.size
         address = self.entry_address(ring_index, index)
-        spec = self.job(0, False)
-        bench.post(ring_index, spec)
-        log = await self.log_count()
         label = f"ring {ring_index} ABORT {offset:+d} cycles from the last beat of entry {entry}"
 
         since = await self.abort_against_last_beat(ring_index, address, offset, writes)
@@ -911,13 +893,9 @@ class AbortLastBeatTest(LastBeatTest):
         bench = self.bench
         clock = bench.dut.clk_i
         other = NORMAL if ring_index == URGENT else URGENT
-        ring = bench.rings[ring_index]
-        index = ring.prod
+        ring, index, spec, log = await self.post_next(ring_index)
         entry = index % ring.size
         address = self.entry_address(ring_index, index)
-        spec = self.job(0, False)
-        bench.post(ring_index, spec)
-        log = await self.log_count()
         label = f"ring {ring_index} ABORT with the last beat of entry {entry} held"
 
         gate = ReadGate(bench.ram, address, DESC_BYTES)
