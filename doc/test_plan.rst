@@ -2672,6 +2672,17 @@ for CYCLES. Each test also checks:
        its occasion sent. The forced job ends STALE_OCCASION with its result
        area never written and CNT_CANDIDATES not counting it, between the
        region 1 jobs and the next region 0 job in ring order
+   * - ``test_top_force_gather_meets_next_occasion``
+     - region 0 alone. The forced job's last candidate is AL16 (A = 40,
+       N = 512), either alone or behind an AL8 candidate whose rate recovery
+       goes first. The next occasion's CCEs follow the forced occasion's on
+       the stream, so its first beat is held at the port, and they carry
+       another PDCCH for the same RNTI on the AL16 CCEs. A calibration round
+       without FORCE gives the window in which the AL16 task is committed
+       and not yet taken by a core, and the FORCE edge is placed at 10, 30,
+       50 and 70% of it with the held CCEs in increasing and in decreasing
+       order. Both candidates must read WITHDRAWN or the model's record of
+       the forced occasion, and the next occasion's job the model's records
 
 .. list-table:: Results of ``python3 -m pytest -n 2 dv/top/test_top_force.py`` at a702399 (simulated cycles, wall time)
    :header-rows: 1
@@ -2733,3 +2744,35 @@ reads STATUS OK with DETECTED clear, METRIC, ET_INDEX, CYCLES and the payload
 at 0 and every path inactive, which is the record of no decode at all. The
 model detects the PDCCH on that candidate, so its record must be the model's
 or WITHDRAWN. The job record counts it as OK and not detected.
+
+The rate recovery of a candidate cannot be seen at the ports. We bound it by
+the forced occasion's last beat, after which the candidate's CCEs are valid,
+and by the cycle in which a core takes the task (``busy_o`` rises, or
+``task_ready_o`` falls on a busy core). In the alone sweep the calibration
+take is 158 cycles after the last beat on the large build and 170 on the
+small one. In the queued sweep the AL8 task is taken after 144 (small 143)
+cycles and the AL16 task after 240 (275), so the window ends 223 (228)
+cycles after the last beat. Every forced round must show the edge inside
+the window, the next occasion's first two beats in the slice with
+``tready`` low on the edge, and no take of the AL16 task by then.
+
+``test_top_force_gather_meets_next_occasion`` is a strict expected failure on
+both builds, found with ``python3 -m pytest -n 2 --runxfail -k gather_meets``
+on the commit that adds it (36,898 simulated cycles on the large build,
+50,022 on the small one, 54 s for both). Of the 16 forced rounds of each
+build, the AL16 candidate kept the model's record only in 5 (large) and 4
+(small), all with the held CCEs in increasing order and the edge at least 49
+cycles after the last beat. In every other round it read STATUS OK with a
+record that the model does not give:
+
+- DETECTED with the next occasion's payload, in 3 rounds on the large build
+  and 4 on the small one, all with the held CCEs in increasing order and the
+  edge 19 to 116 cycles after the last beat, so every word was rewritten
+  before it was read;
+- DETECTED with the forced occasion's payload but another METRIC,
+  SELECTED_PATH and PATH_METRIC, where the two occasions' LLRs were mixed;
+- DETECTED clear on the small build (queued, edge 116 cycles after the last
+  beat, decreasing order), where the model detects the PDCCH.
+
+The probes held in every round, and the next occasion's jobs, the counters
+and the error log were as the model and the specification give.

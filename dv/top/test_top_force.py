@@ -22,15 +22,24 @@ FORCE_TESTS = [
     "test_top_force_dispatch_at_release",
     "test_top_force_running",
     "test_top_force_not_taken",
+    "test_top_force_gather_meets_next_occasion",
 ]
 BLANK_OK_RECORD = (
     "a waiting candidate whose core turns free one or two cycles before the edge of a FORCE "
     "release gets a record with STATUS OK and DETECTED clear although no decode ran "
     "(CYCLES 0, every path inactive), where only WITHDRAWN or the model's record is allowed "
     "(Outcomes outside normal posting, Candidate record)")
+GATHER_OVERWRITTEN = (
+    "a FORCE release during the rate recovery of a job's last candidate lets the next "
+    "occasion's held CCEs overwrite the candidate's buffer words before they are read, so "
+    "the candidate reports a decode of the next occasion's LLRs (its payload, or a mix with "
+    "another metric and path) for the forced occasion, where only WITHDRAWN or the model's "
+    "record is allowed (Outcomes outside normal posting, Candidate record)")
 FORCE_KNOWN_FAILING = {  # (build, testcase) -> reason
     ("large", "test_top_force_dispatch_at_release"): BLANK_OK_RECORD,
     ("small", "test_top_force_dispatch_at_release"): BLANK_OK_RECORD,
+    ("large", "test_top_force_gather_meets_next_occasion"): GATHER_OVERWRITTEN,
+    ("small", "test_top_force_gather_meets_next_occasion"): GATHER_OVERWRITTEN,
 }
 
 

@@ -760,3 +760,210 @@ class test_top_force_not_taken(ForceTest):
         want = dict(in_flight=in_flight, desc_cons=desc_cons)
         if seen != want:
             self.failures.append((f"{label}: urgent ring", want, seen))
+
+
+# GATHER MEETING THE NEXT OCCASION
+TAKE_WAIT = 400  # cycles for both jobs to reach the scheduler before the stream starts
+TAKE_SPAN = 3_000  # cycles after the last beat in which core takes are listed
+FORCE_LATENCY = 2  # edges from issuing a register write to the edge that takes it
+EDGE_MARGIN = 4  # cycles kept clear of either end of a window
+
+
+class CoreTrace:
+    """busy_o and task_ready_o of every core, sampled every cycle."""
+
+    def __init__(self, bench, cores):
+        self.bench = bench
+        self.cores = cores
+        self.samples = {}  # cycle -> (busy, ready) of each core
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        while True:
+            await FallingEdge(clock())
+            await ReadOnly()
+            self.samples[self.bench.cycle] = tuple(
+                (int(core.busy_o.value), int(core.task_ready_o.value)) for core in self.cores)
+
+    def takes(self, first, last):
+        """Cycles from first to last in which some core took a task: its busy_o rises, or
+        its task_ready_o falls while it stays busy."""
+        found = []
+        for cycle in range(max(first, 1), last + 1):
+            before, now = self.samples.get(cycle - 1), self.samples.get(cycle)
+            if before is None or now is None:
+                continue
+            for (busy_was, ready_was), (busy, ready) in zip(before, now):
+                if (busy and not busy_was) or (busy_was and busy and ready_was and not ready):
+                    found.append(cycle)
+                    break
+        return found
+
+
+@pyuvm.test()
+class test_top_force_gather_meets_next_occasion(ForceTest):
+    """Region 0 (24 CCEs, urgent ring) only. In every round the forced job's last
+    candidate is AL16 at A = 40 (N = 512, E = 1,728). The forced occasion's CCEs are sent
+    with the next occasion's CCEs right behind them, so the next occasion's first beat is
+    held at the port (NEWER) until the release. The next occasion carries another PDCCH
+    for the same RNTI on the AL16 candidate's CCEs, and its job, posted behind the forced
+    one, must decode as the model says.
+
+    Two sweeps. Alone: the AL16 candidate is the job's only one, so its gather runs from
+    its CCEs turning valid until an idle core takes it. Queued: an AL8 candidate ahead of
+    it in the table is gathered first, so the AL16 candidate is committed and waits for
+    rate recovery through the first part of the window. Each sweep starts with a
+    calibration round without FORCE, in which every record must be the model's, and
+    which gives the cycle, counted from the forced occasion's last beat, in which a core
+    takes the first task:
+
+    - alone, the window runs up to that take, which comes after the AL16 gather ends;
+    - queued, the AL16 gather starts at the earliest as the AL8 task is taken and takes
+      as long as in the alone sweep, so the window runs up to half of that time after
+      the AL8 take. The calibration must show no second take before the window's end.
+
+    The ports show the gather only through these takes, so the FORCE edge is placed in
+    the first 70% of the window, with the next occasion's CCEs in increasing and in
+    decreasing order. The probes must show, in each round, the edge after the last beat
+    and inside the window, the next occasion's first two beats in the slice with tready
+    low on the edge, and no core having taken the AL16 task by the edge.
+
+    The AL16 candidate must read WITHDRAWN or exactly the model's record of the forced
+    occasion, and the AL8 candidate likewise (Outcomes outside normal posting, Candidate
+    record). A record with the next occasion's payload, or a miss that the model does not
+    give, fails."""
+
+    sweeps = (("alone", (Candidate(0, 16),)),
+              ("queued", (Candidate(16, 8), Candidate(0, 16))))
+    fractions = (0.1, 0.3, 0.5, 0.7)
+
+    async def scenario(self):
+        bench = self.bench
+        bench.llr.clear_pause_generator()
+        self.setups = await self.regions({FORCED: Region(24)}, {FORCED: ring_mask(URGENT)})
+        self.core_trace = CoreTrace(bench, self.cores)
+        before = await self.counters()
+
+        occasion = 0
+        records = 0
+        rounds = []
+        windows = {}
+        gather = None
+        for name, candidates in self.sweeps:
+            calibration = await self.round(occasion, candidates, None, False)
+            occasion += 2
+            records += len(candidates) + 1
+            rounds.append(calibration)
+            takes = calibration["takes"]
+            if not takes:
+                self.failures.append((f"{name} calibration", "a core takes the first task",
+                                      "no take"))
+                continue
+            if gather is None:
+                gather = takes[0]
+                window = (EDGE_MARGIN, gather - EDGE_MARGIN)
+            else:
+                window = (EDGE_MARGIN, takes[0] + gather // 2)
+                if len(takes) > 1 and takes[1] <= window[1]:
+                    self.failures.append((f"{name} calibration", "second take after "
+                                          f"{window[1]} cycles", takes[:4]))
+            windows[name] = window
+            for fraction in self.fractions:
+                offset = window[0] + round(fraction * (window[1] - window[0]))
+                for descending in (False, True):
+                    entry = await self.round(occasion, candidates, offset, descending, window)
+                    entry.update(sweep=name)
+                    rounds.append(entry)
+                    occasion += 2
+                    records += len(candidates) + 1
+
+        label = "after the sweeps"
+        await self.require_occasion(label, FORCED, occasion)
+        await self.require_counters(label, before, len(rounds) * 2, records)
+        await self.require_empty_log(label)
+        self.figures.update(windows=windows, rounds=rounds, cycles=bench.cycle)
+
+    async def round(self, occasion, candidates, offset, descending, window=None):
+        bench = self.bench
+        setup = self.setups[FORCED]
+        last = candidates[-1]
+        forced_llrs = self.transmit(setup, candidates)
+        next_llrs = self.transmit(setup, [last])
+        forced = self.spec(setup, occasion, candidates)
+        following = self.spec(setup, occasion + 1, [last])
+        following.predict(next_llrs)
+        expected = forced.predict(forced_llrs)
+        misread = model.blind.decode_candidate(forced.model_job(), last, next_llrs)
+        order = "decreasing" if descending else "increasing"
+        label = (f"{len(candidates)} candidates, occasion {occasion}, "
+                 + (f"FORCE edge {offset} cycles after the last beat, next occasion in "
+                    f"{order} CCE order" if offset is not None else "no FORCE"))
+        if misread.payload_int == expected[-1].payload_int:
+            raise ValueError(f"{label}: both occasions carry the same payload")
+
+        bench.post(URGENT, forced)
+        bench.post(URGENT, following)
+        await bench.doorbell(URGENT)
+        await ClockCycles(clock(), TAKE_WAIT)
+
+        forced_cces = self.cces_of(candidates)
+        next_cces = self.cces_of([last])
+        if descending:
+            next_cces.reverse()
+        start = len(bench.llr_beats)
+        bench.send_cces([(FORCED, cce, occasion, forced_llrs[cce]) for cce in forced_cces]
+                        + [(FORCED, cce, occasion + 1, next_llrs[cce]) for cce in next_cces])
+        count = 7 * len(forced_cces)
+        while len(bench.llr_beats) < start + count:
+            await RisingEdge(clock())
+        final = bench.llr_beats[start + count - 1][0]
+
+        taken = None
+        if offset is not None:
+            wait = final + offset - 1 - FORCE_LATENCY - bench.cycle
+            if wait < 0:
+                raise ValueError(f"{label}: the edge passed {-wait} cycles ago")
+            if wait:
+                await ClockCycles(clock(), wait)
+            taken, _ = await self.trace.write("RELEASE", bench.map.encode(
+                "REGION_RELEASE", FORCE=1, OCCASION=occasion & 0xFF), region=FORCED)
+            await self.require_occasion(label, FORCED, occasion + 1)
+
+        records = await bench.collect(URGENT, 2, COLLECT_LIMIT)
+        takes = self.core_trace.takes(final + 1, final + TAKE_SPAN)
+        entry = dict(occasion=occasion, order=order, last_beat=final,
+                     takes=[cycle - final for cycle in takes])
+        if taken is None:
+            forced.records = expected
+            self.check_plain(label, forced, records[0])
+        else:
+            edge = taken + 1
+            entry.update(edge=edge - final)
+            self.require_inside(label, start + count, final, edge, window, len(candidates))
+            choices = [[record, self.withdrawn_record()] for record in expected]
+            chosen = self.check_records(label, forced, records[0], choices)
+            seen = bench.candidate_records(forced)[-1]
+            if chosen[-1] is None and self.same(misread, seen):
+                self.failures.append((f"{label}: last candidate {last}", "never the next "
+                                      "occasion's decode", "the next occasion's decode, "
+                                      + self.describe(misread)))
+            entry.update(last=self.describe(chosen[-1]) if chosen[-1] is not None
+                         else self.describe_bytes(seen))
+        self.check_plain(f"{label}: next occasion", following, records[1])
+        await self.require_occasion(label, FORCED, occasion + 2)
+        return entry
+
+    def require_inside(self, label, held_from, final, edge, window, candidates):
+        bench = self.bench
+        held = [cycle for cycle, _, _ in bench.llr_beats[held_from:] if cycle <= edge]
+        if len(held) != 2 or self.trace.ready.get(edge) != 0:
+            self.failures.append((f"{label}: next occasion on the edge", "first two beats "
+                                  "in the slice, tready low", f"{len(held)} beats taken, "
+                                  f"tready {self.trace.ready.get(edge)}"))
+        if not window[0] <= edge - final <= window[1]:
+            self.failures.append((f"{label}: FORCE edge after the last beat",
+                                  f"{window[0]} to {window[1]} cycles", edge - final))
+        takes = self.core_trace.takes(final + 1, edge)
+        if len(takes) >= candidates:
+            self.failures.append((f"{label}: takes up to the edge", f"fewer than {candidates}",
+                                  [cycle - final for cycle in takes]))
