@@ -100,6 +100,10 @@ s_axis_llr --> LLR ingest and candidate buffer (SECDED, scrubber)
   with it or resumes at the first beat of a CCE. At `rst_ni` the beats in
   the stream's input slice and a write with only one of its AW and W
   handshakes done are lost (interface specification, Ports and Resets).
+- SCRUB_INTERVAL resets to 0x1000, at which a pass over the candidate buffer
+  takes 8,390,656 cycles on the large build and 2,097,664 on the small one,
+  longer than any occasion. Software that wants live slots scrubbed writes a
+  smaller interval (interface specification, Scrubbing).
 
 ## Running
 
@@ -119,7 +123,7 @@ make lint test coverage elab formal mutants
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the data of the last `make test` |
 | `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets, and prints every `gsk_top` output that is not a flop or constant or that an input reaches |
 | `make formal` | SymbiYosys proofs of the bank tables, the path manager and the job tracker |
-| `make mutants` | 30 one-line RTL faults (`dv/mutants/mutants.tsv`), each on its own copy, run against the tests of its row or proved equivalent |
+| `make mutants` | 30 drawn one-line RTL faults (`dv/mutants/mutants.tsv`) and 2 placed by hand on the scrubber (`directed.tsv`), deliberate test bugs each applied to its own copy and run against the tests of its row or proved equivalent |
 | `make bler` | fixed-point model against two floating-point references (outside CI) |
 | `make synth` | ASAP7 synthesis of the core and of `gsk_top`, and OpenSTA timing of the linked netlists (outside CI) |
 | `make pnr` | layout of every unit, one at a time, checked by `syn/pnr_check.py` (outside CI); `make pnr-gsk_dma` runs one unit |
