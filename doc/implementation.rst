@@ -582,23 +582,24 @@ last step it finished.
      - not recorded
      - not reached
      - not reached
-     - about 20 min when stopped
-     - 1.1 GB
-     - stopped after global routing (third run, 30 %, four threads)
-     - 173e558
+     - about 90 min when stopped
+     - 11.7 GB
+     - stopped in the second detailed-routing pass (fourth run, 30 %, two
+       threads), +112.2 ps after global route as in the third run
+     - 3e0ceef
    * - ``gsk_sched_jobs``
      - large
-     - after global route
-     -
-     - +8.5 setup, +25.1 hold after global route
-     - not reached
-     - not recorded
-     - not reached
-     - not reached
-     - about 30 min when stopped
-     - 0.98 GB
-     - stopped after global routing (third run, four threads)
-     - 173e558
+     - 29,120
+     - 3,601.7
+     - +18.4 / +43.8
+     - +345.2 / +18.3
+     - 175.8 to 207.8 / 103.0 to 124.6
+     - 0
+     - 0
+     - 115.0 min
+     - 8.23 GB
+     - pass (fourth run, three threads)
+     - 3e0ceef
    * - ``gsk_sched_cands``
      - large
      - after global route
@@ -626,12 +627,15 @@ last step it finished.
      - fail, stopped in detailed routing (second run)
      - c6482f1
 
-Eleven units pass. The four marked "port clock at 120 ps" passed before the
+Twelve units pass. The four marked "port clock at 120 ps" passed before the
 port delays followed the unit's own clock tree. The RTL of ``gsk_err_ctrl``
 has changed since its run (e16d6be), and so has that of ``gsk_rate_recovery``
-(da5e2a2). None of these has been laid out again.
+(da5e2a2). None of these has been laid out again. ``gsk_sched_jobs`` passed
+at 3e0ceef. Its withdrawal of a job of a released occasion gained one term
+afterwards (a job past its last candidate with a task still open), which the
+release tree has and the layout has not.
 
-The other five have not passed:
+The other four have not passed:
 
 - ``gsk_cand_buf`` missed by 109.2 ps at the slow corner in its second run
   (467d1ef), on the stream's ``tready``, from ``occasion_tag_i`` through the
@@ -639,7 +643,11 @@ The other five have not passed:
   ``tready`` leaves a flop. The third run met setup after global routing
   with +112.2 ps and was stopped there to free memory for the timing of
   ``gsk_top``, because its detailed routing would not have ended in the
-  time left.
+  time left. The fourth run (3e0ceef, two threads, as four threads had
+  passed 10 GB) again gave +112.2 ps after global routing. Its detailed
+  routing reached 11.7 GB in its second pass beside the layout of
+  ``gsk_sched_jobs`` and was stopped there, with 3,695 violations early in
+  that pass, before the machine ran out of memory.
 - ``gsk_sched_jobs`` missed by 23.0 ps from ``open_stop_i`` to
   ``close_mask_o``, and ``gsk_sched_cands`` by 7.0 ps from ``alloc_i`` to
   ``job_busy_o``, in their second runs (467d1ef). Both were port-to-port
@@ -649,9 +657,8 @@ The other five have not passed:
   after global routing by 4.7 ps, on ``alloc_i`` into the candidate record
   flops, and was stopped there to free memory for the timing of
   ``gsk_top``, because its detailed routing would not have ended in the
-  time left. The third run of ``gsk_sched_jobs`` met setup after global
-  routing by 8.5 ps, on ``job_valid_i`` into the job records, and was
-  stopped there for the same reason.
+  time left. It has not been run again. ``gsk_sched_jobs``, whose third run
+  had met setup after global routing by 8.5 ps, passed in its fourth.
 - ``gsk_enc_front`` missed by 8.9 ps in its first run (467d1ef), from the
   placement source pointer ``ptr_q`` into ``out_x_o``. That path now has its
   register (+1,029.6 ps into ``out_x_o`` in synthesis at c6482f1), and the
@@ -660,12 +667,20 @@ The other five have not passed:
   ``u_crc/crc_o``, which had +286.7 ps in synthesis. The update selects one
   of 16 intermediate states by the chunk's bit count, so the chunk fans out
   to every stage. It was stopped in its first detailed-routing pass, which
-  would not have ended in the time left.
+  would not have ended in the time left. The chunk and a one-hot select of
+  its bit count are now loaded a cycle ahead (46c4c19, same cycle timing),
+  and the read handshake outputs are one gate from the ring abort. The
+  unit's synthesis at the reduced configuration then gives +680.1 ps into
+  the CRC (from +286.7 ps) and +396.0 ps worst, inside the frozen-set walk,
+  whose RTL did not change and which ranged from +296.8 to +396.0 ps over
+  the runs. A third layout has not been made.
 - ``gsk_host`` met setup after global routing with little to spare in its
   second run and was stopped in the first detailed-routing pass to free
   memory, as its first run had been. The host has changed since 953d164
   (registered AXI4-Lite readies, the split descriptor reader, the stream
-  hold status) and has not been laid out again.
+  hold status) and has not been laid out again. A third run at 30 % was
+  queued behind the others and not started, because two layouts of about
+  10 GB each left no memory for it.
 
 ``gsk_step_engine`` passed in its third run, spread at 30 %, where its two
 earlier runs had been stopped in global and in detailed routing. Detailed
