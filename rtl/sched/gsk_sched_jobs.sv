@@ -150,7 +150,10 @@ module gsk_sched_jobs
     assign walking[j] = valid_q[j] && kill_q[j] && walk_q[j] && !cursor_end[j] && !open_valid_q[j];
     assign abort_event[j] = valid_q[j] && flush_i[j/JobsPerRing] && !drop_q[j];
     assign watchdog_event[j] = valid_q[j] && watchdog_i[j] && !kill_q[j];
-    assign withdraw_event[j] = valid_q[j] && !kill_q[j] && !cursor_end[j] && occ_older[j];
+    // A job past its last candidate is withdrawn too while any of its tasks is open, because a
+    // task still gathering its LLRs would read the next occasion's words after the release.
+    assign withdraw_event[j] = valid_q[j] && !kill_q[j] && (!cursor_end[j] || job_busy_i[j]) &&
+        occ_older[j];
   end
 
   // INTAKE
