@@ -2203,10 +2203,10 @@ w + 1, and a release by the closing jobs on the same edge is merged with it,
 so the counter advances once. A job of the released occasion that the
 scheduler has taken by the edge of the release gets WITHDRAWN for every
 candidate not yet decoded, and one that it takes later ends STALE_OCCASION.
-A candidate without a record at that edge reads either WITHDRAWN or the
-model's record of its full decode, and it can keep its decode only when the
-scheduler had started every candidate of its job before the edge, so a decode
-running at the edge in a job with a candidate still to start is withdrawn.
+A decode that is running or waiting for a core at that edge is withdrawn
+when its job still has a candidate that the scheduler has not started, and
+otherwise either finishes, giving its candidate the model's record, or is
+withdrawn, so its candidate never reads any other record.
 
 A ring abort or a fatal stop starts on the edge that sets RING_CTRL.ABORT,
 which is the edge that takes the write of ABORT or the edge that sets
