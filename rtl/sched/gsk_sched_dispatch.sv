@@ -162,7 +162,10 @@ module gsk_sched_dispatch
   logic            in_valid;
   gsk_sched_task_t in_task;
   gsk_plan_key_t   in_plan_key;
+  logic            in_cut;  // job killed or size stopped
+  logic            in_stale;  // occasion released
   logic            in_withdrawn;
+  logic            in_hold;
 
   assign in_valid = retry_any || buf_valid_q[0];
   assign in_task = retry_any ? retry_task_q[retry_index] : buf_task_q[0];
@@ -172,8 +175,20 @@ module gsk_sched_dispatch
           al_log2: in_task.chan_key.al_log2,
           mode: in_task.chan_key.mode
       };
-  assign in_withdrawn = job_kill_i[in_task.job] || (stop_i[in_task.open] <= StopW'(in_task.size)) ||
-      (occasion_i[in_task.chan_key.region] != in_task.chan_key.occasion);
+  assign in_cut = job_kill_i[in_task.job] || (stop_i[in_task.open] <= StopW'(in_task.size));
+  assign in_stale = occasion_i[in_task.chan_key.region] != in_task.chan_key.occasion;
+  assign in_withdrawn = in_cut || in_stale;
+
+  // A task dropped for its occasion alone gives its candidate WITHDRAWN here. The release
+  // kills no job whose cursor has passed its last candidate, so without this outcome the
+  // candidate would close with a blank OK record. The drop waits while the last one is pending.
+  logic             stale_valid_q;
+  logic [OpenW-1:0] stale_open_q;
+  logic [SizeW-1:0] stale_size_q;
+  logic             stale_push;
+  logic             stale_take;
+
+  assign in_hold = in_stale && !in_cut && stale_valid_q;
 
   // CORE CHOICE
   // The core that holds or is loading the channel slot wins while it has room, otherwise
@@ -288,9 +303,10 @@ module gsk_sched_dispatch
   assign new_plan_slot = plan_hit[best_core] ? plan_hit_slot[best_core] : plan_free_slot[best_core];
   assign new_entry = EntW'(TasksPerCore * best_core) + EntW'(core_pos[best_core]);
   assign can_go = best_found && (!need_rr || rr_room) && (!need_plan || plan_room);
-  assign consume = in_valid && (in_withdrawn || can_go);
+  assign consume = in_valid && (in_withdrawn ? !in_hold : can_go);
   assign commit = consume && !in_withdrawn;
-  assign buf_pop = !retry_any && buf_valid_q[0] && (in_withdrawn || can_go);
+  assign buf_pop = !retry_any && buf_valid_q[0] && (in_withdrawn ? !in_hold : can_go);
+  assign stale_push = consume && in_stale && !in_cut;
 
   // SLOT TAGS AND LOADS
   gsk_sched_slots #(
@@ -393,7 +409,26 @@ module gsk_sched_dispatch
     end
   end
 
-  assign llr_error_take = llr_error_any && !result_take;
+  assign stale_take = stale_valid_q && !result_take;
+  assign llr_error_take = llr_error_any && !result_take && !stale_valid_q;
+
+  // OCCASION DROPS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_valid_q <= 1'b0;
+    end else if (stale_push) begin
+      stale_valid_q <= 1'b1;
+    end else if (stale_take) begin
+      stale_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stale_push) begin
+      stale_open_q <= in_task.open;
+      stale_size_q <= in_task.size;
+    end
+  end
 
   // OUTCOMES
   logic                          res_valid_q;
@@ -407,7 +442,7 @@ module gsk_sched_dispatch
       res_valid_q    <= 1'b0;
       parity_valid_q <= 1'b0;
     end else begin
-      res_valid_q    <= (result_take && !result_retry) || llr_error_take;
+      res_valid_q    <= (result_take && !result_retry) || stale_take || llr_error_take;
       parity_valid_q <= result_parity;
     end
   end
@@ -419,6 +454,12 @@ module gsk_sched_dispatch
       res_q.kind   <= result_parity ? ResError : ResTask;
       res_q.error  <= CandParityError;
       res_q.result <= result_sel;
+    end else if (stale_valid_q) begin
+      res_q.open   <= stale_open_q;
+      res_q.size   <= stale_size_q;
+      res_q.kind   <= ResError;
+      res_q.error  <= CandWithdrawn;
+      res_q.result <= '0;
     end else begin
       res_q.open   <= ent_task_q[llr_error_index].open;
       res_q.size   <= ent_task_q[llr_error_index].size;
@@ -658,6 +699,7 @@ module gsk_sched_dispatch
         job_tasks_o[buf_task_q[b].job] = 1'b1;
       end
     end
+    if (stale_valid_q) ref_o[stale_open_q] = 1'b1;
     if (res_valid_q) ref_o[res_q.open] = 1'b1;
   end
 
@@ -693,6 +735,12 @@ module gsk_sched_dispatch
 
 
 
+
+  // A pending occasion drop reaches the candidate table in the first cycle without a result.
+  stale_outcome_sent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stale_valid_q && !result_take |=> res_valid_o && (res_o.kind == ResError) &&
+      (res_o.error == CandWithdrawn));
 
   buffer_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_valid_q[1] |-> buf_valid_q[0]);
