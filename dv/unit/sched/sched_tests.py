@@ -467,6 +467,52 @@ async def forced_release_withdraws(dut):
 
 
 @cocotb.test()
+async def force_at_dispatch(dut):
+    """A FORCE swept across the issue of a job's last candidate, two sizes, from before its
+    first task is chosen to after its last is accepted. Every edge leaves the candidate either
+    WITHDRAWN or the record of a full decode (a miss at the last size), never a record of a
+    decode that did not run or of the first size alone."""
+    region = 1
+    cand = Cand(0, 4)
+    sizes = [20, 24]
+    cycles = 40
+    reference = None
+    seen = {}
+    for force in [None] + list(range(0, 60)):
+        env = await setup(dut, clock=force is None)
+        job = Job(ring=0, seq=3, cands=[cand], sizes=sizes, region=region)
+        for a in sizes:
+            env.outcomes[key(region, 0, cand, a)] = Outcome(cycles=cycles)
+        env.set_valid(region, 0, 4)
+        if force is not None:
+            env.forces[force] = {region}
+        env.add_job(job)
+        await env.run(1500, until=all_done(env, [job]))
+        await env.run(20)
+        finish(env)
+        label = f"FORCE at the end of cycle {force}"
+        assert len(env.done_of(0, 3)) == 1 and env.done_of(0, 3)[0][3] == JOB_OK, \
+            (label, env.job_dones)
+        rec = env.records_of(0, 3).get(0)
+        assert rec is not None and len(env.records) == 1, (label, env.records)
+        if force is None:
+            reference = max(run.cycle for run in env.accepted)
+            assert len(env.accepted) == 2, env.accepted
+            check_miss_record(rec, sizes, cand, region)
+            continue
+        if rec["status"] == CAND_WITHDRAWN:
+            assert rec["detected"] == 0 and rec["payload"] == 0 and rec["metric"] == 0, (label, rec)
+            assert rec["cycles"] == 0 and rec["et_index"] == 0, (label, rec)
+            seen.setdefault("withdrawn", []).append(force)
+        else:
+            check_miss_record(rec, sizes, cand, region)
+            assert rec["cycles"] == cycles, (label, rec)
+            seen.setdefault("decoded", []).append(force)
+    assert reference is not None and reference < 60, f"last task accepted in cycle {reference}"
+    assert seen.get("withdrawn") and seen.get("decoded"), seen
+
+
+@cocotb.test()
 async def limit_fields(dut):
     """Four jobs at once with their own word 3: each task carries its job's fields and the S of
     its channel slot, and tasks that share a recovery share S."""

@@ -17,10 +17,18 @@ TESTS = ["expansion_order", "least_loaded", "shared_rate_recovery", "withdraw_af
          "release_with_records_held", "cce_checks_rotate", "limit_fields",
          "random_traffic", "closing_per_ring", "abort_closes_ring", "empty_closing_job",
          "force_meets_release", "overlap_never_dispatched", "release_held_while_isolated",
-         "occasion_wrap"]
+         "occasion_wrap", "force_at_dispatch"]
 
 # The cancel race needs a second core.
 LARGE_ONLY = {"cancel_while_switching"}
+
+
+KNOWN_FAILING = {  # testcase -> reason
+    "force_at_dispatch": (
+        "a FORCE at the end of the cycle in which a task takes a core entry lets its rate "
+        "recovery read the region after the release, so the task decodes the next occasion's "
+        "LLRs (Outcomes outside normal posting)"),
+}
 
 
 def sources():
@@ -30,8 +38,16 @@ def sources():
     return lines + [HERE / "gsk_sched_tb.sv"]
 
 
-@pytest.mark.parametrize("build,testcase", [
-    (build, testcase) for build in ("large", "small") for testcase in TESTS
-    if build == "large" or testcase not in LARGE_ONLY])
+def sched_cases():
+    for build in ("large", "small"):
+        for testcase in TESTS:
+            if build == "small" and testcase in LARGE_ONLY:
+                continue
+            reason = KNOWN_FAILING.get(testcase)
+            marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
+            yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(sched_cases()))
 def test_sched(build, testcase):
     runner.run("sched", build, "gsk_sched_tb", sources(), HERE / "sched_tests.py", testcase)
