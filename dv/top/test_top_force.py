@@ -23,15 +23,7 @@ FORCE_TESTS = [
     "test_top_force_running",
     "test_top_force_not_taken",
 ]
-BLANK_OK_RECORD = (
-    "a waiting candidate whose core turns free one or two cycles before the edge of a FORCE "
-    "release gets a record with STATUS OK and DETECTED clear although no decode ran "
-    "(CYCLES 0, every path inactive), where only WITHDRAWN or the model's record is allowed "
-    "(Outcomes outside normal posting, Candidate record)")
-FORCE_KNOWN_FAILING = {  # (build, testcase) -> reason
-    ("large", "test_top_force_dispatch_at_release"): BLANK_OK_RECORD,
-    ("small", "test_top_force_dispatch_at_release"): BLANK_OK_RECORD,
-}
+FORCE_KNOWN_FAILING = {}  # (build, testcase) -> reason
 
 
 def force_cases():
