@@ -2718,6 +2718,9 @@ for CYCLES. Each test also checks:
    * - ``test_top_force_not_taken``
      - pass, 5,028, 7 s
      - pass, 4,972, 8 s
+   * - ``test_top_force_dispatch_at_release`` at 73ba009
+     - pass, 7,142, 8 s
+     - pass, 6,802, 5 s
 
 The run took 2 min 35 s, and again from the random start state of
 ``GSK_STATE_SEED=2`` with the same results. Both builds dispatched a job's
@@ -2727,9 +2730,11 @@ on both builds. In the freed sweep a core turned free 6 cycles after the
 edge of region 1's FORCE, and a short candidate that reached a core three or
 four cycles before region 0's release kept the model's record.
 
-``test_top_force_dispatch_at_release`` is a strict expected failure on both
-builds. When a core turns free on w or w - 1, the waiting candidate's record
-reads STATUS OK with DETECTED clear, METRIC, ET_INDEX, CYCLES and the payload
-at 0 and every path inactive, which is the record of no decode at all. The
-model detects the PDCCH on that candidate, so its record must be the model's
-or WITHDRAWN. The job record counts it as OK and not detected.
+At a702399 ``test_top_force_dispatch_at_release`` was a strict expected
+failure on both builds. When a core turned free on w or w - 1, the waiting
+candidate's record read STATUS OK with DETECTED clear, METRIC, ET_INDEX,
+CYCLES and the payload at 0 and every path inactive, which is the record of
+no decode at all. Its task had left the job cursors but had not taken a core
+entry by the release edge, and dispatch dropped it without an outcome. At
+73ba009 that candidate reads WITHDRAWN in both rounds on both builds. The
+other rows were run again at 73ba009 and passed with the same cycle counts.
