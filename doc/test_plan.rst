@@ -2729,6 +2729,9 @@ for CYCLES. Each test also checks:
    * - ``test_top_force_not_taken``
      - pass, 5,028, 7 s
      - pass, 4,972, 8 s
+   * - ``test_top_force_dispatch_at_release`` at 73ba009
+     - pass, 7,142, 8 s
+     - pass, 6,802, 5 s
 
 The run took 2 min 35 s, and again from the random start state of
 ``GSK_STATE_SEED=2`` with the same results. Both builds dispatched a job's
@@ -2738,12 +2741,14 @@ on both builds. In the freed sweep a core turned free 6 cycles after the
 edge of region 1's FORCE, and a short candidate that reached a core three or
 four cycles before region 0's release kept the model's record.
 
-``test_top_force_dispatch_at_release`` is a strict expected failure on both
-builds. When a core turns free on w or w - 1, the waiting candidate's record
-reads STATUS OK with DETECTED clear, METRIC, ET_INDEX, CYCLES and the payload
-at 0 and every path inactive, which is the record of no decode at all. The
-model detects the PDCCH on that candidate, so its record must be the model's
-or WITHDRAWN. The job record counts it as OK and not detected.
+At a702399 ``test_top_force_dispatch_at_release`` was a strict expected
+failure on both builds. When a core turned free on w or w - 1, the waiting
+candidate's record read STATUS OK with DETECTED clear, METRIC, ET_INDEX,
+CYCLES and the payload at 0 and every path inactive, which is the record of
+no decode at all. Its task had left the job cursors but had not taken a core
+entry by the release edge, and dispatch dropped it without an outcome. At
+73ba009 that candidate reads WITHDRAWN in both rounds on both builds. The
+other rows were run again at 73ba009 and passed with the same cycle counts.
 
 The rate recovery of a candidate cannot be seen at the ports. We bound it by
 the forced occasion's last beat, after which the candidate's CCEs are valid,
@@ -2756,8 +2761,8 @@ cycles after the last beat. Every forced round must show the edge inside
 the window, the next occasion's first two beats in the slice with
 ``tready`` low on the edge, and no take of the AL16 task by then.
 
-``test_top_force_gather_meets_next_occasion`` is a strict expected failure on
-both builds, found with ``python3 -m pytest -n 2 --runxfail -k gather_meets``
+``test_top_force_gather_meets_next_occasion`` was a strict expected failure on
+both builds before the fix below, found with ``python3 -m pytest -n 2 --runxfail -k gather_meets``
 on the commit that adds it (36,898 simulated cycles on the large build,
 50,022 on the small one, 54 s for both). Of the 16 forced rounds of each
 build, the AL16 candidate kept the model's record only in 5 (large) and 4
