@@ -195,17 +195,19 @@ module gsk_host_tracker #(
   always_comb begin
     gsk_pkg::gsk_cand_result_t result;
     logic                      shown;
+    logic                      error_record;
     result = cand_rec_i.result;
     shown = result.detected;
+    error_record = (result.status != gsk_pkg::CandOk);
     cand_record = '0;
     cand_record[7:0] = StatusW'(result.status);
     cand_record[8] = result.detected;
-    cand_record[10:9] = result.size_index;
+    cand_record[10:9] = error_record ? '0 : result.size_index;
     cand_record[13:12] = shown ? result.rnti_index : '0;
     cand_record[18:16] = shown ? result.selected_path : '0;
     cand_record[55:32] = shown ? result.metric : '0;
-    cand_record[74:64] = result.et_index;
-    cand_record[111:96] = result.cycles;
+    cand_record[74:64] = error_record ? '0 : result.et_index;
+    cand_record[111:96] = error_record ? '0 : result.cycles;
     cand_record[PayloadBit+:gsk_pkg::MaxA] = shown ? result.payload : '0;
     for (int unsigned path = 0; path < gsk_pkg::MaxPaths; path++) begin
       cand_record[PathMetricBit+MetricW*path+:MetricW] =
