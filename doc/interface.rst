@@ -1194,7 +1194,8 @@ ends STALE_OCCASION (Release). An occasion whose closing job is not posted
 again waits for FORCE. Software writes REGION_RELEASE with FORCE = 1 and
 OCCASION equal to REGION_OCCASION once REGION_OCCASION reads that occasion
 and the occasion's other jobs have their records. A FORCE written earlier
-withdraws the candidates not yet decoded. A ring that stays disabled can
+withdraws the candidates whose decode has not finished (Outcomes outside
+normal posting). A ring that stays disabled can
 instead have its bit of RING_MASK cleared once it holds no accepted job
 (Outcomes outside normal posting).
 
@@ -1722,7 +1723,7 @@ Code 0x22 is not used.
    * - 0x05
      - WITHDRAWN
      - candidate
-     - never decoded, its occasion was released first
+     - its decode did not finish before its occasion was released
    * - 0x10
      - BAD_OPCODE
      - job
@@ -2201,12 +2202,15 @@ release by the closing jobs therefore names an occasion that has just ended,
 so it never releases the next occasion. The edge of a FORCE that acts is
 w + 1, and a release by the closing jobs on the same edge is merged with it,
 so the counter advances once. A job of the released occasion that the
-scheduler has taken by the edge of the release gets WITHDRAWN for every
-candidate not yet decoded, and one that it takes later ends STALE_OCCASION.
-A decode that is running or waiting for a core at that edge is withdrawn
-when its job still has a candidate that the scheduler has not started, and
-otherwise either finishes, giving its candidate the model's record, or is
-withdrawn, so its candidate never reads any other record.
+scheduler takes after the edge of the release ends STALE_OCCASION. In a job
+that it has taken by that edge, a candidate whose record was complete before
+the edge keeps it, and every other candidate reads WITHDRAWN, also when its
+decode was running at the edge or a lower size had already decided it. Only
+a decode that ends in the first cycles after the edge, before the withdrawal
+reaches it, can still give its candidate its own record. A candidate of a released occasion therefore reads
+the record of a decode of its own LLRs or WITHDRAWN, unless an error, the
+watchdog, an abort or the engine soft reset meets it first, and it reads
+WITHDRAWN whenever its CCEs were not all valid at the edge.
 
 A ring abort or a fatal stop starts on the edge that sets RING_CTRL.ABORT,
 which is the edge that takes the write of ABORT or the edge that sets
@@ -2232,7 +2236,8 @@ the candidates not yet decoded.
 
 A ring posted out of the rule can wait for ever. After FORCE is written for
 each region that holds the wait, every job ends with exactly one job record
-in ring order, its candidates that were never decoded read WITHDRAWN, and a
+in ring order, its candidates whose decode had not finished read WITHDRAWN
+(Outcomes outside normal posting), and a
 job taken after its occasion was released ends STALE_OCCASION.
 
 The rings stay coupled in one way. A ring of a region's mask that is left
