@@ -469,7 +469,7 @@ async def forced_release_withdraws(dut):
 @cocotb.test()
 async def force_at_dispatch(dut):
     """A FORCE swept across the issue of a job's last candidate, two sizes, from before its
-    first task is chosen to after its last is accepted. Every edge leaves the candidate either
+    first task is chosen to after its record is complete. Every edge leaves the candidate either
     WITHDRAWN or the record of a full decode (a miss at the last size), never a record of a
     decode that did not run or of the first size alone."""
     region = 1
@@ -478,7 +478,7 @@ async def force_at_dispatch(dut):
     cycles = 40
     reference = None
     seen = {}
-    for force in [None] + list(range(0, 60)):
+    for force in [None] + list(range(0, 120)):
         env = await setup(dut, clock=force is None)
         job = Job(ring=0, seq=3, cands=[cand], sizes=sizes, region=region)
         for a in sizes:
@@ -508,7 +508,8 @@ async def force_at_dispatch(dut):
             check_miss_record(rec, sizes, cand, region)
             assert rec["cycles"] == cycles, (label, rec)
             seen.setdefault("decoded", []).append(force)
-    assert reference is not None and reference < 60, f"last task accepted in cycle {reference}"
+    assert reference is not None and reference + cycles < 110, \
+        f"last task accepted in cycle {reference}"
     assert seen.get("withdrawn") and seen.get("decoded"), seen
 
 

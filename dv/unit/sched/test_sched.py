@@ -23,12 +23,7 @@ TESTS = ["expansion_order", "least_loaded", "shared_rate_recovery", "withdraw_af
 LARGE_ONLY = {"cancel_while_switching"}
 
 
-KNOWN_FAILING = {  # testcase -> reason
-    "force_at_dispatch": (
-        "a FORCE at the end of the cycle in which a task takes a core entry lets its rate "
-        "recovery read the region after the release, so the task decodes the next occasion's "
-        "LLRs (Outcomes outside normal posting)"),
-}
+KNOWN_FAILING = {}  # testcase -> reason
 
 
 def sources():
