@@ -1936,14 +1936,15 @@ numerology. A word that a decode reads is therefore scrubbed during its life
 with a chance of at most 0.07 (large) and 0.27 (small) for a 1 ms slot. At
 this value the scrubber finds faulty words between uses and does not guard
 the LLRs of a live slot. A second upset in one word within one occasion is
-rare at any rate, so the gap is stated rather than closed, and whether to
-lower the reset value is open.
+rare at any rate, so the gap is stated rather than closed. The reset value
+is kept, and the usage rules in the README tell software that wants live
+slots scrubbed to write a smaller interval.
 
 The port tests of the scrubber (``test_top_port_scrub_*``) were written
 afterwards from the text and pass on both builds (test plan, Port outcome
 tests). We reran three of them on the small build and applied mutant rows 39
-and 40, which came with the change, to copies of the tree. SC1, SC5 and SC7
-stay open.
+and 40, which came with the change, to copies of the tree. SC1 has no test,
+and SC5 and SC7 stay open.
 
 .. list-table::
    :header-rows: 1
@@ -1961,8 +1962,8 @@ stay open.
      - serious
      - The pass time at the reset value and the rule W max(n + 1, 3) <= T
        for a pass within T cycles are stated. The reset value is kept,
-       because lowering it changes the RTL and the register header, and
-       that choice is open.
+       and the usage rules in the README give the smaller interval to
+       software that wants live slots scrubbed.
      - none, open. No test times a pass at the reset value
    * - SC2
      - No test checked the pacing. The scrub tests check only that the
@@ -1990,9 +1991,8 @@ stay open.
      - minor
      - Both rows moved to a table of their own for faults placed by hand,
        apart from the drawn rows. Row 40 now names
-       ``test_top_port_scrub_pacing``. Row 39 still names the old test and
-       reads open, although the port tests below kill it, so its entry
-       should name one of them.
+       ``test_top_port_scrub_pacing`` and row 39
+       ``test_top_port_scrub_corrected_word``.
      - Both runs passed the old test (small), whose rounds never reach the
        scrubber's wrap (0 of 8,477 reads). On the small build row 40 fails
        ``test_top_port_scrub_pacing`` and row 39 fails
