@@ -1944,7 +1944,7 @@ The port tests of the scrubber (``test_top_port_scrub_*``) were written
 afterwards from the text and pass on both builds (test plan, Port outcome
 tests). We reran three of them on the small build and applied mutant rows 39
 and 40, which came with the change, to copies of the tree. SC1 has no test,
-and SC5 and SC7 stay open.
+and SC5 stays open.
 
 .. list-table::
    :header-rows: 1
@@ -2033,8 +2033,8 @@ and SC5 and SC7 stay open.
        whose cycles are not idle and serve neither the stream nor rate
        recovery.
      - minor (text)
-     - The sentence should apply from the end of the zero fill. Open.
-     - none
+     - The sentence applies from the end of the zero fill.
+     - text only
 
 Review of the path controller split
 -----------------------------------

@@ -670,8 +670,8 @@ in flight. The word is read, its check bits are evaluated, and a word with a
 single-bit error is written back corrected before the next word is read.
 
 A cycle is idle when the zero fill is over and neither a stream write nor a
-rate-recovery read waits for the buffer port. Every busy cycle serves
-exactly one stream write or rate-recovery read, so the busy cycles of a span
+rate-recovery read waits for the buffer port. After the zero fill every busy
+cycle serves exactly one stream write or rate-recovery read, so the busy cycles of a span
 are the buffer words that the stream writes and rate recovery reads in it.
 The scrubber's own reads and write-backs do not make a cycle busy. With
 SCRUB_INTERVAL at n, a scrub read is issued in the first cycle that meets
