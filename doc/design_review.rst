@@ -2120,3 +2120,116 @@ against 3f6b4bc and got the same result.
        (checked here); path manager tests on both builds, ``make formal``
        (path manager, bmc depth 20 and pdr), ``make lint``, ``make elab``
        and mutant row 20's proof, all passing at 3f6b4bc
+
+Review of candidates that meet a release
+----------------------------------------
+
+A candidate whose task was dropped by dispatch at a FORCE release got the
+record of no decode at all, STATUS OK with DETECTED clear
+(``test_top_force_dispatch_at_release``). Dispatch now gives such a task a
+WITHDRAWN result, and the interface specification (Outcomes outside normal
+posting) states the outcome of every candidate of a released occasion. The
+change was read against the requirements, the rest of the specification and
+the RTL of the job cursors, dispatch, the candidate table, the ingest and the
+tracker by a reviewer who had no part in it. The review found that a task
+still gathering its LLRs at the release decoded the next occasion's words.
+A job of the released occasion is now withdrawn whenever it holds an open
+task, so every candidate whose decode has not ended by the release reads
+WITHDRAWN. The runs named below passed on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - WD1
+     - A task whose rate recovery was queued or running at the edge of a
+       FORCE release kept its core entry, because its job had passed its
+       last candidate and was not withdrawn. The gather then read words that
+       the next occasion's held CCEs had rewritten, and the candidate
+       reported the next occasion's payload, a record of mixed LLRs or a
+       false miss.
+     - serious
+     - ``gsk_sched_jobs`` withdraws a job of the released occasion while any
+       of its tasks is open, also past its last candidate, so every open
+       task reads WITHDRAWN.
+     - ``test_top_force_gather_meets_next_occasion`` and the scheduler test
+       ``force_at_dispatch`` pass, and every forced round of the first reads
+       WITHDRAWN.
+   * - WD2
+     - The new rule let a decode running at the edge keep its result, while
+       the sentence before it, the status table ("never decoded") and three
+       other sentences withdrew every candidate not yet decoded. A test
+       written from one of them fails the design on the other.
+     - serious
+     - The rule is given once, at candidate level, in Outcomes outside
+       normal posting. WITHDRAWN now means that the decode did not finish
+       before the release, and Abort and re-enable and the paragraph on
+       rings posted out of the rule and on a closing job that never reaches
+       the scheduler point to the rule.
+     - ``test_top_force_running`` now requires WITHDRAWN for the decode
+       running at the edge. The freed sweep still accepts either record in
+       the rounds where a decode may end near the edge.
+   * - WD3
+     - In a job withdrawn at the release, a candidate that a lower size had
+       already decided read WITHDRAWN while its higher-size task was still
+       being cancelled, against the rule that the first deciding size gives
+       the record.
+     - minor
+     - The text states this outcome, and the candidate table is kept as it
+       is.
+     - Open. No scheduler test places the release in the cancel of a
+       higher size.
+   * - WD4
+     - The rule said that a candidate reads no record other than WITHDRAWN
+       or the model's, which excluded LLR_ERROR, PARITY_ERROR, TIMEOUT and
+       the job codes of a later abort or engine soft reset.
+     - minor
+     - An error, the watchdog, an abort and the engine soft reset are named
+       as outcomes that can reach the candidate first.
+     - Text only.
+   * - WD5
+     - A task dropped by dispatch at size 1 gave a WITHDRAWN record with
+       SIZE_INDEX 1, although an error record has every field but STATUS
+       and PATH_METRIC at 0, as the withdrawn job's records and the model
+       have. LLR_ERROR and PARITY_ERROR above size 0 did the same.
+     - minor
+     - ``gsk_host_tracker`` writes SIZE_INDEX, ET_INDEX and CYCLES as 0 in
+       every error record.
+     - Open. No test decides an error record at a size above 0.
+   * - WD6
+     - The rule was given in internal states (a decode running or waiting
+       for a core, a candidate that the scheduler has not started), which
+       the ports do not show.
+     - minor
+     - The port condition is given. A candidate whose CCEs were not all
+       valid at the edge reads WITHDRAWN.
+     - Open. No test holds a candidate's CCEs back past the edge while
+       another candidate of its job is decoded and then requires WITHDRAWN
+       for both.
+   * - WD7
+     - The text keeps a record "complete before the edge" and lets a decode
+       that ends "in the first cycles after the edge" keep its own. The
+       design keeps a record whose last result reaches the scheduler in the
+       cycle of the release or earlier, however late it is written, and
+       withdraws every later one. Read as written, the record of an earlier
+       decode that waits behind m_axi backpressure must read WITHDRAWN.
+     - minor
+     - The text keeps a record when the result that decides it reaches the
+       scheduler by the cycle of the release, however late the record is
+       written, and the first cycles after the edge are gone.
+     - Open. ``force_at_dispatch`` accepts either outcome at every edge. It
+       should require WITHDRAWN exactly when the last result is taken after
+       the cycle of the release.
+   * - WD8
+     - The text says that every candidate of a released occasion reads a
+       record, but a job taken after the edge ends STALE_OCCASION and writes
+       no candidate record, which the specification does not state.
+     - minor
+     - The sentence names the candidates of jobs taken by the edge, and a
+       job that ends STALE_OCCASION writes no candidate record.
+     - ``test_top_force_not_taken`` (result area never written)

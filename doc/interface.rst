@@ -2202,15 +2202,16 @@ release by the closing jobs therefore names an occasion that has just ended,
 so it never releases the next occasion. The edge of a FORCE that acts is
 w + 1, and a release by the closing jobs on the same edge is merged with it,
 so the counter advances once. A job of the released occasion that the
-scheduler takes after the edge of the release ends STALE_OCCASION. In a job
-that it has taken by that edge, a candidate whose record was complete before
-the edge keeps it, and every other candidate reads WITHDRAWN, also when its
-decode was running at the edge or a lower size had already decided it. Only
-a decode that ends in the first cycles after the edge, before the withdrawal
-reaches it, can still give its candidate its own record. A candidate of a released occasion therefore reads
-the record of a decode of its own LLRs or WITHDRAWN, unless an error, the
-watchdog, an abort or the engine soft reset meets it first, and it reads
-WITHDRAWN whenever its CCEs were not all valid at the edge.
+scheduler takes after the edge of the release ends STALE_OCCASION and writes
+no candidate record. In a job that it has taken by that edge, a candidate
+keeps its record when the result that decides it reaches the scheduler by
+the cycle of the release, however late the record is then written. Every
+other candidate of the job reads WITHDRAWN, also when its decode was running
+at the edge or a lower size had already decided it. A candidate of such a
+job therefore reads the record of a decode of its own LLRs or WITHDRAWN,
+unless an error, the watchdog, an abort or the engine soft reset meets it
+first, and it reads WITHDRAWN whenever its CCEs were not all valid at the
+edge.
 
 A ring abort or a fatal stop starts on the edge that sets RING_CTRL.ABORT,
 which is the edge that takes the write of ABORT or the edge that sets
@@ -2232,7 +2233,7 @@ or DESC_READ_ERROR, whose SEQ gives the descriptor posted at that entry (a
 DESC_READ_ERROR also has a log entry with the descriptor's address). It
 recovers by writing FORCE for the job's region and occasion after the other
 jobs of the occasion have their records. A FORCE written earlier withdraws
-the candidates not yet decoded.
+the candidates whose decode has not finished.
 
 A ring posted out of the rule can wait for ever. After FORCE is written for
 each region that holds the wait, every job ends with exactly one job record

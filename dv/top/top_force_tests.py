@@ -617,10 +617,9 @@ class test_top_force_running(ForceTest):
     The long candidate's CCEs are sent alone, so the first core to turn busy decodes it.
     Region 1's long decodes then fill every core, the short candidate's CCEs are sent, and
     FORCE is written while the long candidate still runs (no core has offered a result
-    since it started) and no core can take a task. The specification withdraws the
-    candidates not yet decoded at the edge of the release and does not say whether a
-    decode running at that edge is one of them, so the long candidate may read either the
-    model's record or WITHDRAWN, and nothing else. The short candidate must read WITHDRAWN.
+    since it started) and no core can take a task. No result of the long candidate has
+    reached the scheduler by the cycle of the release, so the specification withdraws it,
+    and both candidates must read WITHDRAWN.
     Job record, blockers, counters, log and the next occasion are checked as in the
     waiting tests."""
 
@@ -669,9 +668,7 @@ class test_top_force_running(ForceTest):
                 self.failures.append((f"{label}: candidate {index}", "no record before the "
                                       "FORCE", f"record written in cycle {cycle}"))
 
-        job = forced.model_job()
-        choices = [[model.blind.decode_candidate(job, long_cand, llrs), self.withdrawn_record()],
-                   [self.withdrawn_record()]]
+        choices = [[self.withdrawn_record()], [self.withdrawn_record()]]
         record = await self.collect_one(URGENT)
         chosen = self.check_records(f"{label}: forced job", forced, record, choices)
         self.check_plain(f"{label}: blocker job", blocker,
