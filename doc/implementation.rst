@@ -702,10 +702,11 @@ The test plan (Gate-level checks) describes the tests. The small ``gsk_top``
 here. The top keeps the core as a black box, so the core is synthesized in
 its own run and both netlists are simulated together.
 
-At c27a172 the two netlists linked have 275,371 cells. At the slow corner
-before placement they meet 575 MHz with +176.4 ps (a node size of the
-sequencer into a base penalty of the node unit), and OpenSTA finds no path
-from an input to an output. The top took 12 minutes (2.4 GB).
+At 3e0ceef the two netlists linked meet 575 MHz at the slow corner before
+placement with +176.4 ps, as at c27a172 (a node size of the sequencer into a
+base penalty of the node unit), and OpenSTA finds no path from an input to an
+output. The reduced core took 8.5 minutes and the top 33 minutes (2.4 GB)
+beside two layouts. At c27a172 the linked netlists had 275,371 cells.
 
 .. list-table:: Gate-level tests
    :header-rows: 1
@@ -719,28 +720,31 @@ from an input to an output. The top took 12 minutes (2.4 GB).
      - Icarus, netlist from X
      - BUILD registers, one AL1 decode against the model
      - pass (2 min)
-     - c27a172
+     - 3e0ceef
    * - ``test_gl_from_x``
      - Icarus, netlist from X
      - control outputs known through bring-up, the first fetches and the LLR
        stream of the candidate
-     - pass (2 min)
-     - c27a172
+     - pass (1.5 min)
+     - 3e0ceef
    * - ``test_gl_decode``
      - Verilator, RTL at the reduced configuration
      - same as the Icarus run
      - pass
-     - 7e457b5
+     - 3e0ceef
    * - ``test_gl_decode``
      - Verilator, netlist with the ASAP7 cell models and the flop models of
        ``dv/gl``
      - same
-     - pass (``GSK_CXX_OPT=-O0``, 38 min with the RTL run)
+     - pass at 7e457b5 (``GSK_CXX_OPT=-O0``, 38 min with the RTL run). At
+       3e0ceef its build was stopped after 28 minutes at 5.3 GB, beside two
+       layouts, when the machine ran out of memory
      - 7e457b5
 
-At c27a172 the two Icarus runs ran as ``make gl-x`` and then
-``dv/gl/gl_runs.py -k decode_netlist_icarus``. The Verilator runs were not
-made on this tree. ``make gl`` compiles at -O1 with two jobs unless
+At 3e0ceef ``make gl`` ran whole (1 h 15 min) up to the stopped netlist
+build, and ``make gl-x`` then ran alone. The scheduler, encoder front, path
+controller and error-record changes that followed have not been run at gate
+level. ``make gl`` compiles at -O1 with two jobs unless
 ``GSK_CXX_OPT`` and ``GSK_BUILD_JOBS`` are set.
 
 Three measures keep the netlist runs meaningful:

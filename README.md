@@ -185,11 +185,12 @@ missed and stay listed with their best figures, which a release allows.
 
 ## Known issues
 
-- The noise-only cycle target is missed for AL1, AL2 and AL4 with A=40 (0.66
-  to 0.75 of a full decode in the core tests) and AL4 with A=100 (0.86 to
-  0.91) on both builds, while AL8 and AL16 meet it (0.31 to 0.40). Near a
-  level's crossing the best noise-only path follows the correct one once both
-  are divided by the LLR scale, so a limit that keeps the BLER stops noise late.
+- The noise-only cycle target is missed for AL1, AL2 and AL4 with A=40
+  (@NOISE_LOW@ of a full decode in the core tests) and AL4 with A=100
+  (@NOISE_A100@) on both builds, while AL8 and AL16 meet it (@NOISE_HIGH@).
+  Near a level's crossing the best noise-only path follows the correct one
+  once both are divided by the LLR scale, so a limit that keeps the BLER
+  stops noise late.
 - The BLER gap against the floating-point CA-SCL misses 0.3 dB at AL2 to
   AL16 (0.32, 0.38, 0.55 and 0.41 dB), with a floor above the CA-SCL. Both
   come from the hard rule at the RNTI-scrambled CRC bits (design review,
@@ -199,36 +200,47 @@ missed and stay listed with their best figures, which a release allows.
   2^(24-t) (t CRC bits after the last payload bit, 21 for A up to 98, 17
   above), as the decoder kills at the interleaved CRC bits. Four RNTIs give
   four times the figures above. None was counted at the recommended setting.
-- `make synth` timed the top of 2dca894 (this tree's top RTL) with the small
-  core of c27a172 and the large core of ea813fb, which differs from this
-  tree's only by the RAM wrappers' reset port, read only by assertions. The
-  Verilator runs of `make gl` (7e457b5) predate the registered ports and pass
-  only with two flop cell models in `dv/gl`, as the platform's UDPs race.
-- Eleven of the sixteen units of `make pnr` pass, `gsk_dma`, `gsk_err_ctrl`,
-  `gsk_planner` and `gsk_sequencer` with the port clock at 120 ps, before
-  the port delays followed the unit's own clock tree. The RTL of
-  `gsk_err_ctrl` and `gsk_rate_recovery` has changed since its run. Five
-  have not passed (synthesis and layout note, Results):
-  - `gsk_enc_front`, -8.9 ps (467d1ef) and -12.8 ps (c6482f1) setup after
-    global routing, the second on the CRC's 16-bit chunk update;
-  - `gsk_cand_buf` (-109.2 ps on `tready`), `gsk_sched_jobs` (-23.0 ps) and
-    `gsk_sched_cands` (-7.0 ps) in two runs each (467d1ef), and with those
-    outputs made flops +112.2 ps, +8.5 ps (173e558) and +4.7 ps (1b3cf1a)
-    after global routing in third runs stopped there;
-  - `gsk_host`, stopped in detailed routing in two runs (+15.4 ps after
-    global routing at 953d164), changed since and not yet run at 30 %.
-- At SCRUB_INTERVAL 0 the scrubber reads a word about every third idle cycle
-  (a 512-word pass took 1,539 cycles on an idle small build), not every idle
-  cycle as the interface specification says. One of the two is to be
-  changed, and no test checks the rate.
+- The large `gsk_top` was last timed linked with its cores at top 2dca894
+  and core ea813fb (+128.7 ps). Since then the path controller has been
+  split (proved equal to the old one by eqy at both configurations), the
+  encoder front loads its CRC chunk a cycle ahead, and the scheduler's
+  withdrawal and the host's error-record fields have changed. The large
+  core's synthesis takes over two hours and the linked timing 11.5 GB, and
+  neither was run again. The small build was timed on this tree.
+- Twelve of the sixteen units of `make pnr` pass. Four have not passed in
+  two or more runs each, with their best figures (synthesis and layout
+  note, Results):
+  - `gsk_cand_buf`, +112.2 ps after global routing in its third and fourth
+    runs, whose detailed routing was stopped (the fourth at 11.7 GB);
+  - `gsk_sched_cands`, +4.7 ps after global routing in its third run,
+    stopped there;
+  - `gsk_enc_front`, -8.9 ps and -12.8 ps after global routing in two runs.
+    Its CRC path now has +680.1 ps in synthesis (+396.0 ps for the unit),
+    and a third run has not been made;
+  - `gsk_host`, stopped in detailed routing in two runs, and not run since
+    its ports were registered.
+  Of the passing runs, `gsk_dma`, `gsk_err_ctrl`, `gsk_planner` and
+  `gsk_sequencer` predate the port delays that follow the unit's clock tree,
+  and the RTL of `gsk_err_ctrl`, `gsk_rate_recovery`, `gsk_sched_dispatch`,
+  `gsk_sched_jobs` and `gsk_path_ctrl` has changed since its run.
+- The gate-level runs of `make gl` are of 3e0ceef, before the scheduler,
+  encoder and path controller changes. The Icarus runs from X pass there.
+  The Verilator netlist run was stopped there for lack of memory beside two
+  layouts and has not passed since 7e457b5. It passes only with two flop
+  cell models in `dv/gl`, as the platform's UDPs race.
+- Review rows without a test: a FORCE in the cycle a job is taken (FR3), a
+  release in the cancel of a higher size (WD3), an error record decided at
+  a size above 0 (WD5), a candidate whose CCEs are held back past the
+  release (WD6), the exact cycle that keeps a record at a release (WD7),
+  and the scrub counts lost in the engine soft reset's isolation (SC5)
+  (design review).
 - A `rst_ni` with AXI bursts outstanding expects the memory system to be
   reset with the block, and the specification leaves later responses open.
 - The planner takes 131 cycles for the target code, as the plan-slot write
   port takes one entry a cycle, and rate recovery hides it only in part.
 - CI was not timed on two cores. Earlier two-core runs took about half the
-  CPU time in minutes, which puts c27a172 near 75 minutes, past half an hour.
-- The encoder's abort in the cycle a job is handed over is not covered, as
-  only an encoder unit bench could reach it and none does. The default read
-  arm of the fully mapped region block cannot be entered (test plan, Coverage).
+  CPU time in minutes, which puts this tree near @CI_2CORE@ minutes.
+- The default read arm of the fully mapped region block cannot be entered
+  (test plan, Coverage).
 - The walk counter of the encoder's frozen-set walk still repeats the
   planner's, although both now share one pre-frozen function.
