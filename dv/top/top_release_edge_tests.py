@@ -76,11 +76,11 @@ class EdgeTest(ReleaseRaceTest):
         returns (edge of the AR handshake, value) of each."""
         await self.wait_until(first - self.read_latency, f"read for edge {first}")
         address = self.bench.map.offset("OCCASION", region=region)
-        start = len(self.trace.reads)
+        start = len(self.trace.axil.reads)
         pending = [cocotb.start_soon(self.bench.regs.read("OCCASION", region=region))
                    for _ in range(count)]
         values = [await read for read in pending]
-        edges = [cycle for cycle, seen in self.trace.reads[start:] if seen & 0xFFC == address]
+        edges = [cycle for cycle, seen in self.trace.axil.reads[start:] if seen & 0xFFC == address]
         if edges[0] != first:
             self.failures.append(("stimulus: REGION_OCCASION reads", f"first on edge {first}",
                                   f"edge {edges[0]}"))
