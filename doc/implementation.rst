@@ -44,10 +44,10 @@ reduced configuration.
      - top 2dca894, core ea813fb
    * - ``gsk_top`` with its core linked
      - small
-     - 543,138
-     - 59,895
-     - +128.6 ps
-     - top 2dca894, core c27a172
+     - 538,824
+     - 59,943
+     - +225.3 ps
+     - top 4604ae2, core 3f6b4bc
    * - ``gsk_core``
      - large
      - 1,312,735
@@ -110,10 +110,10 @@ reduced configuration.
      - 4fef2f5
    * - ``gsk_enc_front``
      - reduced
-     -
-     -
-     - +286.7 ps
-     - c6482f1
+     - 37,728
+     - 2,981
+     - +396.0 ps
+     - 46c4c19
    * - ``gsk_planner``
      - large
      - 49,654
@@ -139,18 +139,24 @@ scheduler's parts give no counts, because only their slack was taken.
 
 Notes on the rows:
 
-- Both ``gsk_top`` rows were timed on the registered ports. The top of
-  2dca894 has the RTL of this tree. The large core of ea813fb differs from
-  this tree's only by the reset port of the RAM wrappers, which only their
-  assertions read. OpenSTA found no path from an input other than the clock
-  and ``rst_ni`` to an output in either build.
+- Both ``gsk_top`` rows were timed on the registered ports, and OpenSTA
+  found no path from an input other than the clock and ``rst_ni`` to an
+  output in either build. The small row is of the release RTL: its core of
+  3f6b4bc has the core RTL of 4604ae2. The large row is older. Its top of
+  2dca894 lacks the encoder front's early CRC select, the scheduler's
+  withdrawal at a release and the host's error-record fields, and its core
+  of ea813fb lacks the path controller split, which eqy proves equal to the
+  old path controller at both configurations. The large core and the
+  large linked timing were not run again (over two hours and 11.5 GB).
 - The worst path of the large ``gsk_top`` is rate recovery's scale sum
   (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``, +128.7 ps), and the
   core's sequencer to the node unit follows (+133.4 ps). The stream's
   ``tready``, the worst path of both builds before the port was registered,
   now leaves a flop.
-- The worst path of the small ``gsk_top`` is the core's sequencer to the
-  node unit (+128.6 ps), as in the core's own run at c27a172.
+- The worst path of the small ``gsk_top`` is now rate recovery's scale sum
+  (+225.3 ps), as in the large build. At c27a172 it was the core's
+  sequencer to the node unit (+128.6 ps), which the core of 3f6b4bc maps
+  faster.
 - A split of the path controller that moved the early-termination limit
   into a module of its own (06704e7) made the small core miss timing from
   the sequencer's node size into the limit's ``head_q``, because the path
@@ -171,8 +177,11 @@ Notes on the rows:
 - The scheduler's parts, with their outputs now registered (b5cdf2f), give
   +263.9 ps (``gsk_sched_jobs``, ``occasion_i`` to ``release_o``) and
   +335.8 ps (``gsk_sched_cands``), with a third of the period on each port.
-- The encoder front's worst path at c6482f1 runs from the payload chunk
-  into the CRC (+286.7 ps), which lost about 300 ps in layout.
+- The encoder front's worst path at c6482f1 ran from the payload chunk
+  into the CRC (+286.7 ps), which lost about 300 ps in layout. With the
+  chunk and its one-hot bit select loaded a cycle ahead (46c4c19) the CRC
+  path has +680.1 ps, and the unit's worst path (+396.0 ps) lies in the
+  frozen-set walk, whose RTL did not change.
 
 Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
 8-core machine, so they vary with the load.
@@ -191,10 +200,10 @@ Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
      - 1 min, 1.2 GB (3f6b4bc)
    * - ``gsk_top`` synthesis without the cores
      - 52 min, 2.9 GB (2dca894)
-     - 46 min, 2.5 GB (2dca894)
+     - 25 min, 2.5 GB (4604ae2, beside CI)
    * - timing of the linked netlists
      - 14 min, 11.5 GB (top 2dca894)
-     - 2 min, 2.3 GB (top 2dca894, core c27a172)
+     - 1 min, 2.3 GB (top 4604ae2, core 3f6b4bc)
 
 Core by submodule
 ~~~~~~~~~~~~~~~~~
