@@ -329,7 +329,7 @@ the CRC-only decode is killed, which we expect to be the cause, but the gate
 and the limit were not measured apart. Each row rests on 24 candidates, and a run with ``GSK_LONG=1`` (300
 candidates a row) has not been made.
 
-The CI run at c27a172 (``make test``) gave the same core cycles (680 large,
+The CI runs at c27a172 and 4604ae2 (``make test``) gave the same core cycles (680 large,
 781 small, ``test_latency_target``) and the same recommended figures in
 every row. Of the CRC-only figures it gave AL4 with A = 40, which were also
 the same (0.805 and 0.814 large, 0.755 and 0.782 small). The other CRC-only
@@ -813,8 +813,8 @@ candidates), so the figure is not an average of the per-level rows.
 We ran it on both builds at commit b13e062 (``python3 -m pytest -n 2
 dv/top/test_top.py -k test_top_noise_mixed``, 2 runs in 2 min 24 s). Every
 record matched the model, every candidate was measured in both parts, and the
-model detected none of the noise-only candidates. The CI runs at d00d8a2
-and c27a172 gave 0.638 (397.1 / 622.9) on the large build and 0.621 (424.7 /
+model detected none of the noise-only candidates. The CI runs at d00d8a2,
+c27a172 and 4604ae2 gave 0.638 (397.1 / 622.9) on the large build and 0.621 (424.7 /
 683.5) on the small one for all 64, and their split by level is not given
 here.
 
@@ -1359,7 +1359,7 @@ beside it. They prove the job tracker's exactly-once, in-order completion
 (k-induction, depth 12), the bank tables' reference counts (k-induction,
 depth 4, at L=4 and three stages) and the path manager's active-path count
 with the bank table (PDR, unbounded, with cancel held off). All six tasks
-passed in the CI run at c27a172.
+passed in the CI runs at c27a172 and 4604ae2.
 
 Mutants
 -------
