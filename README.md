@@ -162,7 +162,7 @@ the runs in full.
 | model false-detection estimate, one RNTI, AL4, A=40 / 84 / 140 | 4.2e-7 / 3.6e-6 / 3.9e-5 | | reported (floating-point CA-SCL 4.8e-7) | `python3 dv/bler/run_bler.py --parts false --false-frames 1000 --workers 2` (the false part of `make bler`) | 203578d |
 | RTL line / branch coverage after exclusions (both builds together 4,587 of 4,589 lines / 98.5 %) | 99.9 % / 98.3 % | 99.9 % / 98.3 % | at least 90 % | `make coverage` | 4604ae2 |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | 4604ae2 |
-| mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 | | 30, at most 2 waived | `make mutants` | c27a172 |
+| mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 drawn, and 2 of 2 placed by hand killed | | 30, at most 2 waived | `make mutants` | 4604ae2 |
 | worst slack of `gsk_top` linked with its cores, slow corner before placement | +128.7 ps | +225.3 ps | 575 MHz met | `make synth` | large: top 2dca894, core ea813fb (known issues); small: top 4604ae2, core 3f6b4bc |
 | paths from an input to an output of the linked `gsk_top` | 0 | 0 | none | `make synth` | same |
 | cells / flops of `gsk_top` linked with its cores | 2,995,823 / 247,459 | 538,824 / 59,943 | | `make synth` | same |
@@ -178,12 +178,14 @@ results before and after that change.
 ## Release status
 
 This tree is release 1.0 (tag `v1.0`). Its RTL is that of 4604ae2, on which
-`.ci/run` ran on 8 cores in @CI_MIN@ minutes and @CI_CPU@ s of CPU time:
-2,221 tests passed with 22 expected failures, and 8 release-edge tests
-failed on a testbench attribute that the shared AXI4-Lite monitor had
-renamed, which the next commit fixed (they then passed on both builds). Its
-coverage, lint, elab, the six proofs and the mutants were run on that tree
-as well (@MUT@). The tagged tree differs from 4604ae2 only in tests and
+`.ci/run` ran on 8 cores. Its test stage took 25.8 minutes and 9,872 s of
+CPU time: 2,221 tests passed with 22 expected failures, and 8 release-edge
+tests failed on a testbench attribute that the shared AXI4-Lite monitor had
+moved, which the next commit fixed (they then passed on both builds). The
+proofs passed in that run, and coverage, lint, elab and the mutant runs were
+then run on the same clone: coverage met its targets, lint and elab passed,
+and all 30 drawn mutant rows were killed (25), proved equivalent (3) or
+waived (2), and both scrubber rows placed by hand were killed. The tagged tree differs from 4604ae2 only in tests and
 documents.
 
 The misses that the release keeps are listed under Known issues with their
@@ -247,7 +249,9 @@ linked on this tree.
 - The planner takes 131 cycles for the target code, as the plan-slot write
   port takes one entry a cycle, and rate recovery hides it only in part.
 - CI was not timed on two cores. Earlier two-core runs took about half the
-  CPU time in minutes, which puts this tree near @CI_2CORE@ minutes.
+  CPU time in minutes, and the parts of the 4604ae2 run used about 10,780 s
+  of CPU time, which puts this tree near 90 minutes, inside the two hours
+  that CI may take but not far inside.
 - The default read arm of the fully mapped region block cannot be entered
   (test plan, Coverage).
 - The walk counter of the encoder's frozen-set walk still repeats the
