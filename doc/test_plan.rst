@@ -2328,6 +2328,14 @@ its own, and the others need only the slot.
        and on the second, each with a read a few cycles to its other side,
        and every read must return the count that its cycle gives
      -
+   * - ``test_top_port_scrub_reset_interval``
+     - as above, with SCRUB_INTERVAL never written. After the engine soft
+       reset it must read 0x1000, the reset value in the register header,
+       and one pass is timed at that value (2,097,664 cycles) with a read in
+       the cycle before its end and one 5 cycles after it. The test runs on
+       the small build only, because the pass is four times longer on the
+       large build
+     -
    * - ``test_top_port_scrub_corrected_word``
      - each round starts from word 0 after an engine soft reset with
        scrubbing off, and writes a CCE of region 1 (8 CCEs from the middle

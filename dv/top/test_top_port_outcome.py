@@ -22,13 +22,18 @@ PORT_OUTCOME_TESTS = [
     "test_top_port_scrub_interval_change",
     "test_top_port_scrub_enable_pause",
     "test_top_port_scrub_word0_wrap",
+    "test_top_port_scrub_reset_interval",
 ]
 PORT_OUTCOME_KNOWN_FAILING = {}  # (build, testcase) -> reason
+PORT_OUTCOME_BUILDS = {
+    # large build left out because its pass at the reset SCRUB_INTERVAL is four times longer
+    "test_top_port_scrub_reset_interval": ("small",),
+}
 
 
 def port_outcome_cases():
     for testcase in PORT_OUTCOME_TESTS:
-        for build in ("large", "small"):
+        for build in PORT_OUTCOME_BUILDS.get(testcase, ("large", "small")):
             reason = PORT_OUTCOME_KNOWN_FAILING.get((build, testcase))
             marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
             yield pytest.param(build, testcase, marks=marks, id=f"{build}-{testcase}")

@@ -740,19 +740,27 @@ class test_top_port_scrub_pacing(ScrubTimingTest):
         self.words = await self.bench.regs.read_field("BUILD1", "BUFFER_WORDS")
         self.read_latency = await self.calibrate_read()
         self.results = []
-        for interval in self.intervals:
-            await self.passes(interval)
+        for interval, aims in self.rounds():
+            await self.passes(interval, aims)
         self.figures.update(words=self.words, read_latency=self.read_latency,
                             results=self.results)
 
-    async def passes(self, interval):
+    def rounds(self):
+        return [(interval, self.aims) for interval in self.intervals]
+
+    async def set_interval(self, label, interval):
+        await self.bench.regs.write("SCRUB_INTERVAL", interval)
+        return True
+
+    async def passes(self, interval, aims):
         regs = self.bench.regs
         regmap = self.bench.map
         label = f"scrub passes at SCRUB_INTERVAL {interval}"
         await regs.write_fields("CTRL", SCRUB_ENABLE=0)
         await self.engine_reset()
         await self.wait_idle()
-        await regs.write("SCRUB_INTERVAL", interval)
+        if not await self.set_interval(label, interval):
+            return
         start = await regs.read("CNT_SCRUB_PASSES")
         await ClockCycles(clock(), 200)
         if await regs.read("CNT_SCRUB_PASSES") != start:
@@ -763,14 +771,14 @@ class test_top_port_scrub_pacing(ScrubTimingTest):
         step = max(interval + 1, 3)
         bounds = [enabled + interval + 3 + (k * self.words - 1) * step for k in (1, 2, 3)]
         reads = []
-        for boundary, offset in self.aims:
+        for boundary, offset in aims:
             reads.append(await self.read_at("CNT_SCRUB_PASSES", bounds[boundary] + offset))
         await regs.write_fields("CTRL", SCRUB_ENABLE=0)
 
-        placed = [cycle - bounds[boundary] for (cycle, _), (boundary, _) in zip(reads, self.aims)]
-        if placed != [offset for _, offset in self.aims]:
+        placed = [cycle - bounds[boundary] for (cycle, _), (boundary, _) in zip(reads, aims)]
+        if placed != [offset for _, offset in aims]:
             self.failures.append((f"{label}: stimulus", "reads at offsets "
-                                  f"{[offset for _, offset in self.aims]} from their boundaries",
+                                  f"{[offset for _, offset in aims]} from their boundaries",
                                   placed))
         for cycle, value in reads:
             want = start + sum(cycle >= bound for bound in bounds)
@@ -782,6 +790,27 @@ class test_top_port_scrub_pacing(ScrubTimingTest):
                                  bounds=[bound - enabled for bound in bounds],
                                  reads=[(cycle - enabled, value - start)
                                         for cycle, value in reads]))
+
+
+@pyuvm.test()
+class test_top_port_scrub_reset_interval(test_top_port_scrub_pacing):
+    """One pass at the reset value of SCRUB_INTERVAL, which the test never writes. The
+    engine soft reset leaves the host registers alone, so SCRUB_INTERVAL read after it must
+    still hold GSK_SCRUB_INTERVAL_RESET from the register header, and the round stops when
+    it does not. The pass is timed from word 0 with a read in the cycle before its end and
+    one 5 cycles after it. A read on the end itself would need a second pass of 2,097,664
+    cycles on the small build, which is left out to keep the run time down."""
+
+    def rounds(self):
+        return [(self.bench.map.value("SCRUB_INTERVAL_RESET"), ((0, -1), (0, 5)))]
+
+    async def set_interval(self, label, interval):
+        seen = await self.bench.regs.read("SCRUB_INTERVAL")
+        if seen != interval:
+            self.failures.append((f"{label}: SCRUB_INTERVAL after the engine soft reset",
+                                  hex(interval), hex(seen)))
+            return False
+        return True
 
 
 # SCRUB ERRORS AND CHANGES DURING A PASS
