@@ -2334,7 +2334,8 @@ its own, and the others need only the slot.
        and one pass is timed at that value (2,097,664 cycles) with a read in
        the cycle before its end and one 5 cycles after it. The test runs on
        the small build only, because the pass is four times longer on the
-       large build
+       large build, and only with ``GSK_LONG=1``, outside CI. It passed at
+       03957fa (2,099,011 cycles, 10 min 47 s)
      -
    * - ``test_top_port_scrub_corrected_word``
      - each round starts from word 0 after an engine soft reset with

@@ -1,3 +1,4 @@
+import os
 import sys
 from pathlib import Path
 
@@ -7,6 +8,8 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[0] / "tb"))
 
 from gsk_tb import runner  # noqa: E402
+
+LONG = os.environ.get("GSK_LONG", "0") == "1"
 
 PORT_OUTCOME_TESTS = [
     "test_top_port_cce_meets_force",
@@ -25,9 +28,10 @@ PORT_OUTCOME_TESTS = [
     "test_top_port_scrub_reset_interval",
 ]
 PORT_OUTCOME_KNOWN_FAILING = {}  # (build, testcase) -> reason
+# A pass at the reset SCRUB_INTERVAL takes 2.1 million cycles on the small build and four
+# times as many on the large one, so it runs on the small build and only with GSK_LONG=1.
 PORT_OUTCOME_BUILDS = {
-    # large build left out because its pass at the reset SCRUB_INTERVAL is four times longer
-    "test_top_port_scrub_reset_interval": ("small",),
+    "test_top_port_scrub_reset_interval": ("small",) if LONG else (),
 }
 
 
