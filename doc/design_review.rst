@@ -1943,8 +1943,7 @@ slots scrubbed to write a smaller interval.
 The port tests of the scrubber (``test_top_port_scrub_*``) were written
 afterwards from the text and pass on both builds (test plan, Port outcome
 tests). We reran three of them on the small build and applied mutant rows 39
-and 40, which came with the change, to copies of the tree. SC1 has no test,
-and SC5 stays open.
+and 40, which came with the change, to copies of the tree. SC5 stays open.
 
 .. list-table::
    :header-rows: 1
@@ -1964,7 +1963,8 @@ and SC5 stays open.
        for a pass within T cycles are stated. The reset value is kept,
        and the usage rules in the README give the smaller interval to
        software that wants live slots scrubbed.
-     - none, open. No test times a pass at the reset value
+     - top ``test_top_port_scrub_reset_interval`` (small build, run with
+       ``GSK_LONG=1`` outside CI, 2.1 million cycles)
    * - SC2
      - No test checked the pacing. The scrub tests check only that the
        stream never stalls and that newer stream data wins, so a scrubber
