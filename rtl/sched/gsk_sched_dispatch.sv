@@ -179,9 +179,10 @@ module gsk_sched_dispatch
   assign in_stale = occasion_i[in_task.chan_key.region] != in_task.chan_key.occasion;
   assign in_withdrawn = in_cut || in_stale;
 
-  // A task dropped for its occasion alone gives its candidate WITHDRAWN here. The release
-  // kills no job whose cursor has passed its last candidate, so without this outcome the
-  // candidate would close with a blank OK record. The drop waits while the last one is pending.
+  // A task dropped for its occasion alone gives its candidate WITHDRAWN here. Its job is
+  // withdrawn on the edge after the release, so without this outcome a task that reaches the
+  // input in between would leave its candidate with a blank OK record. The drop waits while
+  // the last one is pending.
   logic             stale_valid_q;
   logic [OpenW-1:0] stale_open_q;
   logic [SizeW-1:0] stale_size_q;
