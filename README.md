@@ -186,7 +186,11 @@ proofs passed in that run, and coverage, lint, elab and the mutant runs were
 then run on the same clone: coverage met its targets, lint and elab passed,
 and all 30 drawn mutant rows were killed (25), proved equivalent (3) or
 waived (2), and both scrubber rows placed by hand were killed. The tagged tree differs from 4604ae2 only in tests and
-documents.
+documents. On the tagged tree `.ci/run` (clean clone, empty HOME, 8 cores)
+passed in 26.6 minutes and 10,663 s of CPU time: 2,229 tests passed with 22
+expected failures, lint, elab and the six proofs passed, coverage gave the
+figures above, and all 32 mutant rows were killed, proved equivalent or
+waived. The commits after the tag change one RTL comment and this text.
 
 The misses that the release keeps are listed under Known issues with their
 best figures: the noise-only cycle target at AL1, AL2 and AL4, the BLER gap
@@ -250,7 +254,8 @@ linked on this tree.
   port takes one entry a cycle, and rate recovery hides it only in part.
 - CI was not timed on two cores. Earlier two-core runs took about half the
   CPU time in minutes, and the parts of the 4604ae2 run used about 10,780 s
-  of CPU time, which puts this tree near 90 minutes, inside the two hours
+  of CPU time (10,663 s on the tagged tree), which puts it near 90 minutes,
+  inside the two hours
   that CI may take but not far inside.
 - The default read arm of the fully mapped region block cannot be entered
   (test plan, Coverage).
