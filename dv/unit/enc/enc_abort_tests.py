@@ -98,6 +98,18 @@ class AbortBench(EncBench):
                               "completions"))
         return False
 
+    def offer_case(self, state, kind, ring, offset, length):
+        """A job offered 10 cycles from now, with its ring's abort planned at offset for length
+        cycles from the planned handshake."""
+        offer = self.cycle + 10 - min(OFFSETS)
+        target = self.make(KINDS[kind], ring)
+        case = Case(state, kind, ring, offset, length, target, offer + offset,
+                    offer + offset + length - 1)
+        self.windows.append((ring, case.start, case.end))
+        self.offer_at = offer
+        self.submit([target])
+        return case
+
     def decide(self, case):
         """The job is aborted when its ring's abort is seen at or after its handshake."""
         target = case.target
@@ -165,14 +177,8 @@ async def abort_at_handover_idle(dut):
     bench = await abort_bench(dut, 21, busy=0.3)
     limit = 20_000
     for kind, length, offset, ring in sweep():
-        offer = bench.cycle + 10 - min(OFFSETS)
-        target = bench.make(KINDS[kind], ring)
-        case = Case("idle", kind, ring, offset, length, target, offer + offset,
-                    offer + offset + length - 1)
-        bench.windows.append((ring, case.start, case.end))
-        bench.offer_at = offer
-        bench.submit([target])
-        if not await bench.accepted(target, limit):
+        case = bench.offer_case("idle", kind, ring, offset, length)
+        if not await bench.accepted(case.target, limit):
             break
         bench.decide(case)
         if not await next_job(bench, case, limit):
@@ -244,14 +250,8 @@ async def abort_at_handover_streaming(dut):
             break
         bench.hold_tready = True
         await ClockCycles(dut.clk_i, 4)
-        offer = bench.cycle + 10 - min(OFFSETS)
-        target = bench.make(KINDS[kind], ring)
-        case = Case("streaming", kind, ring, offset, length, target, offer + offset,
-                    offer + offset + length - 1)
-        bench.windows.append((ring, case.start, case.end))
-        bench.offer_at = offer
-        bench.submit([target])
-        if not await bench.accepted(target, limit):
+        case = bench.offer_case("streaming", kind, ring, offset, length)
+        if not await bench.accepted(case.target, limit):
             break
         bench.decide(case)
         await bench.until(case.end + 4)
