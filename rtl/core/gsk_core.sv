@@ -288,58 +288,6 @@ module gsk_core #(
       .active_o        (active)
   );
 
-  // BANK TABLES
-  logic [  StageW-1:0]            llr_lookup_stage;
-  logic [NumPaths-1:0][PathW-1:0] llr_lookup_bank;
-  logic                           llr_alloc_valid;
-  logic [  StageW-1:0]            llr_alloc_stage;
-  logic [NumPaths-1:0]            llr_alloc_mask;
-  logic [NumPaths-1:0][PathW-1:0] llr_alloc_bank;
-  logic [  StageW-1:0]            ps_lookup_stage;
-  logic [NumPaths-1:0][PathW-1:0] ps_lookup_bank;
-  logic                           ps_alloc_valid;
-  logic [  StageW-1:0]            ps_alloc_stage;
-  logic [NumPaths-1:0]            ps_alloc_mask;
-  logic [NumPaths-1:0][PathW-1:0] ps_alloc_bank;
-
-  gsk_bank_table #(
-      .Cfg      (Cfg),
-      .NumStages(NumStages)
-  ) u_llr_table (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_i        (restart),
-      .active_i      (active),
-      .lookup_stage_i(llr_lookup_stage),
-      .lookup_bank_o (llr_lookup_bank),
-      .alloc_valid_i (llr_alloc_valid),
-      .alloc_stage_i (llr_alloc_stage),
-      .alloc_mask_i  (llr_alloc_mask),
-      .alloc_bank_o  (llr_alloc_bank),
-      .clone_valid_i (rsp_valid),
-      .clone_parent_i(rsp_parent),
-      .clone_active_i(rsp_active)
-  );
-
-  gsk_bank_table #(
-      .Cfg      (Cfg),
-      .NumStages(NumStages)
-  ) u_ps_table (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_i        (restart),
-      .active_i      (active),
-      .lookup_stage_i(ps_lookup_stage),
-      .lookup_bank_o (ps_lookup_bank),
-      .alloc_valid_i (ps_alloc_valid),
-      .alloc_stage_i (ps_alloc_stage),
-      .alloc_mask_i  (ps_alloc_mask),
-      .alloc_bank_o  (ps_alloc_bank),
-      .clone_valid_i (rsp_valid),
-      .clone_parent_i(rsp_parent),
-      .clone_active_i(rsp_active)
-  );
-
   // SEQUENCER
   gsk_step_cmd_t               step_cmd;
   logic                        step_valid;
@@ -422,12 +370,9 @@ module gsk_core #(
       .chan_re_o       (chan_re),
       .chan_raddr_o    (chan_raddr),
       .chan_rdata_i    (chan_rdata),
-      .lookup_stage_o  (llr_lookup_stage),
-      .lookup_bank_i   (llr_lookup_bank),
-      .alloc_valid_o   (llr_alloc_valid),
-      .alloc_stage_o   (llr_alloc_stage),
-      .alloc_mask_o    (llr_alloc_mask),
-      .alloc_bank_i    (llr_alloc_bank),
+      .clone_valid_i   (rsp_valid),
+      .clone_parent_i  (rsp_parent),
+      .clone_active_i  (rsp_active),
       .res_valid_o     (res_valid),
       .res_o           (res),
       .res_node_alpha_o(res_node_alpha),
@@ -479,6 +424,7 @@ module gsk_core #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_i          (start),
+      .flush_i         (restart),
       .active_i        (active),
       .load_i          (ps_load),
       .load_size_log2_i(node_size_log2),
@@ -489,12 +435,9 @@ module gsk_core #(
       .level_stage_i   (ps_level_stage),
       .write_i         (ps_write),
       .write_stage_i   (ps_write_stage),
-      .lookup_stage_o  (ps_lookup_stage),
-      .lookup_bank_i   (ps_lookup_bank),
-      .alloc_valid_o   (ps_alloc_valid),
-      .alloc_stage_o   (ps_alloc_stage),
-      .alloc_mask_o    (ps_alloc_mask),
-      .alloc_bank_i    (ps_alloc_bank),
+      .clone_valid_i   (rsp_valid),
+      .clone_parent_i  (rsp_parent),
+      .clone_active_i  (rsp_active),
       .beta_o          (beta),
       .parity_error_o  (psum_parity)
   );

@@ -15,6 +15,7 @@ module gsk_psum #(
     input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                               init_i,
+    input  logic                               flush_i,
     input  logic [NumPaths-1:0]                active_i,
     // node codeword
     input  logic                               load_i,
@@ -28,13 +29,10 @@ module gsk_psum #(
     // store the combined codeword as a left child
     input  logic                               write_i,
     input  logic [  StageW-1:0]                write_stage_i,
-    // partial-sum bank table
-    output logic [  StageW-1:0]                lookup_stage_o,
-    input  logic [NumPaths-1:0][    PathW-1:0] lookup_bank_i,
-    output logic                               alloc_valid_o,
-    output logic [  StageW-1:0]                alloc_stage_o,
-    output logic [NumPaths-1:0]                alloc_mask_o,
-    input  logic [NumPaths-1:0][    PathW-1:0] alloc_bank_i,
+    // clones of the path controller
+    input  logic                               clone_valid_i,
+    input  logic [NumPaths-1:0][    PathW-1:0] clone_parent_i,
+    input  logic [NumPaths-1:0]                clone_active_i,
     // combined codeword, the partial sums of the next g step
     output logic [NumPaths-1:0][    BetaW-1:0] beta_o,
     output logic                               parity_error_o
@@ -42,10 +40,30 @@ module gsk_psum #(
 
   typedef logic [BetaW-1:0] beta_t;
 
-  assign lookup_stage_o = level_stage_i;
-  assign alloc_valid_o  = write_i;
-  assign alloc_stage_o  = write_stage_i;
-  assign alloc_mask_o   = active_i;
+  // PARTIAL-SUM BANK TABLE
+  // The table answers a lookup and an allocation in the cycle of the request, so it is laid
+  // out and timed with the partial sums.
+  logic [NumPaths-1:0][PathW-1:0] lookup_bank;
+  logic [NumPaths-1:0][PathW-1:0] alloc_bank;
+
+  gsk_bank_table #(
+      .Cfg      (Cfg),
+      .NumStages(NumStages)
+  ) u_ps_table (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (flush_i),
+      .active_i      (active_i),
+      .lookup_stage_i(level_stage_i),
+      .lookup_bank_o (lookup_bank),
+      .alloc_valid_i (write_i),
+      .alloc_stage_i (write_stage_i),
+      .alloc_mask_i  (active_i),
+      .alloc_bank_o  (alloc_bank),
+      .clone_valid_i (clone_valid_i),
+      .clone_parent_i(clone_parent_i),
+      .clone_active_i(clone_active_i)
+  );
 
   // COMBINED CODEWORD REGISTER
   beta_t [NumPaths-1:0] x_q;
@@ -74,7 +92,7 @@ module gsk_psum #(
     if (write_i) begin
       write_stage_q <= write_stage_i;
       write_mask_q  <= active_i;
-      write_bank_q  <= alloc_bank_i;
+      write_bank_q  <= alloc_bank;
     end
   end
 
@@ -135,8 +153,8 @@ module gsk_psum #(
 
   always_comb begin
     for (int unsigned l = 0; l < NumPaths; l++) begin
-      left[l]       = stage_word[level_stage_i][lookup_bank_i[l]];
-      left_error[l] = active_i[l] && stage_error[level_stage_i][lookup_bank_i[l]];
+      left[l]       = stage_word[level_stage_i][lookup_bank[l]];
+      left_error[l] = active_i[l] && stage_error[level_stage_i][lookup_bank[l]];
     end
   end
 
@@ -195,7 +213,7 @@ module gsk_psum #(
   always_comb begin
     read_unwritten = 1'b0;
     for (int unsigned l = 0; l < NumPaths; l++) begin
-      if (active_i[l] && !written_q[level_stage_i][lookup_bank_i[l]]) read_unwritten = 1'b1;
+      if (active_i[l] && !written_q[level_stage_i][lookup_bank[l]]) read_unwritten = 1'b1;
     end
   end
 

@@ -38,13 +38,10 @@ module gsk_step_engine #(
     output logic                                            chan_re_o,
     output logic               [ChanAddrW-1:0]              chan_raddr_o,
     input  logic               [  RowLlrs-1:0][RecLlrW-1:0] chan_rdata_i,
-    // LLR bank table
-    output logic               [   StageW-1:0]              lookup_stage_o,
-    input  logic               [ NumPaths-1:0][  PathW-1:0] lookup_bank_i,
-    output logic                                            alloc_valid_o,
-    output logic               [   StageW-1:0]              alloc_stage_o,
-    output logic               [ NumPaths-1:0]              alloc_mask_o,
-    input  logic               [ NumPaths-1:0][  PathW-1:0] alloc_bank_i,
+    // clones of the path controller
+    input  logic                                            clone_valid_i,
+    input  logic               [ NumPaths-1:0][  PathW-1:0] clone_parent_i,
+    input  logic               [ NumPaths-1:0]              clone_active_i,
     // results
     output logic                                            res_valid_o,
     output gsk_core_pkg::llr_t [ NumPaths-1:0][  NumPe-1:0] res_o,
@@ -68,6 +65,35 @@ module gsk_step_engine #(
     if (stage > NLog2W'(PeLog2 + 1)) return ChunkCountW'(1) << (stage - NLog2W'(PeLog2 + 1));
     return ChunkCountW'(1);
   endfunction
+
+  // LLR BANK TABLE
+  // The table answers a lookup and an allocation in the cycle of the request, so it is laid
+  // out and timed with the engine.
+  logic [  StageW-1:0] lookup_stage;
+  map_t                lookup_bank;
+  logic                alloc_valid;
+  logic [  StageW-1:0] alloc_stage;
+  logic [NumPaths-1:0] alloc_mask;
+  map_t                alloc_bank;
+
+  gsk_bank_table #(
+      .Cfg      (Cfg),
+      .NumStages(NumStages)
+  ) u_llr_table (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (flush_i),
+      .active_i      (active_i),
+      .lookup_stage_i(lookup_stage),
+      .lookup_bank_o (lookup_bank),
+      .alloc_valid_i (alloc_valid),
+      .alloc_stage_i (alloc_stage),
+      .alloc_mask_i  (alloc_mask),
+      .alloc_bank_o  (alloc_bank),
+      .clone_valid_i (clone_valid_i),
+      .clone_parent_i(clone_parent_i),
+      .clone_active_i(clone_active_i)
+  );
 
   // COMMAND REGISTER
   step_cmd_t                   cmd_q;
@@ -101,13 +127,13 @@ module gsk_step_engine #(
     issue_chunk  = issuing_q ? next_chunk_q : '0;
     issue_chunks = issuing_q ? chunks_q : chunk_count(cmd_i.stage);
     issue_array  = (accept && !cmd_i.forward && !accept_chan) || issuing_q;
-    issue_map    = issuing_q ? map_q : alloc_bank_i;
+    issue_map    = issuing_q ? map_q : alloc_bank;
   end
 
-  assign lookup_stage_o = StageW'(issue_cmd.stage);
-  assign alloc_valid_o  = accept;
-  assign alloc_stage_o  = StageW'(cmd_i.stage - NLog2W'(1));
-  assign alloc_mask_o   = active_i;
+  assign lookup_stage = StageW'(issue_cmd.stage);
+  assign alloc_valid  = accept;
+  assign alloc_stage  = StageW'(cmd_i.stage - NLog2W'(1));
+  assign alloc_mask   = active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,7 +155,7 @@ module gsk_step_engine #(
   always_ff @(posedge clk_i) begin
     if (accept) begin
       cmd_q <= cmd_i;
-      map_q <= alloc_bank_i;
+      map_q <= alloc_bank;
     end
   end
 
@@ -161,7 +187,7 @@ module gsk_step_engine #(
       .rd_stage_i (StageW'(issue_cmd.stage)),
       .rd_word_a_i(word_a),
       .rd_word_b_i(word_b),
-      .rd_bank_i  (lookup_bank_i),
+      .rd_bank_i  (lookup_bank),
       .rd_check_i (active_i),
       .rd_a_o     (mem_a),
       .rd_b_o     (mem_b),
@@ -458,10 +484,10 @@ module gsk_step_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && cmd_i.forward |->
       cmd_i.stage <= NLog2W'(PeLog2) && cmd_i.stage != n_log2_i);
 
-  // Array reads use the table's own mapping of the stage being read.
+  // Array reads use a stage that the table holds.
   read_mapped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_array |->
-      lookup_stage_o == StageW'(issue_cmd.stage) && 32'(issue_cmd.stage) < NumStages);
+      32'(issue_cmd.stage) < NumStages);
 
   one_operand_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
