@@ -81,12 +81,15 @@ synth:
 # LAYOUT
 # Units up to 40,000 cells are laid out whole at the large build, and the planner and
 # rate recovery whole at the reduced configuration. The scheduler, the encoder and the
-# core stay past 40,000 cells even reduced, so their submodules are laid out one by one.
+# core stay past 40,000 cells even reduced, so their submodules are laid out one by one,
+# and then the encoder, the core and gsk_top with those parts cut out, so that the logic
+# of their own is laid out as well.
 # Runs go one at a time, smallest first, and a failing unit does not stop the others.
-PNR_UNITS := gsk_err_ctrl gsk_dma gsk_cand_buf gsk_rate_recovery gsk_planner gsk_host \
-             gsk_sched_dispatch gsk_sched_cands gsk_sched_jobs \
-             gsk_sequencer gsk_psum gsk_node_unit gsk_enc_rm gsk_path_ctrl \
-             gsk_enc_front gsk_step_engine
+PNR_SHELLS  := gsk_enc gsk_core gsk_top
+PNR_UNITS   := gsk_err_ctrl gsk_dma gsk_cand_buf gsk_rate_recovery gsk_planner gsk_host \
+               gsk_sched_dispatch gsk_sched_cands gsk_sched_jobs \
+               gsk_sequencer gsk_psum gsk_node_unit gsk_enc_rm gsk_path_ctrl \
+               gsk_enc_front gsk_step_engine $(PNR_SHELLS)
 PNR_REDUCED := gsk_rate_recovery gsk_planner gsk_sequencer gsk_psum gsk_node_unit \
                gsk_enc_rm gsk_path_ctrl gsk_enc_front gsk_step_engine
 
@@ -94,6 +97,8 @@ PNR_REDUCED := gsk_rate_recovery gsk_planner gsk_sequencer gsk_psum gsk_node_uni
 PNR_TWO_THREADS := gsk_cand_buf
 
 pnr_build = $(if $(filter $(1),$(PNR_REDUCED)),reduced,large)
+pnr_shell = $(if $(filter $(1),$(PNR_SHELLS)),1,0)
+pnr_work  = $(abspath $(BUILD))/pnr/$(1)$(if $(filter $(1),$(PNR_SHELLS)),_own)_$(call pnr_build,$(1))
 
 pnr:
 	@failed=; for unit in $(PNR_UNITS); do \
@@ -102,12 +107,12 @@ pnr:
 
 pnr-%:
 	$(MAKE) -C syn pnr GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
-	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*) \
+	  GSK_SYN_SHELL=$(call pnr_shell,$*) PNR_WORK=$(call pnr_work,$*) \
 	  $(if $(filter $*,$(PNR_TWO_THREADS)),PNR_CORES=2)
 
 pnr-check-%:
 	$(MAKE) -C syn pnr-check GSK_SYN_TOP=$* GSK_SYN_BUILD=$(call pnr_build,$*) \
-	  PNR_WORK=$(abspath $(BUILD))/pnr/$*_$(call pnr_build,$*)
+	  GSK_SYN_SHELL=$(call pnr_shell,$*) PNR_WORK=$(call pnr_work,$*)
 
 # GATE LEVEL
 # The netlist is gsk_top at the reduced configuration, synthesized by the flow.

@@ -3,6 +3,7 @@ GSK_ROOT      ?= $(abspath ..)
 GSK_SYN_TOP   ?= gsk_top
 GSK_SYN_BUILD ?= large
 GSK_SYN_FLIST ?= rtl/gsk.f
+GSK_SYN_SHELL ?= 0
 SYN_HOME      ?= $(GSK_ROOT)/build/syn
 WORK          ?= $(SYN_HOME)/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
 RESULTS       := $(WORK)/results/asap7/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)/base
@@ -22,13 +23,13 @@ CORE_NETLIST  ?= $(CORE_WORK)/results/asap7/gsk_core_$(GSK_SYN_BUILD)/base/1_2_y
 
 # LAYOUT
 # Other work shares the machine, so a layout runs on four threads at most.
-PNR_WORK      ?= $(GSK_ROOT)/build/pnr/$(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+PNR_NAME      := $(GSK_SYN_TOP)$(if $(filter 1,$(GSK_SYN_SHELL)),_own)_$(GSK_SYN_BUILD)
+PNR_WORK      ?= $(GSK_ROOT)/build/pnr/$(PNR_NAME)
 PNR_CORES     ?= 4
 PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GSK_ROOT)/syn/config.mk \
                  WORK_HOME=$(PNR_WORK) GSK_ROOT=$(GSK_ROOT) GSK_SYN_TOP=$(GSK_SYN_TOP) \
                  GSK_SYN_BUILD=$(GSK_SYN_BUILD) GSK_SYN_FLIST="$(GSK_SYN_FLIST)" \
-                 NUM_CORES=$(PNR_CORES)
-PNR_NAME      := $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+                 GSK_SYN_SHELL=$(GSK_SYN_SHELL) NUM_CORES=$(PNR_CORES)
 
 # TIMING
 # An input-to-output path fails the timing run of gsk_top and is only listed for a unit,

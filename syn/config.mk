@@ -1,6 +1,6 @@
 export PLATFORM           = asap7
 export DESIGN_NAME        = $(GSK_SYN_TOP)
-export DESIGN_NICKNAME    = $(GSK_SYN_TOP)_$(GSK_SYN_BUILD)
+export DESIGN_NICKNAME    = $(GSK_SYN_TOP)$(if $(filter 1,$(GSK_SYN_SHELL)),_own)_$(GSK_SYN_BUILD)
 
 # SOURCES
 # A unit run can name its own file lists here.
@@ -12,6 +12,21 @@ export SDC_FILE           = $(GSK_ROOT)/syn/gsk.sdc
 
 # Unit tops default to the large configuration, so the small build overrides it.
 export VERILOG_TOP_PARAMS = $(if $(filter small,$(GSK_SYN_BUILD)),Cfg gsk_pkg::GskCfgSmall)
+
+# OWN LOGIC OF A MODULE LAID OUT BY PARTS
+# Such a run cuts the parts out, as each has a run of its own, and lays out the rest.
+# The scheduler's own logic is a few gates, so it joins that of gsk_top.
+GSK_SHELL_PARTS_gsk_top   = gsk_host gsk_dma gsk_cand_buf gsk_err_ctrl gsk_planner \
+                            gsk_rate_recovery gsk_sched_dispatch gsk_sched_cands \
+                            gsk_sched_jobs gsk_enc gsk_core
+GSK_SHELL_OPEN_gsk_top    = gsk_sched
+GSK_SHELL_PARTS_gsk_enc   = gsk_enc_front gsk_enc_rm
+GSK_SHELL_PARTS_gsk_core  = gsk_sequencer gsk_psum gsk_node_unit gsk_path_ctrl gsk_step_engine
+ifeq ($(GSK_SYN_SHELL),1)
+export GSK_SHELL_PARTS    = $(GSK_SHELL_PARTS_$(GSK_SYN_TOP))
+export GSK_SHELL_OPEN     = $(GSK_SHELL_OPEN_$(GSK_SYN_TOP))
+export SYNTH_CANONICALIZE_TCL = $(GSK_ROOT)/syn/shell.tcl
+endif
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
@@ -49,6 +64,12 @@ PNR_SPREAD := gsk_rate_recovery gsk_sched_dispatch gsk_sched_cands gsk_cand_buf 
 ifneq ($(filter $(GSK_SYN_TOP),$(PNR_SPREAD)),)
 export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.45
+endif
+
+# The candidate buffer's macros are placed by script, so that their pins face open channels.
+ifeq ($(GSK_SYN_TOP),gsk_cand_buf)
+export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
+export PLACE_PINS_ARGS    = -exclude left:*
 endif
 
 # LAYOUT
