@@ -66,10 +66,22 @@ export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.45
 endif
 
-# The candidate buffer's macros are placed by script, so that their pins face open channels.
+# MACRO ROWS
+# The macros of these runs are placed by script, so that their pins face open channels of
+# GSK_MACRO_CHANNEL um. The core's own logic holds 31 register files and about 6,000 ports,
+# so its core is larger.
 ifeq ($(GSK_SYN_TOP),gsk_cand_buf)
 export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
+export GSK_MACRO_CHANNEL  = 30
 export PLACE_PINS_ARGS    = -exclude left:*
+endif
+ifeq ($(GSK_SYN_SHELL),1)
+export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
+export GSK_MACRO_CHANNEL  = 12
+export PLACE_PINS_ARGS    = -exclude left:*
+endif
+ifeq ($(GSK_SYN_SHELL)$(GSK_SYN_TOP),1gsk_core)
+export CORE_UTILIZATION   = 15
 endif
 
 # LAYOUT

@@ -3,7 +3,7 @@
 # pins face right into a channel of standard cells, and a row that is full continues above
 # the last one. The automatic placer set macros back to back with their pins in 4 um
 # channels, where detailed routing did not converge.
-set channel 30.0
+set channel $::env(GSK_MACRO_CHANNEL)
 set row_gap 10.0
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
