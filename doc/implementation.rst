@@ -318,14 +318,44 @@ keeps every structure of a unit at smaller widths and depths. The reduced
 configuration accepts N up to 128 only, so it decodes AL1 candidates and no
 more, and it is not a product build. The scheduler, the encoder and the core
 stay past 40,000 cells even there, so we lay out their submodules one by one.
-The encoder's own logic and buffer (4,118 cells) and the core's own logic,
-channel slots, plan RAMs and bank tables (16,592 cells) are not laid out on
-their own, and neither are the flops of ``gsk_top`` itself (the isolation
-flop and the event queues), so their setup, hold, recovery and removal are
-checked in no layout. A unit laid out at the reduced configuration has a
-smaller reset tree than at the large build, so its recovery slack does not
-bound the large build's. Synthesis flattened the scheduler's top module into ``gsk_top``,
-so its three submodules hold all of its cells.
+A unit laid out at the reduced configuration has a smaller reset tree than
+at the large build, so its recovery slack does not bound the large build's.
+
+The logic that a module holds outside its laid-out parts is laid out in a run
+of its own, named after the module (``make pnr-gsk_core``, in
+``build/pnr/gsk_core_own_large``). The flow reads the module whole, and
+``syn/shell.tcl`` then removes every instance of the parts listed for it in
+``syn/config.mk`` and turns each pin of a removed instance into a port of the
+module. A port whose net holds no cell of the module, because it joins two
+parts, joins a part to a port of the module or carries a constant, is
+dropped. What remains is exactly the logic that no other run holds, and its
+ports take the same delays as those of every unit. There are three such
+runs, all at the large build:
+
+- ``gsk_core``: the core's channel slots, result queue and plan RAMs,
+  without the sequencer, partial sums, node unit, path controller and step
+  engine;
+- ``gsk_enc``: the encoder's buffer, codeword stream and output register,
+  without the encoder front and the rate matcher;
+- ``gsk_top``: the occasion counters, the event queues and the gather slice
+  of ``gsk_top``, with the scheduler's own few gates, which are dissolved into
+  it first (``GSK_SHELL_OPEN``), and without every unit above.
+
+Between them the units and these three runs hold every cell of the design
+once, with the parts of the core and the encoder at the reduced
+configuration, so those parts' large-build logic is timed only by ``make
+synth``. The nets that only join two units hold no cell and are in no
+layout. A run with parts cut out can hold a path from one of its input ports
+to one of its output ports, and such a path joins two parts through the
+module's own logic. Its layout gives it the third of the period that every
+port leaves outside, while neither part registers its side, so only ``make
+synth`` times the whole path.
+
+The core's two bank tables sit inside the step engine and the partial sums
+(architecture, Path storage). When they were part of the core's own logic,
+the run above failed on the allocation request, which leaves the step engine,
+passes the table and returns within one cycle. Its 48 failing endpoints were
+all input-to-output paths, the worst at -441 ps before placement.
 
 .. list-table::
    :header-rows: 1
@@ -353,15 +383,20 @@ so its three submodules hold all of its cells.
      - 39,838 (9eb3764)
    * - ``gsk_sched``
      - by submodule, large: ``gsk_sched_dispatch``, ``gsk_sched_cands``,
-       ``gsk_sched_jobs``
+       ``gsk_sched_jobs``, and its own gates in the run of ``gsk_top``
      - 42,687 (reduced, 7f20641)
    * - ``gsk_enc``
-     - by submodule, reduced: ``gsk_enc_rm``, ``gsk_enc_front``
+     - by submodule, reduced: ``gsk_enc_rm``, ``gsk_enc_front``, and its
+       own logic at the large build
      - 54,988 (reduced, 7f20641), 102,917 large (e6bcdcd)
    * - ``gsk_core``
      - by submodule, reduced: ``gsk_sequencer``, ``gsk_psum``,
-       ``gsk_node_unit``, ``gsk_path_ctrl``, ``gsk_step_engine``
+       ``gsk_node_unit``, ``gsk_path_ctrl``, ``gsk_step_engine``, and its
+       own logic at the large build
      - 62,779 (reduced, 7f20641), 1,312,735 large (953d164)
+
+The own logic of ``gsk_top`` is laid out in a run of its own at the large
+build, as above.
 
 The reduced figures come from the hierarchy of the first reduced ``gsk_top``
 synthesis (``make gl``) on the RTL of 7f20641, which did not change until
@@ -413,8 +448,21 @@ Hold is repaired on estimated wires with a 25 ps margin
 its repaired hold slack after routing and extraction and missed at the fast
 corner on ``log_valid_o``.
 
-``gsk_cand_buf`` is routed on two threads, because its detailed routing
-took too much memory on four.
+RAM macros have every pin on one long edge. The automatic macro placer set
+the candidate buffer's three macros back to back with a halo of 2 um, so
+two of the pin edges faced the back of a neighbour across a 4 um channel,
+and detailed routing left thousands of violations and passed 11 GB. The
+encoder's own logic showed the same with its two register files. In the
+candidate buffer and in the runs of a module's own logic the macros are
+therefore placed by ``syn/macro_place.tcl`` in rows from the lower left
+corner of the core. Each macro is turned so that its pins face right, with
+a channel of standard cells of ``GSK_MACRO_CHANNEL`` (30 um in the
+candidate buffer, 12 um elsewhere) before the next macro, and a row that is
+full continues 10 um above. No pins are placed on the left edge of the die.
+The script stops the run when a macro does not fit or has pins on a top or
+bottom edge. The core's own logic holds 31 register files and about 6,000
+ports, so it is placed at 15 % core utilization. ``gsk_cand_buf`` is routed
+on two threads.
 
 Results
 ~~~~~~~

@@ -70,17 +70,13 @@ endif
 # The macros of these runs are placed by script, so that their pins face open channels of
 # GSK_MACRO_CHANNEL um. The core's own logic holds 31 register files and about 6,000 ports,
 # so its core is larger.
-ifeq ($(GSK_SYN_TOP),gsk_cand_buf)
+GSK_MACRO_ROWS := gsk_cand_buf_large gsk_enc_own_large gsk_core_own_large
+ifneq ($(filter $(DESIGN_NICKNAME),$(GSK_MACRO_ROWS)),)
 export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
-export GSK_MACRO_CHANNEL  = 30
+export GSK_MACRO_CHANNEL  = $(if $(filter gsk_cand_buf,$(GSK_SYN_TOP)),30,12)
 export PLACE_PINS_ARGS    = -exclude left:*
 endif
-ifeq ($(GSK_SYN_SHELL),1)
-export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
-export GSK_MACRO_CHANNEL  = 12
-export PLACE_PINS_ARGS    = -exclude left:*
-endif
-ifeq ($(GSK_SYN_SHELL)$(GSK_SYN_TOP),1gsk_core)
+ifeq ($(DESIGN_NICKNAME),gsk_core_own_large)
 export CORE_UTILIZATION   = 15
 endif
 
