@@ -78,6 +78,8 @@ export PLACE_PINS_ARGS    = -exclude left:*
 endif
 ifeq ($(DESIGN_NICKNAME),gsk_core_own_large)
 export CORE_UTILIZATION   = 15
+export PRE_CTS_TCL        = $(GSK_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GSK_ROOT)/syn/hold_buffers.tcl
 endif
 
 # LAYOUT
