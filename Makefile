@@ -84,7 +84,7 @@ synth:
 # core stay past 40,000 cells even reduced, so their submodules are laid out one by one,
 # and then the encoder, the core and gsk_top with those parts cut out, so that the logic
 # of their own is laid out as well.
-# Runs go one at a time, smallest first, and a failing unit does not stop the others.
+# Runs go one at a time, and a failing unit does not stop the others.
 PNR_SHELLS  := gsk_enc gsk_core gsk_top
 PNR_UNITS   := gsk_err_ctrl gsk_dma gsk_cand_buf gsk_rate_recovery gsk_planner gsk_host \
                gsk_sched_dispatch gsk_sched_cands gsk_sched_jobs \

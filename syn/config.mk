@@ -68,16 +68,18 @@ endif
 
 # MACRO ROWS
 # The macros of these runs are placed by script, so that their pins face open channels of
-# GSK_MACRO_CHANNEL um. The core's own logic holds 31 register files and about 6,000 ports,
-# so its core is larger.
+# GSK_MACRO_CHANNEL um, and no pins are placed on the left edge behind them. The core's own
+# logic holds 31 register files and about 6,000 ports, so its core is larger and its pins
+# take every edge. Detailed routing needs about 0.3 GB for each 1,000 um2 of a sparse core,
+# so the core is kept no larger than the pins need.
 GSK_MACRO_ROWS := gsk_cand_buf_large gsk_enc_own_large gsk_core_own_large
 ifneq ($(filter $(DESIGN_NICKNAME),$(GSK_MACRO_ROWS)),)
 export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
 export GSK_MACRO_CHANNEL  = $(if $(filter gsk_cand_buf,$(GSK_SYN_TOP)),30,12)
-export PLACE_PINS_ARGS    = -exclude left:*
+export PLACE_PINS_ARGS    = $(if $(filter gsk_core,$(GSK_SYN_TOP)),,-exclude left:*)
 endif
 ifeq ($(DESIGN_NICKNAME),gsk_core_own_large)
-export CORE_UTILIZATION   = 15
+export CORE_UTILIZATION   = 22
 export PRE_CTS_TCL        = $(GSK_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GSK_ROOT)/syn/hold_buffers.tcl
 endif
