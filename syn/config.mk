@@ -80,6 +80,7 @@ export PLACE_PINS_ARGS    = $(if $(filter gsk_core,$(GSK_SYN_TOP)),,-exclude lef
 endif
 ifeq ($(DESIGN_NICKNAME),gsk_core_own_large)
 export CORE_UTILIZATION   = 22
+export GSK_MACRO_MARGIN   = 12
 export PRE_CTS_TCL        = $(GSK_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GSK_ROOT)/syn/hold_buffers.tcl
 endif

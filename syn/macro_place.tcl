@@ -23,7 +23,9 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -dictionary -index 0 $macros]
 
-set left_edge [expr {[$core xMin] + 2 * $row_height}]
+# A core whose left edge holds pins keeps a channel behind the first column as well.
+set margin [expr {[info exists ::env(GSK_MACRO_MARGIN)] ? $::env(GSK_MACRO_MARGIN) : 0.0}]
+set left_edge [expr {[$core xMin] + max(2 * $row_height, round($margin * $dbu))}]
 set x $left_edge
 set y [expr {[$core yMin] + 2 * $row_height}]
 set tallest 0
