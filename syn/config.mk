@@ -71,12 +71,18 @@ endif
 # GSK_MACRO_CHANNEL um, and no pins are placed on the left edge behind them. The core's own
 # logic holds 31 register files and about 6,000 ports, so its core is larger and its pins
 # take every edge. Detailed routing needs about 0.3 GB for each 1,000 um2 of a sparse core,
-# so the core is kept no larger than the pins need.
+# so these cores are kept no larger than the macros and pins need. The candidate buffer's
+# three macros are 166.6 um tall, which sets its core.
 GSK_MACRO_ROWS := gsk_cand_buf_large gsk_enc_own_large gsk_core_own_large
 ifneq ($(filter $(DESIGN_NICKNAME),$(GSK_MACRO_ROWS)),)
 export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
-export GSK_MACRO_CHANNEL  = $(if $(filter gsk_cand_buf,$(GSK_SYN_TOP)),30,12)
+export GSK_MACRO_CHANNEL  = $(if $(filter gsk_cand_buf,$(GSK_SYN_TOP)),15,12)
 export PLACE_PINS_ARGS    = $(if $(filter gsk_core,$(GSK_SYN_TOP)),,-exclude left:*)
+endif
+ifeq ($(DESIGN_NICKNAME),gsk_cand_buf_large)
+export CORE_UTILIZATION   =
+export DIE_AREA           = 0 0 120 176
+export CORE_AREA          = 1.08 1.08 118.92 174.96
 endif
 ifeq ($(DESIGN_NICKNAME),gsk_core_own_large)
 export CORE_UTILIZATION   = 22
