@@ -1022,7 +1022,8 @@ recomputed whole, so a split moves no data. The model's ``BankTable`` class
 follows these rules, and a decode can log the tables after every clone, kill
 and stage write.
 
-Each table sits inside the unit that owns its memory, the LLR table in the
+The tables belong to the path manager, whose clones they follow, but each
+is instantiated inside the unit that owns its memory, the LLR table in the
 step engine (``gsk_step_engine``) and the partial-sum table in
 ``gsk_psum``. A lookup selects the bank read in the cycle of the request,
 and an allocation's answer is registered in the cycle of the request, so

@@ -2278,8 +2278,8 @@ follow.
        isolation flop and event queues of ``gsk_top``, and the encoder's and
        the core's own logic.
      - minor
-     - Stated in the synthesis and layout note (Units and sizes).
-     - None. Listed in the known issues.
+     - Mended by the own-logic runs of the layout partition (LP2).
+     - ``make pnr-gsk_core``, ``pnr-gsk_enc`` and ``pnr-gsk_top``.
    * - RT3
      - Units laid out at the reduced configuration have about a quarter of
        their large reset fanout, so their recovery slack does not bound the
@@ -2308,3 +2308,135 @@ follow.
      - minor
      - The ``rst_ni`` row gives the window, 20 ps to a third of the period.
      - None (documentation).
+
+Review of the layout partition
+------------------------------
+
+``make pnr`` failed on ``gsk_cand_buf``, and the logic outside the laid-out
+parts of the core, the encoder and ``gsk_top`` was in no layout. Two changes
+were read by reviewers who had built neither. The first lays that logic out
+in runs of its own and places the macros of those runs and of the candidate
+buffer by script. The second moves each bank table into the unit that owns
+its memory. One reviewer compared, with Yosys on the RTL at the large
+build, the cells of each whole module against those of its own-logic run
+and its parts. No cell was missing, extra or held twice (core 87,620 cells
+before the table move, encoder 59,646, ``gsk_top`` 306,404, each with only
+never-loaded cells apart), and every one of the 454 modules under
+``gsk_top`` lies in a laid-out unit or in an own-logic run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 27 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - LP1
+     - The automatic macro placer set the candidate buffer's three RAM
+       macros back to back with a 2 um halo. Every pin of such a macro lies
+       on one long edge, so two pin edges faced the back of a neighbour
+       across a 4 um channel. Detailed routing left thousands of violations
+       and grew past the machine's memory.
+     - serious
+     - ``syn/macro_place.tcl`` places the macros in rows with their pins
+       facing open channels, and no pins are placed on the left edge of the
+       die.
+     - ``make pnr-gsk_cand_buf`` (synthesis and layout note, Results).
+   * - LP2
+     - The core's channel slots, plan RAMs and bank tables, the encoder's
+       buffer, stream and output register, and the occasion counters, event
+       queues and gather slice of ``gsk_top`` were in no layout (RT2).
+     - serious
+     - Runs of their own, with the laid-out parts cut out by
+       ``syn/shell.tcl`` (synthesis and layout note, Units and sizes).
+     - ``make pnr-gsk_core``, ``pnr-gsk_enc`` and ``pnr-gsk_top``, and the
+       cell comparison above.
+   * - LP3
+     - The bank tables answer an allocation request within the cycle, on a
+       path that leaves the step engine or the partial sums, passes the
+       table and returns. Cut at the table, the core's own logic failed 48
+       input-to-output endpoints before placement, the worst at -441 ps,
+       and its input-to-flop paths into the tables met by 3 ps.
+     - serious
+     - Each table is instantiated in its only user, with the same inputs and
+       cycle behaviour (architecture, Path storage).
+     - The core, datapath and path-manager tests (72 passed, 8 expected
+       failures as before), the layouts of ``gsk_step_engine`` and
+       ``gsk_psum``, and ``make synth``, which times the whole path at the
+       large build before placement.
+   * - LP4
+     - After LP3 the whole request path at L = 8 lies only in the large
+       step engine and partial sums, which are laid out at the reduced
+       configuration, so it is timed at the large build only before
+       placement.
+     - serious
+     - Not mended. Listed in the known issues.
+     - ``make synth`` (the worst slack of the large core).
+   * - LP5
+     - The partial sums' ``init_i`` is the start of a task, while the table
+       is cleared at a start or a cancel. A table on ``init_i`` would change
+       its state in a cancel cycle.
+     - minor
+     - The partial sums take the core's restart as ``flush_i`` for the
+       table.
+     - The core tests, which cancel tasks. No test aims a cancel at a
+       partial-sum write.
+   * - LP6
+     - ``read_mapped_a`` compared the step engine's lookup stage with the
+       signal it is assigned from once the table moved inside.
+     - minor
+     - The assertion keeps its stage range check only.
+     - ``make lint`` and the core tests.
+   * - LP7
+     - Ports between units that are combinational on both sides, such as
+       the step engine's command handshake with the sequencer and the
+       partial sums' load inputs, and the input-to-output paths of the
+       own-logic runs (1 in the encoder, at least 12 in ``gsk_top``), each
+       get a third of the period outside in every layout, so no layout
+       times the whole path.
+     - minor
+     - Not mended. Stated in the synthesis and layout note and listed in the
+       known issues. ``make synth`` times these paths before placement.
+     - ``make synth``.
+   * - LP8
+     - An output of the module that carries its logic but joins another
+       output could be dropped as a port without logic.
+     - minor
+     - Every remaining join of two names gets a buffer before the ports are
+       judged, so an output joined to a driven one is kept.
+     - A module with two outputs from one flop and a part, read through
+       ``syn/shell.tcl`` with Yosys, keeps both outputs (not kept as a
+       test, as build scripts have none).
+   * - LP9
+     - An own-logic run and a whole-module run of the same module shared one
+       work folder and could reuse each other's netlist.
+     - minor
+     - Own-logic runs are named ``<module>_own_<build>``.
+     - The folders of the three runs.
+   * - LP10
+     - The macro script did not check that its row fits, turned only macros
+       with pins on a side edge, and sorted names as strings.
+     - minor
+     - It stops the run when a macro does not fit or has pins off the side
+       edges, sorts names as numbers, and fills rows upwards.
+     - ``make pnr-gsk_core`` places 31 register files in three rows.
+   * - LP11
+     - The sign-off check passed a layout with a port lacking its minimum or
+       maximum delay, a changed or extra clock, unclocked or unconstrained
+       pins, an untimed corner, router markers left in the final layout,
+       an open clock net or a stale report.
+     - minor
+     - The report gives each of them, and ``syn/pnr_check.py`` fails a run
+       on any of them or on a missing or unreadable line.
+     - ``make pnr-gsk_err_ctrl`` passes. Copies of its report and
+       constraints with one fault each failed (not kept).
+   * - LP12
+     - The register files of the core's own logic take their data straight
+       from its ports, whose minimum delay is 20 ps against a 50 ps hold
+       time. Hold repair needed more buffers than the resizer's default cap
+       of a fifth of the cells, and the run stopped in the clock-tree step.
+     - minor
+     - The cap is lifted for that run (``syn/hold_buffers.tcl``).
+     - ``make pnr-gsk_core``.

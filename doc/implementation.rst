@@ -40,10 +40,10 @@ reduced configuration.
      - tree
    * - ``gsk_top`` with both cores linked
      - large
-     - 2,995,823
-     - 247,459
-     - +128.7 ps
-     - top 2dca894, core ea813fb
+     - 3,018,883
+     - 247,507
+     - +83.4 ps
+     - 6545e36
    * - ``gsk_top`` with its core linked
      - small
      - 538,824
@@ -142,17 +142,14 @@ Notes on the rows:
 - Both ``gsk_top`` rows were timed on the registered ports, and OpenSTA
   found no path from an input other than the clock and ``rst_ni`` to an
   output in either build. The small row is of the release RTL: its core of
-  3f6b4bc has the core RTL of 4604ae2. The large row is older. Its top of
-  2dca894 lacks the encoder front's early CRC select, the scheduler's
-  withdrawal at a release and the host's error-record fields, and its core
-  of ea813fb lacks the path controller split, which eqy proves equal to the
-  old path controller at both configurations. The large core and the
-  large linked timing were not run again (over two hours and 11.5 GB).
-- The worst path of the large ``gsk_top`` is rate recovery's scale sum
-  (``u_stage/copy_row_q`` to ``u_stage/group_sum_q``, +128.7 ps), and the
-  core's sequencer to the node unit follows (+133.4 ps). The stream's
-  ``tready``, the worst path of both builds before the port was registered,
-  now leaves a flop.
+  3f6b4bc has the core RTL of 4604ae2. The large row is of this tree's RTL,
+  with the bank tables inside the step engine and the partial sums, so
+  their allocation path at L=8 is among the paths it times.
+- The worst path of the large ``gsk_top`` runs from the core's sequencer
+  (``node_size_log2_o``) to the node unit (``base_o``, +83.4 ps), and no
+  path misses. At 2dca894 with the core of ea813fb it was rate recovery's
+  scale sum (+128.7 ps). The stream's ``tready``, the worst path of both
+  builds before the port was registered, now leaves a flop.
 - The worst path of the small ``gsk_top`` is now rate recovery's scale sum
   (+225.3 ps), as in the large build. At c27a172 it was the core's
   sequencer to the node unit (+128.6 ps), which the core of 3f6b4bc maps
@@ -173,7 +170,7 @@ Notes on the rows:
   faster in the second run. Part of the gain is therefore run-to-run
   variation of the mapping. Inside the path controller the ``head_q`` path
   now takes 864 ps from ``pass_leaf_i`` against 808 ps, with no module
-  boundary on it. The large core has not been synthesized since the split.
+  boundary on it. The large core of 6545e36 has the split.
 - The scheduler's parts, with their outputs now registered (b5cdf2f), give
   +263.9 ps (``gsk_sched_jobs``, ``occasion_i`` to ``release_o``) and
   +335.8 ps (``gsk_sched_cands``), with a third of the period on each port.
@@ -193,16 +190,16 @@ Run times and peak memory were taken with ``/usr/bin/time -v`` on a shared
      - large
      - small
    * - ``gsk_core`` synthesis
-     - 2 h 22 min, 4.4 GB (ea813fb, at a load of 12 to 25)
+     - 1 h 23 min, 4.3 GB (6545e36, beside four layouts)
      - 20 min, 0.9 GB (3f6b4bc)
    * - timing of ``gsk_core`` alone
      - 4 min, 5.1 GB (953d164)
      - 1 min, 1.2 GB (3f6b4bc)
    * - ``gsk_top`` synthesis without the cores
-     - 52 min, 2.9 GB (2dca894)
+     - 31 min, 2.9 GB (6545e36)
      - 25 min, 2.5 GB (4604ae2, beside CI)
    * - timing of the linked netlists
-     - 14 min, 11.5 GB (top 2dca894)
+     - 8 min, 11.6 GB (6545e36)
      - 1 min, 2.3 GB (top 4604ae2, core 3f6b4bc)
 
 Core by submodule
@@ -300,13 +297,28 @@ Layout
 
 ``make pnr`` takes each unit through the OpenROAD flow with one configuration
 (``syn/config.mk``) and one constraint file (``syn/gsk.sdc``), one unit at a
-time on four threads. ``syn/pnr_check.py`` reads the flow's reports and passes
-a run only when every signal net is routed, the detailed router reports no
-DRC violation, and no setup, hold, recovery or removal slack is negative at
-the slow (WC) or the fast (BC) corner. A missing report or section fails the
-run, and a unit without clear pins reports recovery and removal as unused.
-``make pnr-<unit>`` lays out one unit and ``make pnr-check-<unit>`` checks a
-finished run again.
+time on four threads. ``syn/pnr_report.tcl`` writes a sign-off report at the
+end of the flow, and ``syn/pnr_check.py`` passes a run only when all of the
+following hold:
+
+- every net but the supply nets is routed, clock nets included;
+- detailed routing left no violation, counted both in the route step's
+  metrics and from the markers it leaves in the final layout, and a layout
+  without those markers fails because detailed routing did not finish;
+- no setup, hold, recovery or removal slack is negative at the slow (WC) or
+  the fast (BC) corner, and each corner has a timed setup and hold path;
+- the final constraints hold exactly one clock, ``clk`` on ``clk_i``, at the
+  period of the constraint file;
+- every input but the clock and every output carries a clocked minimum and
+  maximum delay for both edges, checked on the constraints as the report
+  writes them back;
+- OpenSTA's ``check_setup`` finds no unclocked register pin, unconstrained
+  endpoint or combinational loop.
+
+A missing or unreadable line, or a report older than the final layout,
+fails the run, and a unit without clear pins reports recovery and removal as
+unused. ``make pnr-<unit>`` lays out one unit and ``make pnr-check-<unit>``
+checks a finished run again.
 
 Units and sizes
 ~~~~~~~~~~~~~~~

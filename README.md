@@ -129,13 +129,19 @@ make lint test coverage elab formal mutants
 | `make mutants` | 30 drawn one-line RTL faults (`dv/mutants/mutants.tsv`) and 2 placed by hand on the scrubber (`directed.tsv`), deliberate test bugs each applied to its own copy and run against the tests of its row or proved equivalent |
 | `make bler` | fixed-point model against two floating-point references (outside CI) |
 | `make synth` | ASAP7 synthesis of the core and of `gsk_top`, and OpenSTA timing of the linked netlists (outside CI) |
-| `make pnr` | layout of every unit, one at a time, checked by `syn/pnr_check.py` (outside CI); `make pnr-gsk_dma` runs one unit |
+| `make pnr` | layout of every unit and of the own logic of the core, the encoder and `gsk_top`, one at a time, each checked by `syn/pnr_check.py` (outside CI); `make pnr-gsk_dma` runs one unit |
 | `make gl` | gate-level tests of the reduced `gsk_top` netlist in Verilator and in Icarus from X (outside CI) |
 
 `make pnr` lays out units up to 40,000 cells whole at the large build, the
 larger ones at the reduced configuration (`gsk_pkg::GskCfgReduced`), and the
-scheduler, encoder and core by submodule (synthesis and layout note, Units
-and sizes).
+scheduler, encoder and core by submodule. The logic that the core, the
+encoder and `gsk_top` hold outside those parts is laid out at the large
+build in runs of its own (`make pnr-gsk_core`), with the parts cut out, so
+every cell of the design is in one layout (synthesis and layout note, Units
+and sizes). A run fails on an open net, a router violation, a negative
+setup, hold, recovery or removal slack at either corner, a clock other than
+the stated one, a port without both delays, or an unclocked or
+unconstrained pin.
 
 ## Measured results
 
@@ -167,9 +173,9 @@ the runs in full.
 | RTL line / branch coverage after exclusions (both builds together 4,586 of 4,588 lines / 98.5 %) | 99.9 % / 98.3 % | 99.9 % / 98.3 % | at least 90 % | `make coverage` | c12ffc4 |
 | test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | c12ffc4 |
 | mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 drawn, and 2 of 2 placed by hand killed | | 30, at most 2 waived | `make mutants` | c12ffc4 |
-| worst slack of `gsk_top` linked with its cores, slow corner before placement | +128.7 ps | +225.3 ps | 575 MHz met | `make synth` | large: top 2dca894, core ea813fb (known issues); small: top 4604ae2, core 3f6b4bc |
+| worst slack of `gsk_top` linked with its cores, slow corner before placement | +83.4 ps | +225.3 ps | 575 MHz met | `make synth` (large), `make synth GSK_SYN_BUILD=small` | large: 6545e36; small: top 4604ae2, core 3f6b4bc (known issues) |
 | paths from an input to an output of the linked `gsk_top` | 0 | 0 | none | `make synth` | same |
-| cells / flops of `gsk_top` linked with its cores | 2,995,823 / 247,459 | 538,824 / 59,943 | | `make synth` | same |
+| cells / flops of `gsk_top` linked with its cores | 3,018,883 / 247,507 | 538,824 / 59,943 | | `make synth` | same |
 | units laid out that pass `make pnr` with recovery and removal timed (large build or reduced configuration, per unit) | 14 of 16 | | every unit | `make pnr` | per unit, b1eacb8 to e6bcdcd, RTL equal to this tree's |
 | gate-level tests of the reduced `gsk_top` netlist in Icarus from X (`test_gl_from_x`, `test_gl_decode`) | 2 of 2 pass | | one top-level test, control outputs known from X | `make gl-x` and the Icarus run of `make gl-sim` | e6bcdcd |
 
@@ -215,15 +221,10 @@ tree.
   2^(24-t) (t CRC bits after the last payload bit, 21 for A up to 98, 17
   above), as the decoder kills at the interleaved CRC bits. Four RNTIs give
   four times the figures above. None was counted at the recommended setting.
-- The large `gsk_top` was last timed linked with its cores at top 2dca894
-  and core ea813fb (+128.7 ps). Since then the path controller has been
-  split (proved equal to the old one by eqy at both configurations), the
-  encoder front loads its CRC chunk a cycle ahead, and the scheduler's
-  withdrawal and the host's error-record fields have changed. The large
-  core's synthesis takes over two hours and the linked timing 11.5 GB, and
-  neither was run again. The small build was timed at 4604ae2, before the
-  parity-check mend of the encoder front, which this tree's synthesis of
-  `gsk_enc` meets with +295.1 ps (large) and +322.9 ps (small).
+- The small `gsk_top` was last timed linked with its cores at 4604ae2
+  (+225.3 ps), before the parity-check mend of the encoder front and the
+  move of the bank tables into the step engine and partial sums. This
+  tree's synthesis of `gsk_enc` meets with +322.9 ps at the small build.
 - Fourteen of the sixteen units of `make pnr` pass with recovery and
   removal timed, on the RTL of this tree. Two have no such pass (synthesis
   and layout note, Results):
@@ -243,11 +244,18 @@ tree.
   and the scrub counts lost in the engine soft reset's isolation (SC5)
   (design review).
 - The release of `rst_ni` and of the engine reset is timed as recovery and
-  removal inside each unit's layout only. The nets that carry both resets
-  between the units of `gsk_top`, which reach every flop of both cores, and
-  the flops that no layout holds (those of `gsk_top` itself and the
-  encoder's and core's own logic) are checked in no run. Each unit's port
-  leaves a third of the period for that net (design review, RT1 and RT2).
+  removal inside the layouts only. The nets that carry both resets between
+  the units of `gsk_top`, which reach every flop of both cores, lie in no
+  layout, and each unit's port leaves a third of the period for them
+  (design review, RT1).
+- Some ports between units are combinational on both sides, such as the
+  step engine's command handshake with the sequencer and the partial sums'
+  load inputs, and the own-logic runs hold input-to-output paths between
+  their parts. Each layout gives such a port a third of the period outside,
+  so the whole path is timed only by `make synth`, before placement. The
+  same holds for the bank tables' allocation path at L=8, as the step
+  engine and partial sums are laid out at the reduced configuration
+  (design review, LP4 and LP7).
 - The block keeps at most 2 reads outstanding on `m_axi`, where the
   requirements ask for 8. With 12 encode jobs queued on each ring and a
   read latency of 300 to 400 cycles it reaches 2 on both builds, and with
