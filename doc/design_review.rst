@@ -2363,9 +2363,10 @@ never-loaded cells apart), and every one of the 454 modules under
      - Each table is instantiated in its only user, with the same inputs and
        cycle behaviour (architecture, Path storage).
      - The core, datapath and path-manager tests (72 passed, 8 expected
-       failures as before), the layouts of ``gsk_step_engine`` and
-       ``gsk_psum``, and ``make synth``, which times the whole path at the
-       large build before placement.
+       failures with figures equal to those before), the layouts of
+       ``gsk_step_engine`` and ``gsk_psum``, and ``make synth``, which times
+       the whole path at the large build before placement (worst slack of
+       the linked ``gsk_top`` +83.4 ps).
    * - LP4
      - After LP3 the whole request path at L = 8 lies only in the large
        step engine and partial sums, which are laid out at the reduced
@@ -2373,7 +2374,7 @@ never-loaded cells apart), and every one of the 454 modules under
        placement.
      - serious
      - Not mended. Listed in the known issues.
-     - ``make synth`` (the worst slack of the large core).
+     - ``make synth`` (+83.4 ps worst slack, before placement only).
    * - LP5
      - The partial sums' ``init_i`` is the start of a task, while the table
        is cleared at a start or a cancel. A table on ``init_i`` would change
@@ -2421,7 +2422,7 @@ never-loaded cells apart), and every one of the 454 modules under
      - minor
      - It stops the run when a macro does not fit or has pins off the side
        edges, sorts names as numbers, and fills rows upwards.
-     - ``make pnr-gsk_core`` places 31 register files in three rows.
+     - ``make pnr-gsk_core`` places 31 register files in four rows.
    * - LP11
      - The sign-off check passed a layout with a port lacking its minimum or
        maximum delay, a changed or extra clock, unclocked or unconstrained

@@ -452,8 +452,9 @@ them with violations at the common setting:
 - ``gsk_enc_front``, which had 2,492 violations at 30 % of its first
   detailed-routing pass (c6482f1);
 - ``gsk_host``, which had 1,983 violations at 30 % of its first
-  detailed-routing pass (953d164) and has not been laid out at the lower
-  density yet.
+  detailed-routing pass (953d164). At the lower density on the RTL of this
+  tree its detailed routing had no violation at 20 % of the first pass, at
+  13.7 GB on three threads, when it was stopped to free memory.
 
 Hold is repaired on estimated wires with a 25 ps margin
 (``HOLD_SLACK_MARGIN``). Without it, the first ``gsk_err_ctrl`` run lost
@@ -465,29 +466,42 @@ the candidate buffer's three macros back to back with a halo of 2 um, so
 two of the pin edges faced the back of a neighbour across a 4 um channel,
 and detailed routing left thousands of violations and passed 11 GB. The
 encoder's own logic showed the same with its two register files. In the
-candidate buffer and in the runs of a module's own logic the macros are
-therefore placed by ``syn/macro_place.tcl`` in rows from the lower left
-corner of the core. Each macro is turned so that its pins face right, with
-a channel of standard cells of ``GSK_MACRO_CHANNEL`` (30 um in the
-candidate buffer, 12 um elsewhere) before the next macro, and a row that is
-full continues 10 um above. No pins are placed on the left edge of the die.
-The script stops the run when a macro does not fit or has pins on a top or
-bottom edge. The core's own logic holds 31 register files and about 6,000
-ports, so it is placed at 15 % core utilization. ``gsk_cand_buf`` is routed
-on two threads.
+candidate buffer and in the runs of the encoder's and the core's own logic
+the macros are therefore placed by ``syn/macro_place.tcl`` in rows from the
+lower left corner of the core. Each macro is turned so that its pins face
+right, with a channel of standard cells of ``GSK_MACRO_CHANNEL`` before the
+next macro (15 um in the candidate buffer, 12 um elsewhere), and a row that
+is full continues 10 um above. The script stops the run when a macro does
+not fit or has pins on a top or bottom edge.
+
+Detailed routing needs about 0.3 GB for each 1,000 um2 of these sparse
+cores, so each core is kept no larger than its macros and pins need:
+
+- ``gsk_cand_buf`` has a fixed core of 117.8 by 173.9 um, just larger than
+  its row of three macros 166.6 um tall, and no pins on its left edge;
+- the encoder's own logic takes the common 40 % utilization, with no pins
+  on its left edge;
+- the core's own logic holds 31 register files and about 3,200 ports, so it
+  is placed at 22 % utilization with pins on every edge and a 12 um channel
+  behind its first column of macros.
+
+The register files of the core's own logic take their write data straight
+from its ports, whose minimum delay is 20 ps against a 50 ps hold time at
+each macro pin. Hold repair there needs more buffers than the resizer's
+default cap of a fifth of the cells, so ``syn/hold_buffers.tcl`` lifts the
+cap for that run. ``gsk_cand_buf`` is routed on two threads.
 
 Results
 ~~~~~~~
 
 Run time is the sum of the flow's steps and peak memory the largest of any
-step, both from the flow's logs. The runs below were made three to four side
-by side on two to four threads each, on an 8-core machine of 23 GB. A run
-whose detailed routing was stopped to free memory was resumed from its
-global routing, and its run time counts the resumed step only. Every run in
-the first table used the RTL, configuration and constraints that this tree
-has for its unit.
+step, both from the flow's logs. The runs below were made two to five side
+by side on two threads each, on an 8-core machine of 23 GB. Every run in the
+first table used the RTL, configuration, constraints and sign-off check of
+960e8c0, whose later commits change documents and comments only, and passed
+every rule above.
 
-.. list-table:: ``make pnr`` runs with recovery and removal timed, 575 MHz
+.. list-table:: ``make pnr`` runs on this tree, 575 MHz
    :header-rows: 1
 
    * - unit
@@ -516,10 +530,10 @@ has for its unit.
      - 101.8 to 119.0 / 49.9 to 58.6
      - 0
      - 0
-     - 3.5 min
-     - 1.84 GB
+     - 11.9 min
+     - 1.54 GB
      - pass
-     - b1eacb8
+     - 960e8c0
    * - ``gsk_dma``
      - large
      - 9,062
@@ -531,10 +545,223 @@ has for its unit.
      - 117.0 to 141.1 / 63.5 to 79.8
      - 0
      - 0
-     - 17.6 min
-     - 3.53 GB
+     - 36.5 min
+     - 3.49 GB
      - pass
-     - 7375340
+     - 960e8c0
+   * - ``gsk_cand_buf``
+     - large
+     - 20,385 and 3 macros
+     - 12,520.6
+     - +139.5 / +59.2
+     - +349.9 / +11.5
+     - +649.3 / +97.6
+     - +852.5 / +38.5
+     - 268.3 to 325.7 / 155.9 to 199.0
+     - 0
+     - 0
+     - 93.2 min
+     - 7.35 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_sched_dispatch``
+     - large
+     - 14,141
+     - 1,728.8
+     - +99.9 / +32.2
+     - +365.6 / +20.8
+     - +835.3 / +38.5
+     - +955.9 / +27.5
+     - 155.5 to 183.3 / 86.2 to 104.7
+     - 0
+     - 0
+     - 64.2 min
+     - 4.99 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_sequencer``
+     - reduced
+     - 1,167
+     - 122.2
+     - +91.4 / +42.9
+     - +327.5 / +23.9
+     - +924.0 / +42.9
+     - +1,023.9 / +23.9
+     - 85.7 to 94.8 / 42.5 to 46.9
+     - 0
+     - 0
+     - 9.1 min
+     - 1.24 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_psum``
+     - reduced
+     - 4,491
+     - 565.1
+     - +249.3 / +49.7
+     - +721.1 / +25.0
+     - +939.2 / +66.5
+     - +1,026.8 / +31.0
+     - 138.9 to 162.3 / 68.8 to 83.3
+     - 0
+     - 0
+     - 27.4 min
+     - 4.82 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_node_unit``
+     - reduced
+     - 6,063
+     - 707.4
+     - +158.4 / +44.1
+     - +357.4 / +24.4
+     - +904.4 / +48.5
+     - +1,015.2 / +27.8
+     - 124.2 to 142.9 / 63.3 to 74.2
+     - 0
+     - 0
+     - 26.2 min
+     - 2.34 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_enc_rm``
+     - reduced
+     - 13,223
+     - 1,419.9
+     - +125.5 / +61.9
+     - +394.0 / +22.8
+     - +733.2 / +61.9
+     - +905.4 / +32.5
+     - 117.9 to 141.8 / 67.5 to 83.1
+     - 0
+     - 0
+     - 60.1 min
+     - 4.03 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_step_engine``
+     - reduced
+     - 23,869
+     - 3,062.5
+     - +42.0 / +37.7
+     - +315.8 / +20.4
+     - +892.9 / +87.5
+     - +1,006.6 / +32.9
+     - 172.3 to 205.0 / 103.0 to 124.5
+     - 0
+     - 0
+     - 88.6 min
+     - 7.83 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_enc`` own logic
+     - large
+     - 6,073 and 2 macros
+     - 1,229.4
+     - +433.8 / +37.6
+     - +486.6 / +15.1
+     - +893.1 / +54.6
+     - +997.1 / +31.1
+     - 135.3 to 173.4 / 74.9 to 103.0
+     - 0
+     - 0
+     - 29.5 min
+     - 3.20 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_core`` own logic
+     - large
+     - 24,100 and 31 macros
+     - 6,962.2
+     - +129.8 / +29.9
+     - +352.7 / +11.2
+     - +959.6 / +85.6
+     - +1,030.7 / +35.1
+     - 221.7 to 302.8 / 135.0 to 189.6
+     - 0
+     - 0
+     - 81.3 min
+     - 10.86 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_top`` own logic
+     - large
+     - 1,678
+     - 179.0
+     - +230.7 / +37.6
+     - +394.0 / +20.2
+     - +988.2 / +43.3
+     - +1,055.8 / +20.2
+     - 107.4 to 125.9 / 50.6 to 60.0
+     - 0
+     - 0
+     - 12.0 min
+     - 1.13 GB
+     - pass
+     - 960e8c0
+   * - ``gsk_path_ctrl``
+     - reduced
+     - 16,993
+     - 2,223.7
+     - +32.0 / +45.7
+     - +295.8 / +22.2
+     - +801.9 / +46.8
+     - +947.1 / +32.2
+     - 153.4 to 194.9 / 86.1 to 112.3
+     - 0
+     - 0
+     - 87.5 min
+     - 5.52 GB
+     - pass
+     - 960e8c0
+
+The candidate buffer passes for the first time. With its macros in a row
+and its core just larger than the row (20,488 um2 against 40,624 um2 at
+30 % utilization), detailed routing went from 3,321 violations after the
+first pass to none, at a peak of 7.35 GB. Its earlier runs with the
+automatic macro placement were stopped above 11 GB, and a run of this
+session with 30 um channels in the larger core was stopped by the memory
+limit at 12.8 GB, with 2,029 violations at 80 % of its first pass. It was
+laid out in a working copy whose RTL, constraints and settings for the unit
+are those that 960e8c0 took over, and its final report was written again
+with this tree's check. Its macro placement is the one that
+``syn/macro_place.tcl`` of 960e8c0 gives.
+
+The own logic of the encoder and of ``gsk_top`` passed at its first run.
+The core's own logic passed at 22 % utilization after a run at 15 % was
+stopped by the memory limit at 12 GB in detailed routing. The step engine
+and the partial sums pass with their bank tables inside. The runs of the
+core's own logic, the step engine and ``gsk_path_ctrl`` were stopped by the
+memory limit in detailed routing and resumed from their global routing,
+and their run time counts the resumed step only.
+
+The units in the next table were not laid out again on this tree, for lack
+of time beside the runs above. Their RTL, configuration and constraints
+equal this tree's, but their reports predate the clock, port, constraint
+and marker lines of the sign-off check, so ``make pnr-check`` fails them as
+lacking those lines until they run again. ``gsk_host`` has no passing run.
+Its run of this session had no violation at 20 % of its first
+detailed-routing pass, at 13.7 GB on three threads, when it was stopped to
+free memory for the others.
+
+.. list-table:: Latest earlier runs, recovery and removal timed, sign-off lines of that check only
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - cell area (um2)
+     - WC setup / hold slack (ps)
+     - BC setup / hold slack (ps)
+     - WC recovery / removal slack (ps)
+     - BC recovery / removal slack (ps)
+     - clock tree WC / BC (ps)
+     - DRC
+     - unrouted
+     - run time
+     - peak memory
+     - result
+     - tree
    * - ``gsk_planner``
      - reduced
      - 24,531
@@ -550,81 +777,6 @@ has for its unit.
      - 7.13 GB
      - pass
      - 7375340
-   * - ``gsk_sequencer``
-     - reduced
-     - 1,167
-     - 122.2
-     - +91.4 / +42.9
-     - +327.5 / +23.9
-     - +924.0 / +42.9
-     - +1,023.9 / +23.9
-     - 85.7 to 94.8 / 42.5 to 46.9
-     - 0
-     - 0
-     - 3.8 min
-     - 1.21 GB
-     - pass
-     - b1eacb8
-   * - ``gsk_psum``
-     - reduced
-     - 3,760
-     - 479.3
-     - +381.6 / +50.1
-     - +481.4 / +23.6
-     - +1,006.0 / +62.5
-     - +1,057.0 / +28.7
-     - 131.0 to 152.7 / 65.9 to 78.2
-     - 0
-     - 0
-     - 8.6 min
-     - 1.87 GB
-     - pass
-     - b1eacb8
-   * - ``gsk_node_unit``
-     - reduced
-     - 6,063
-     - 707.4
-     - +158.4 / +44.1
-     - +357.4 / +24.4
-     - +904.4 / +48.5
-     - +1,015.2 / +27.8
-     - 124.2 to 142.9 / 63.3 to 74.2
-     - 0
-     - 0
-     - 10.8 min
-     - 2.36 GB
-     - pass
-     - 7375340
-   * - ``gsk_path_ctrl``
-     - reduced
-     - 16,993
-     - 2,223.7
-     - +32.0 / +45.7
-     - +295.8 / +22.2
-     - +801.9 / +46.8
-     - +947.1 / +32.2
-     - 153.4 to 194.9 / 86.1 to 112.3
-     - 0
-     - 0
-     - 31.3 min
-     - 5.32 GB
-     - pass
-     - e6bcdcd
-   * - ``gsk_sched_dispatch``
-     - large
-     - 14,141
-     - 1,728.8
-     - +99.9 / +32.2
-     - +365.6 / +20.8
-     - +835.3 / +38.5
-     - +955.9 / +27.5
-     - 155.5 to 183.3 / 86.2 to 104.7
-     - 0
-     - 0
-     - 28.9 min
-     - 4.47 GB
-     - pass
-     - e6bcdcd
    * - ``gsk_sched_jobs``
      - large
      - 29,032
@@ -653,21 +805,6 @@ has for its unit.
      - 0
      - 68.0 min
      - 12.68 GB
-     - pass
-     - e6bcdcd
-   * - ``gsk_enc_rm``
-     - reduced
-     - 13,223
-     - 1,419.9
-     - +125.5 / +61.9
-     - +394.0 / +22.8
-     - +733.2 / +61.9
-     - +905.4 / +32.5
-     - 117.9 to 141.8 / 67.5 to 83.1
-     - 0
-     - 0
-     - 25.3 min
-     - 3.98 GB
      - pass
      - e6bcdcd
    * - ``gsk_sched_cands``
@@ -700,100 +837,6 @@ has for its unit.
      - 7.27 GB
      - pass
      - e6bcdcd
-   * - ``gsk_step_engine``
-     - reduced
-     - 22,965
-     - 2,959.9
-     - +23.2 / +37.8
-     - +314.3 / +22.1
-     - +956.5 / +70.3
-     - +1,026.5 / +30.1
-     - 165.6 to 198.6 / 97.9 to 120.7
-     - 0
-     - 0
-     - 23.9 min
-     - 7.90 GB
-     - pass
-     - e6bcdcd
-
-Fourteen units pass with recovery and removal timed. Their worst recovery
-slack is +642.8 ps (``gsk_enc_front`` at WC) and their worst removal slack
-+23.9 ps (``gsk_sequencer`` at BC). ``gsk_enc_front`` passed in its third
-run, spread at 30 %, where its first had missed setup by 8.9 ps and its
-second by 12.8 ps after global routing. Its detailed routing went from
-12,035 violations after the first pass to 1,798, 8 and none.
-``gsk_sched_cands`` passed in its fourth run, where the third had been
-stopped after global routing. ``gsk_rate_recovery``, whose RTL had changed
-since its last pass, passes again. ``gsk_enc_front``, ``gsk_path_ctrl``,
-``gsk_enc_rm``, ``gsk_rate_recovery`` and ``gsk_step_engine`` were resumed
-from global routing after a detailed routing stopped for memory.
-
-The units in the next table have no run with recovery and removal timed.
-Their latest runs gave ``rst_ni`` a false path, so ``make pnr-check`` fails
-their reports as lacking those lines.
-
-.. list-table:: Latest earlier ``make pnr`` runs, ``rst_ni`` not timed
-   :header-rows: 1
-
-   * - unit
-     - build
-     - cells
-     - cell area (um2)
-     - WC setup / hold slack (ps)
-     - BC setup / hold slack (ps)
-     - clock tree WC / BC (ps)
-     - DRC
-     - unrouted
-     - run time
-     - peak memory
-     - result
-     - tree
-   * - ``gsk_host``
-     - large
-     - after global route
-     -
-     - +15.4 setup after global route, +57.4 after the clock tree
-     - not reached
-     - not recorded
-     - 1,983 at 30 % of the first pass
-     - not reached
-     - about 154 min when stopped
-     - 4.5 GB
-     - stopped in detailed routing (second run)
-     - 953d164
-   * - ``gsk_cand_buf``
-     - large
-     - 3 macros and standard cells, after global route
-     -
-     - +112.2 setup, +37.5 hold after global route
-     - not reached
-     - not recorded
-     - not reached
-     - not reached
-     - about 90 min when stopped
-     - 11.7 GB
-     - stopped in the second detailed-routing pass (fourth run, 30 %, two
-       threads), +112.2 ps after global route as in the third run
-     - 3e0ceef
-
-The two units without a pass with recovery and removal timed are these:
-
-- ``gsk_cand_buf`` missed by 109.2 ps at the slow corner in its second run
-  (467d1ef), on the stream's ``tready``, which now leaves a flop behind a
-  register slice. Its third and fourth runs met setup after global routing
-  with +112.2 ps. Both were stopped in detailed routing, the fourth at
-  11.7 GB on two threads with 3,695 violations early in its second pass.
-  It was not run on this tree, because its detailed routing needs more
-  memory than the machine had beside the other layouts.
-- ``gsk_host`` met setup after global routing with little to spare in its
-  second run (953d164) and was stopped in the first detailed-routing pass
-  to free memory, as its first run had been. It has changed since
-  (registered AXI4-Lite readies, the split descriptor reader, the stream
-  hold status) and was not run on this tree, for the same reason.
-
-The runs at 953d164 and 467d1ef were made four side by side on two threads
-each, beside syntheses, tests and CI at a load of 15 to 27. A unit of 15,000
-to 40,000 cells took two to three hours there.
 
 Gate-level checks
 -----------------

@@ -69,7 +69,7 @@ endif
 # MACRO ROWS
 # The macros of these runs are placed by script, so that their pins face open channels of
 # GSK_MACRO_CHANNEL um, and no pins are placed on the left edge behind them. The core's own
-# logic holds 31 register files and about 6,000 ports, so its core is larger and its pins
+# logic holds 31 register files and about 3,200 ports, so its core is larger and its pins
 # take every edge. Detailed routing needs about 0.3 GB for each 1,000 um2 of a sparse core,
 # so these cores are kept no larger than the macros and pins need. The candidate buffer's
 # three macros are 166.6 um tall, which sets its core.

@@ -154,29 +154,29 @@ the runs in full.
 
 | figure | large | small | target | make target | tree |
 |---|---|---|---|---|---|
-| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 829 cycles | 930 cycles | at most 900 / 1,500 cycles | `make test` (`test_top_latency`) | c12ffc4 |
-| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.747 / 0.727 | 0.749 / 0.714 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) | c12ffc4 |
-| same, AL2 | 0.740 / 0.745 | 0.672 / 0.715 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) | c12ffc4 |
-| same, AL4 | 0.706 / 0.674 | 0.672 / 0.664 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) | c12ffc4 |
-| same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) | c12ffc4 |
-| same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) | c12ffc4 |
-| same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) | c12ffc4 |
-| noise-only over full mean CYCLES, mixed 64-candidate blind set, one RNTI | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported | `make test` (`test_top_noise_mixed`) | c12ffc4 |
-| most reads outstanding on `m_axi`, 12 encode / decode jobs a ring, read latency 300 to 400 cycles | 2 / 1 | 2 / 1 | 8 | `make test` (`test_top_read_depth`, `_decode`, expected failures) | c12ffc4 |
-| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) | c12ffc4 |
+| target code (N=512, K=64, AL4), last LLR beat of the candidate to its record write, worst of three | 829 cycles | 930 cycles | at most 900 / 1,500 cycles | `make test` (`test_top_latency`) | 0be814d |
+| noise-only mean cycles over a full decode, A=40, one / four RNTIs, AL1 | 0.747 / 0.727 | 0.749 / 0.714 | at most 0.60 | `make test` (`test_noise_fraction_al1`, expected failure) | 0be814d |
+| same, AL2 | 0.740 / 0.745 | 0.672 / 0.715 | at most 0.60 | `make test` (`test_noise_fraction_al2`, expected failure) | 0be814d |
+| same, AL4 | 0.706 / 0.674 | 0.672 / 0.664 | at most 0.60 | `make test` (`test_noise_fraction`, expected failure) | 0be814d |
+| same, AL8 | 0.335 / 0.319 | 0.403 / 0.376 | at most 0.60 | `make test` (`test_noise_fraction_al8`) | 0be814d |
+| same, AL16 | 0.310 / 0.317 | 0.375 / 0.380 | at most 0.60 | `make test` (`test_noise_fraction_al16`) | 0be814d |
+| same, AL4 with A=100 | 0.894 / 0.914 | 0.863 / 0.876 | at most 0.60 | `make test` (`test_noise_fraction_a100`, expected failure) | 0be814d |
+| noise-only over full mean CYCLES, mixed 64-candidate blind set, one RNTI | 0.638 (397.1 / 622.9) | 0.621 (424.7 / 683.5) | reported | `make test` (`test_top_noise_mixed`) | 0be814d |
+| most reads outstanding on `m_axi`, 12 encode / decode jobs a ring, read latency 300 to 400 cycles | 2 / 1 | 2 / 1 | 8 | `make test` (`test_top_read_depth`, `_decode`, expected failures) | 0be814d |
+| busy fraction of the cores, 64-candidate blind set, mixed aggregation levels | 0.984 | 1.000 (one core) | at least 0.85 | `make test` (`test_top_busy_fraction`) | 0be814d |
 | model noise-only mean cycles over a full decode, range over the noise part's conditions (69 at L=8, 57 at L=4) | 0.11 to 0.94 | 0.18 to 0.85 | at most 0.60 | noise part of `make bler` | 5817b23, 13 of the L=4 conditions at 1ff48c7 |
 | fixed-point model against floating-point CA-SCL at BLER 1e-2, AL1 / AL2 / AL4 / AL8 / AL16, L=8 | -0.11 / 0.32 / 0.38 / 0.55 / 0.41 dB | | at most 0.3 dB | `python3 dv/bler/run_bler.py --parts gap --workers 3` (the gap part of `make bler`, 2,000 frames a point) | f9f4b17 |
 | same, against a floating-point decoder with the product's hard CRC rule (the arithmetic's own loss) | -0.22 / 0.01 / 0.02 / 0.06 / 0.14 dB | | at most 0.3 dB | same run | f9f4b17 |
 | model BLER floor, points with fixed-point errors above the reference 0.3 dB lower, AL1 to AL16 | 0 above the hard-rule float (4,000 frames a point at AL8 and AL16, 2,000 elsewhere), 14 above the CA-SCL at AL2 to AL16 | | no floor against the hard-rule float | `--parts floor --floor-frames 2000`, and `--levels 16,8 --floor-frames 4000` | f9f4b17, d02ff43 |
-| noiseless one-bit RNTI neighbours at the top level, one and four listed RNTIs | none reported, records equal to the model's | none reported, records equal to the model's | never reported | `make test` (`test_top_rnti_neighbours_one`, `_four`) | c12ffc4 |
+| noiseless one-bit RNTI neighbours at the top level, one and four listed RNTIs | none reported, records equal to the model's | none reported, records equal to the model's | never reported | `make test` (`test_top_rnti_neighbours_one`, `_four`) | 0be814d |
 | model false-detection estimate, one RNTI, AL4, A=40 / 84 / 140 | 4.2e-7 / 3.6e-6 / 3.9e-5 | | reported (floating-point CA-SCL 4.8e-7) | `python3 dv/bler/run_bler.py --parts false --false-frames 1000 --workers 2` (the false part of `make bler`) | 203578d |
-| RTL line / branch coverage after exclusions (both builds together 4,586 of 4,588 lines / 98.5 %) | 99.9 % / 98.3 % | 99.9 % / 98.3 % | at least 90 % | `make coverage` | c12ffc4 |
-| test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | c12ffc4 |
-| mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 drawn, and 2 of 2 placed by hand killed | | 30, at most 2 waived | `make mutants` | c12ffc4 |
+| RTL line / branch coverage after exclusions (both builds together 4,586 of 4,588 lines / 98.5 %) | 99.9 % / 98.3 % | 99.9 % / 98.3 % | at least 90 % | `make coverage` | 0be814d |
+| test-plan cover points hit | 30 of 30 | 28 of 28 | every point | `make coverage` | 0be814d |
+| mutant rows killed / proved equivalent / waived | 25 / 3 / 2 of 30 drawn, and 2 of 2 placed by hand killed | | 30, at most 2 waived | `make mutants` | 0be814d |
 | worst slack of `gsk_top` linked with its cores, slow corner before placement | +83.4 ps | +225.3 ps | 575 MHz met | `make synth` (large), `make synth GSK_SYN_BUILD=small` | large: 6545e36; small: top 4604ae2, core 3f6b4bc (known issues) |
 | paths from an input to an output of the linked `gsk_top` | 0 | 0 | none | `make synth` | same |
 | cells / flops of `gsk_top` linked with its cores | 3,018,883 / 247,507 | 538,824 / 59,943 | | `make synth` | same |
-| units laid out that pass `make pnr` with recovery and removal timed (large build or reduced configuration, per unit) | 14 of 16 | | every unit | `make pnr` | per unit, b1eacb8 to e6bcdcd, RTL equal to this tree's |
+| runs of `make pnr` that pass this tree's sign-off check (units and own-logic runs, large build or reduced configuration) | 13 of 19 | | every run | `make pnr` | 960e8c0 |
 | gate-level tests of the reduced `gsk_top` netlist in Icarus from X (`test_gl_from_x`, `test_gl_decode`) | 2 of 2 pass | | one top-level test, control outputs known from X | `make gl-x` and the Icarus run of `make gl-sim` | e6bcdcd |
 
 The model rows are of older trees and were not run again, as each takes
@@ -190,19 +190,18 @@ results before and after that change.
 Release 1.0 (tag `v1.0`) sends wrong parity-check bits in some uplink CRC6
 codewords (A = 12 to 19 at N = 64 and 128, where a parity-check bit follows
 another of its class). This tree mends that and is not tagged. On it
-`.ci/run` (c12ffc4, clean clone, empty HOME, 8 cores, beside two layouts)
-passed in 19.5 minutes and 5,836 s of CPU time: 2,245 tests passed with 26
-expected failures, lint, elab and the six proofs passed, coverage gave the
-figures above, and all 32 mutant rows were killed, proved equivalent or
-waived. The commits after that run change documents and move one stimulus
-function of the port-protocol, read-depth and soak tests into the shared
-testbench. Those tests passed again after it with the same figures.
+`.ci/run` (0be814d, clean clone, empty HOME, 8 cores, beside three to four
+layouts) passed in 46.3 minutes and 13,149 s of CPU time: 2,245 tests passed
+with 26 expected failures, lint, elab and the six proofs passed, coverage
+gave the figures above, and all 32 mutant rows were killed, proved
+equivalent or waived. The commits after that run change documents and
+comments only.
 
 The misses are listed under Known issues with their best figures: the
 noise-only cycle target at AL1, AL2 and AL4, the BLER gap at AL2 to AL16,
-the reads outstanding on `m_axi`, the layouts of two units, the
-reset nets between units, and the timing of the large build linked on this
-tree.
+the reads outstanding on `m_axi`, the layout runs not made on this tree's
+check, the reset nets between units, and the paths that no single layout
+holds.
 
 ## Known issues
 
@@ -225,14 +224,18 @@ tree.
   (+225.3 ps), before the parity-check mend of the encoder front and the
   move of the bank tables into the step engine and partial sums. This
   tree's synthesis of `gsk_enc` meets with +322.9 ps at the small build.
-- Fourteen of the sixteen units of `make pnr` pass with recovery and
-  removal timed, on the RTL of this tree. Two have no such pass (synthesis
-  and layout note, Results):
-  - `gsk_cand_buf`, +112.2 ps after global routing in its third and fourth
-    runs, whose detailed routing was stopped (the fourth at 11.7 GB), and
-    not run on this tree for lack of memory;
-  - `gsk_host`, stopped in detailed routing in two runs, and not run since
-    its ports were registered, for the same reason.
+- 13 of the 19 runs of `make pnr` pass this tree's sign-off check on its
+  RTL, among them the candidate buffer and the own logic of the core, the
+  encoder and `gsk_top`. `gsk_rate_recovery`, `gsk_planner`,
+  `gsk_sched_cands`, `gsk_sched_jobs` and `gsk_enc_front` were not laid out
+  again for lack of time, as each needs 7 to 13 GB in detailed routing.
+  Their RTL and settings are this tree's, and their last runs passed the
+  former check (setup, hold, recovery, removal, router violations and open
+  nets), but not yet the clock, port and constraint rules. `gsk_host` has
+  no passing run. Its run on this tree had no violation at 20 % of its
+  first detailed-routing pass, at 13.7 GB on three threads, when it was
+  stopped to free memory (synthesis and layout note, Results). A full
+  `make pnr` was therefore not run.
 - The Verilator runs of `make gl` were not made on this tree, where the
   Icarus runs pass. The netlist run has not passed since 7e457b5, as its
   build was stopped for lack of memory beside layouts. It passes only with
@@ -266,9 +269,10 @@ tree.
   reaches 8.
 - The planner takes 131 cycles for the target code, as the plan-slot write
   port takes one entry a cycle, and rate recovery hides it only in part.
-- CI was not timed on two cores. The c12ffc4 run used 5,836 s of CPU time
-  (user and system, `/usr/bin/time`), about 50 minutes on two cores if the
-  work divides evenly, inside the two hours that CI may take.
+- CI was not timed on two cores. The 0be814d run used 13,149 s of CPU time
+  (user and system, `/usr/bin/time`) beside three to four layouts, against
+  5,836 s for the c12ffc4 run beside two, so a two-core run may take from
+  about 50 minutes to near the two hours that CI may take.
 - The default read arm of the fully mapped region block cannot be entered
   (test plan, Coverage).
 - The walk counter of the encoder's frozen-set walk still repeats the
