@@ -76,10 +76,11 @@ endif
 GSK_MACRO_ROWS := gsk_cand_buf_large gsk_enc_own_large gsk_core_own_large
 ifneq ($(filter $(DESIGN_NICKNAME),$(GSK_MACRO_ROWS)),)
 export MACRO_PLACEMENT_TCL = $(GSK_ROOT)/syn/macro_place.tcl
-export GSK_MACRO_CHANNEL  = $(if $(filter gsk_cand_buf,$(GSK_SYN_TOP)),15,12)
+export GSK_MACRO_CHANNEL  = 12
 export PLACE_PINS_ARGS    = $(if $(filter gsk_core,$(GSK_SYN_TOP)),,-exclude left:*)
 endif
 ifeq ($(DESIGN_NICKNAME),gsk_cand_buf_large)
+export GSK_MACRO_CHANNEL  = 15
 export CORE_UTILIZATION   =
 export DIE_AREA           = 0 0 120 176
 export CORE_AREA          = 1.08 1.08 118.92 174.96
