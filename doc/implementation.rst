@@ -498,8 +498,9 @@ Run time is the sum of the flow's steps and peak memory the largest of any
 step, both from the flow's logs. The runs below were made two to five side
 by side on two threads each, on an 8-core machine of 23 GB. Every run in the
 first table used the RTL, configuration, constraints and sign-off check of
-960e8c0, whose later commits change documents and comments only, and passed
-every rule above.
+960e8c0, whose later commits change documents and comments and move one
+layout setting to another block with the same value, and passed every rule
+above.
 
 .. list-table:: ``make pnr`` runs on this tree, 575 MHz
    :header-rows: 1

@@ -195,7 +195,8 @@ layouts) passed in 46.3 minutes and 13,149 s of CPU time: 2,245 tests passed
 with 26 expected failures, lint, elab and the six proofs passed, coverage
 gave the figures above, and all 32 mutant rows were killed, proved
 equivalent or waived. The commits after that run change documents and
-comments only.
+comments, and move the candidate buffer's macro channel into its own block
+of the layout settings with the same value.
 
 The misses are listed under Known issues with their best figures: the
 noise-only cycle target at AL1, AL2 and AL4, the BLER gap at AL2 to AL16,
@@ -222,8 +223,9 @@ holds.
   four times the figures above. None was counted at the recommended setting.
 - The small `gsk_top` was last timed linked with its cores at 4604ae2
   (+225.3 ps), before the parity-check mend of the encoder front and the
-  move of the bank tables into the step engine and partial sums. This
-  tree's synthesis of `gsk_enc` meets with +322.9 ps at the small build.
+  move of the bank tables into the step engine and partial sums. The
+  synthesis of `gsk_enc` at e6bcdcd, whose encoder RTL this tree keeps,
+  meets with +322.9 ps at the small build.
 - 13 of the 19 runs of `make pnr` pass this tree's sign-off check on its
   RTL, among them the candidate buffer and the own logic of the core, the
   encoder and `gsk_top`. `gsk_rate_recovery`, `gsk_planner`,
